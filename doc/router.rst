@@ -1,0 +1,260 @@
+Router and mesh
+===============
+
+The router is a five-port, two-stage wormhole router with four virtual
+channels per port. The input buffer is the first pipeline register. In the
+cycle a flit sits at the front of its VC buffer it is allocated, and at the
+end of that cycle it moves into the input port's switch traversal register.
+In the next cycle the crossbar drives that register onto the output link,
+and the downstream router writes the flit into its VC buffer at the end of
+the cycle. A packet therefore spends two cycles in each router at zero load.
+
+All types, build settings and the routing functions are in ``gx_pkg``. The
+RTL is split into these modules, one per file:
+
+============================  ==============================================
+module                        contents
+============================  ==============================================
+``gx_input_unit``             VC buffers, VC state, lookahead route, tail
+                              count, credit return, switch traversal register
+``gx_allocator``              VC allocation, switch allocation input stage,
+                              one ``gx_link_sched`` per output port
+``gx_link_sched``             output stage of switch allocation and the
+                              anchor state of one output port
+``gx_crossbar``               5x5 multiplexer from the switch traversal
+                              registers to the output ports
+``gx_output_unit``            credit counters, output VC ownership, link
+                              pipeline stages of one output port
+``gx_link_pipe``              0 to 2 register stages on a link, both
+                              directions
+``gx_router``                 the router top
+``gx_mesh``                   MeshX x MeshY routers, links, edge terminations
+============================  ==============================================
+
+Coordinates and routing
+-----------------------
+
+Node ``n`` sits at ``x = n % MeshX`` and ``y = n / MeshX``. East is
+``x + 1`` and north is ``y + 1``. Ports are numbered north 0, east 1, south
+2, west 3 and local 4 (``gx_port_e``). An input port is named after the
+neighbour it faces, so a flit travelling east enters its next router on the
+west input.
+
+Routing is dimension-ordered XY (``gx_xy_route``): the packet first moves
+along x, then along y, then leaves on the local port. It is computed one hop
+ahead. The head's ``port`` field always holds the output port to take at the
+router that is about to receive it. The injector sets it to the route at the
+source router. When a router moves a head into its switch traversal
+register, it rewrites ``port`` with the route at the next router
+(``gx_lookahead_route``). A head leaving on the local port gets
+``PortLocal``. Local to local is a legal turn.
+
+Links
+-----
+
+A link carries, from upstream to downstream, the flit control
+``gx_flit_ctl_t`` (valid, VC, head, tail) and a payload of
+``FlitWidth + FlitWidth/8`` bits. The low ``FlitWidth`` bits are data and the
+top ``FlitWidth/8`` bits are the byte sideband (WSTRB for write data, the
+per-beat RRESP in the low two bits for read data). A head flit carries
+``gx_head_t`` in the low bits of its data. In the reverse direction the link
+carries ``gx_link_rev_t``: a one-cycle credit pulse per VC and a level-type
+anchor request per bulk VC (bit 0 for VC 1, bit 1 for VC 3).
+
+A credit pulse on VC ``v`` means that one slot of the downstream buffer of
+``v`` was freed. The downstream input unit raises it in the cycle after the
+flit left its buffer. With ``LinkStages`` of 0 the credit reaches the
+upstream counter in that cycle, the upstream allocator can use the slot in
+the next one, and the new flit lands at the end of the cycle after that,
+which gives the four-cycle credit loop. Each link stage adds one register in
+each direction (flit, credit and anchor request alike), so the loop grows by
+two cycles. ``gx_mesh`` refuses at elaboration a ``VcDepth`` below
+``4 + 2 * LinkStages``. Link stages sit in the upstream router's output unit
+and are used only on router-to-router links. The local ports have none.
+
+VCs and packets
+---------------
+
+VC 0 carries critical requests, VC 1 bulk requests, VC 2 critical responses
+and VC 3 bulk responses. A packet stays on one VC from source to
+destination, and input VC ``v`` may only use output VC ``v``. A packet is a
+head flit followed by zero to 16 body flits, the last of which carries the
+tail flag. A one-flit packet has head and tail set together.
+
+Reallocation is atomic. An output VC is granted to a new packet only when it
+is not owned and every credit of the downstream buffer has returned, so a VC
+buffer never holds flits of two packets. The same rule applies to whatever
+drives a router's local input. An injector starts a packet on VC ``v`` only
+when it holds all ``VcDepth`` credits of ``v``, and it never sends a flit
+without a credit. The ejection port behaves as a downstream buffer of
+``VcDepth`` flits per VC, and the receiver returns one credit per flit it
+consumes.
+
+Input unit
+----------
+
+Each input VC has a FIFO of ``VcDepth`` flits, an ``active`` bit, a latched
+route and a count of tails held (0 or 1 in practice, since a buffer holds one
+packet). ``vc_route`` is the head's ``port`` field while the head is at the
+front and the latched route afterwards. ``active`` is set by a VC allocation
+grant and cleared when the tail leaves. ``vc_tail_held`` is set while a tail
+is anywhere in the buffer, which is the scheduler's EndFlitInVC.
+
+A switch grant for VC ``v`` pops the front flit of ``v`` into the switch
+traversal register, together with its output port. A head has its ``port``
+field rewritten on the way. The register is cleared (valid low) in a cycle
+without a grant. The VC's credit pulse follows in the next cycle. A flit
+arriving on a full VC is a protocol error and fires an assertion.
+
+Allocation
+----------
+
+Allocation is done in one cycle from registered state only. Input VC
+``(i, v)`` with output port ``p = vc_route`` requests the switch as follows.
+
+* Non-speculative: a flit is at the front, the VC is active and output VC
+  ``(p, v)`` has a credit.
+* Speculative: a head is at the front, the VC is not active and output VC
+  ``(p, v)`` is free (not owned, all credits back).
+
+Its priority key is, from high to low: critical (VC 0 or 2), anchored (the
+scheduler of ``p`` has anchored VC ``v``, and the VC is active), then
+non-speculative. So a critical speculative head outranks an anchored bulk
+flit, and a speculative bulk head has the lowest key.
+
+VC allocation runs beside the input stage. For each output VC ``(p, v)``
+every speculative requester ``(i, v)`` with route ``p`` takes part, whether
+or not its input stage picks it, and one input port wins by round robin.
+The grant sets ``active`` at the input and ownership at the output even if
+the head loses switch allocation in that cycle.
+
+The input stage of port ``i`` picks one VC among its requesters, the highest
+key first, and round robin among equal keys. The output stage of port
+``p`` sees at most one candidate per output VC: each input stage pick that
+targets ``p``, where a speculative pick counts only if it also won VC
+allocation of ``(p, v)`` in this cycle. The link scheduler of ``p`` grants
+one of them. The winner's input port receives its switch grant.
+
+Round robin
+~~~~~~~~~~~
+
+Every round-robin arbiter keeps the index it granted last. It searches
+upwards from the next index, wraps around, and grants the first eligible
+index. The pointers are these, all reset to the highest index so that index
+0 goes first after reset:
+
+* each input stage, over the four VCs, updated only when its pick is granted
+  by the output stage;
+* each output VC's VC allocator, over the five input ports, updated on every
+  VC allocation grant;
+* each link scheduler's critical arbiter, over VC 0 and VC 2, updated on a
+  critical grant;
+* each link scheduler's ``LastVC``, over the four VCs, updated on a grant
+  made by round robin.
+
+Link scheduler
+~~~~~~~~~~~~~~
+
+One scheduler sits at each output port. It grants, in this order:
+
+1. a critical candidate (VC 0 or 2), by the critical round robin;
+2. the anchored VC, if it has a candidate;
+3. any candidate, by round robin from ``LastVC``.
+
+A candidate always has a credit, so the scheduler is work conserving. It
+grants a flit in every cycle that has a candidate.
+
+Anchoring follows the reverse anchored round robin of the reference paper,
+"A link scheduler for network on chip", section 2.2, with a class overlay
+and two departures described below.
+
+Anchoring
+~~~~~~~~~
+
+Each output port keeps ``Anchor`` (none, VC 1 or VC 3), ``LastAnchor`` (the
+bulk VC anchored last, reset to VC 3), a stall counter, a ``blocked`` bit
+per bulk VC and a registered upstream request ``UpAnchor`` per bulk VC. For
+each output VC it also tracks ``head_sent``, set when the head of the
+owning packet is granted on this port and cleared when its tail is.
+
+Anchor candidates are the bulk VCs ``b`` for which all of these hold in the
+current cycle:
+
+* anchoring is enabled on the port (``anchor_en``), and ``Anchor`` is none;
+* output VC ``b`` is owned and its head has been sent (``head_sent``);
+* ``b`` is not ``blocked``;
+* the candidate flit of ``b`` in this cycle, if any, is not a tail, so a
+  request that meets a departing tail is ignored;
+* on the local output port (the last hop) nothing else is needed; on every
+  other port the downstream router requests ``b``
+  (``down_anchor_req[b]``).
+
+If there is a candidate, ``Anchor`` is set at the end of the cycle to the
+candidate after ``LastAnchor`` in round-robin order, and ``LastAnchor``
+follows it. The same cycle also grants a flit by the usual order (critical,
+then round robin, since nothing is anchored yet). The paper's pseudocode
+sends nothing in the round that sets ``Anchor``. We forward a flit there so
+that no ready flit is ever held back.
+
+While ``Anchor`` holds VC ``b`` it is released at the end of a cycle in which
+
+* the tail of ``b`` is granted on this port, or
+* the anchored VC has stalled (its owning input VC has no flit at the front,
+  or output VC ``b`` has no credit) for ``max(AnchorTimeout, 1)``
+  consecutive cycles counting this one, or
+* ``anchor_en`` is low.
+
+A cycle in which the anchored VC has a flit and a credit but loses to a
+critical flit is not a stall. A release by timeout sets ``blocked[b]``, and
+``blocked[b]`` clears when the tail of ``b`` is granted on this port, so a
+timed-out packet is not anchored again on this port.
+
+``UpAnchor[b]`` is a register. Its next value is high while ``Anchor`` holds
+``b`` at the end of the cycle and the owning input VC holds no tail
+(``vc_tail_held`` low). The router sends it upstream on the input port that
+owns output VC ``b``, as that input's ``anchor_req`` bit for ``b``. It
+therefore rises one cycle after the anchor is set, and falls one cycle after
+the tail enters the input VC or the anchor is released. On the local input
+port the request goes to the network interface, which holds whole packets
+and ignores it.
+
+The anchored VC is reported to the allocator on ``anchored`` (one-hot or
+zero). Anchoring never withholds the link from a ready flit, so forwarding
+stays work conserving and XY routing stays deadlock free.
+
+A stale request is harmless. When the tail has left the upstream port, the
+upstream output VC is no longer owned, and it cannot be owned again before
+the downstream buffer has returned every credit, which takes longer than
+the request takes to fall.
+
+Output unit and crossbar
+------------------------
+
+The output unit of port ``p`` keeps, per VC, a credit counter from 0 to
+``VcDepth`` (reset to ``VcDepth``), an ``owned`` bit and the owning input
+port. A switch grant decrements the counter and a credit pulse increments
+it, both at the end of the cycle. A VC allocation grant sets ``owned``, and
+a switch grant of a tail clears it. ``credit_avail`` is a count above zero
+and ``vc_free`` is not owned with a full count. The crossbar is a one-hot
+AND-OR multiplexer of the five switch traversal registers, selected by each
+register's port.
+
+Mesh
+----
+
+``gx_mesh`` places router ``(x, y)`` at node ``y * MeshX + x`` and joins
+neighbouring ports. On an edge, the input facing outwards sees no flits,
+and the output facing outwards gets no credits and no anchor requests. A
+flit sent on an outward port fires an assertion, because XY routing never
+routes there. The local input of node ``n`` is driven by ``inj_ctl[n]`` and
+``inj_payload[n]`` and returns ``inj_rev[n]``. The local output drives
+``ej_ctl[n]`` and ``ej_payload[n]`` and takes ``ej_credit[n]``.
+
+For monitors, ``gx_mesh`` exposes every router output as arrays indexed
+``[node][port]``. ``link_sent_ctl`` is the flit control as the crossbar
+drives it, before the link stages. ``link_ctl`` and ``link_payload`` are the
+flit as it is written into the downstream buffer, after the stages.
+``link_rev`` is the reverse word as it reaches the upstream output unit,
+after the stages. With these a monitor can rebuild every credit counter
+(``VcDepth`` minus flits sent plus credits received) and check that a head
+is sent on a VC only when that counter is full.
