@@ -165,8 +165,9 @@ A candidate always has a credit, so the scheduler is work conserving. It
 grants a flit in every cycle that has a candidate.
 
 Anchoring follows the reverse anchored round robin of the reference paper,
-"A link scheduler for network on chip", section 2.2, with a class overlay
-and two departures described below.
+"A link scheduler for network on chip", section 2.2. We add the critical
+class ahead of it, an anchor release on a stall timeout, and one departure
+from its pseudocode, all described below.
 
 Anchoring
 ~~~~~~~~~

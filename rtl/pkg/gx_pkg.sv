@@ -221,7 +221,7 @@ package gx_pkg;
     gx_coord_t next_y;
     next_x = x;
     next_y = y;
-    unique case (port)
+    case (port)
       PortNorth: next_y = y + 1'b1;
       PortEast:  next_x = x + 1'b1;
       PortSouth: next_y = y - 1'b1;
