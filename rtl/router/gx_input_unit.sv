@@ -1,0 +1,196 @@
+// Router input port: VC buffers, VC state, lookahead route and credit return
+//
+// Each VC has a flop FIFO of VcDepth flits, written from the link and popped by
+// a switch grant into the switch traversal register. The allocator sees only
+// registered state: the front flit, the route (the head's port field, latched
+// when the head leaves), the active bit and whether a tail is held. We compute
+// the next hop's route for every front head in parallel with allocation, so the
+// grant only selects among ready-made words on its way into the register.
+module gx_input_unit
+  import gx_pkg::*;
+#(
+  parameter gx_cfg_t Cfg = GxCfgSmall,
+  parameter int unsigned MyX = 0,
+  parameter int unsigned MyY = 0,
+  localparam int unsigned PayloadWidth = gx_payload_width(Cfg)
+) (
+  input  logic                            clk,
+  input  logic                            rst_n,
+  // link in
+  input  gx_flit_ctl_t                    in_ctl,
+  input  logic         [PayloadWidth-1:0] in_payload,
+  output logic         [      NumVcs-1:0] credit_out,
+  // front of each VC, to the allocator
+  output logic         [      NumVcs-1:0] vc_valid,
+  output logic         [      NumVcs-1:0] vc_head,
+  output logic         [      NumVcs-1:0] vc_tail,
+  output gx_port_e     [      NumVcs-1:0] vc_route,
+  output logic         [      NumVcs-1:0] vc_active,
+  output logic         [      NumVcs-1:0] vc_tail_held,
+  // grants from the allocator
+  input  logic         [      NumVcs-1:0] vc_alloc_grant,
+  input  logic                            sw_grant_valid,
+  input  gx_vc_t                          sw_grant_vc,
+  // switch traversal register, to the crossbar
+  output gx_flit_ctl_t                    sw_ctl,
+  output logic         [PayloadWidth-1:0] sw_payload,
+  output gx_port_e                        sw_port
+);
+
+  localparam int unsigned Depth = Cfg.VcDepth;
+  localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
+  localparam gx_coord_t MyCoordX = gx_coord_t'(MyX);
+  localparam gx_coord_t MyCoordY = gx_coord_t'(MyY);
+
+  typedef logic [PtrWidth-1:0] ptr_t;
+  typedef logic [CountWidth-1:0] count_t;
+
+  logic     [NumVcs-1:0]                   push;
+  logic     [NumVcs-1:0]                   pop;
+  logic     [NumVcs-1:0][PayloadWidth-1:0] front_payload;
+  logic     [NumVcs-1:0][PayloadWidth-1:0] st_payload;
+  gx_port_e [NumVcs-1:0]                   route_q;
+
+  // Per-VC FIFO and state
+  for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
+    logic     [Depth-1:0][PayloadWidth-1:0] data_q;
+    logic     [Depth-1:0]                   head_q;
+    logic     [Depth-1:0]                   tail_q;
+    ptr_t                                   wr_ptr_q;
+    ptr_t                                   rd_ptr_q;
+    count_t                                 count_q;
+    count_t                                 tails_q;
+    logic                                   active_q;
+    logic                                   front_head;
+    logic                                   tail_in;
+    logic                                   tail_out;
+    logic                                   front_tail;
+    gx_head_t                               front_fields;
+    gx_head_t                               next_fields;
+
+    assign push[vc] = in_ctl.valid && (in_ctl.vc == gx_vc_t'(vc));
+    assign pop[vc]  = sw_grant_valid && (sw_grant_vc == gx_vc_t'(vc));
+
+    // Storage
+    always_ff @(posedge clk) begin
+      if (push[vc]) begin
+        data_q[wr_ptr_q] <= in_payload;
+        head_q[wr_ptr_q] <= in_ctl.head;
+        tail_q[wr_ptr_q] <= in_ctl.tail;
+      end
+    end
+
+    // Pointers and occupancy
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_ptr_q <= '0;
+        rd_ptr_q <= '0;
+        count_q  <= '0;
+      end else begin
+        if (push[vc]) wr_ptr_q <= (wr_ptr_q == ptr_t'(Depth - 1)) ? '0 : wr_ptr_q + 1'b1;
+        if (pop[vc]) rd_ptr_q <= (rd_ptr_q == ptr_t'(Depth - 1)) ? '0 : rd_ptr_q + 1'b1;
+        if (push[vc] && !pop[vc]) count_q <= count_q + 1'b1;
+        else if (!push[vc] && pop[vc]) count_q <= count_q - 1'b1;
+      end
+    end
+
+    // Front flit
+    assign front_payload[vc] = data_q[rd_ptr_q];
+    assign front_head        = head_q[rd_ptr_q];
+    assign front_tail        = tail_q[rd_ptr_q];
+    assign front_fields      = front_payload[vc][HeadWidth-1:0];
+
+    assign vc_valid[vc]      = (count_q != '0);
+    assign vc_head[vc]       = vc_valid[vc] && front_head;
+    assign vc_tail[vc]       = vc_valid[vc] && front_tail;
+    assign vc_route[vc]      = vc_head[vc] ? front_fields.port : route_q[vc];
+
+    // Lookahead rewrite of the head
+    always_comb begin
+      next_fields = front_fields;
+      next_fields.port = gx_lookahead_route(MyCoordX, MyCoordY, front_fields.port,
+                                            front_fields.dst_x, front_fields.dst_y);
+      st_payload[vc] = front_payload[vc];
+      if (front_head) st_payload[vc][HeadWidth-1:0] = next_fields;
+    end
+
+    // VC state
+    assign tail_in  = push[vc] && in_ctl.tail;
+    assign tail_out = pop[vc] && vc_tail[vc];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        route_q[vc] <= PortLocal;
+        active_q    <= 1'b0;
+        tails_q     <= '0;
+      end else begin
+        if (pop[vc] && vc_head[vc]) route_q[vc] <= front_fields.port;
+
+        if (tail_out) active_q <= 1'b0;
+        else if (vc_alloc_grant[vc]) active_q <= 1'b1;
+
+        if (tail_in && !tail_out) tails_q <= tails_q + 1'b1;
+        else if (tail_out && !tail_in) tails_q <= tails_q - 1'b1;
+      end
+    end
+
+    assign vc_active[vc]    = active_q;
+    assign vc_tail_held[vc] = (tails_q != '0);
+
+`ifndef SYNTHESIS
+    logic open_q;
+
+    // Packet framing as written into the buffer
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) open_q <= 1'b0;
+      else if (push[vc]) open_q <= !in_ctl.tail;
+    end
+
+    a_no_write_full :
+    assert property (@(posedge clk) disable iff (!rst_n) push[vc] |-> count_q < count_t'(Depth));
+    a_no_pop_empty :
+    assert property (@(posedge clk) disable iff (!rst_n) pop[vc] |-> vc_valid[vc]);
+    a_body_has_head :
+    assert property (@(posedge clk) disable iff (!rst_n) push[vc] && !in_ctl.head |-> open_q);
+    a_head_starts_packet :
+    assert property (@(posedge clk) disable iff (!rst_n) push[vc] && in_ctl.head |-> !open_q);
+    a_pop_active :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop[vc] |-> active_q || (vc_head[vc] && vc_alloc_grant[vc]));
+    a_grant_idle_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        vc_alloc_grant[vc] |-> vc_head[vc] && !active_q);
+    a_one_tail :
+    assert property (@(posedge clk) disable iff (!rst_n) tails_q <= count_t'(1));
+`endif
+  end
+
+  // Switch traversal register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sw_ctl  <= '0;
+      sw_port <= PortLocal;
+    end else begin
+      sw_ctl <= '0;
+      if (sw_grant_valid) begin
+        sw_ctl.valid <= 1'b1;
+        sw_ctl.vc    <= sw_grant_vc;
+        sw_ctl.head  <= vc_head[sw_grant_vc];
+        sw_ctl.tail  <= vc_tail[sw_grant_vc];
+        sw_port      <= vc_route[sw_grant_vc];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sw_grant_valid) sw_payload <= st_payload[sw_grant_vc];
+  end
+
+  // Credit return
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) credit_out <= '0;
+    else credit_out <= pop;
+  end
+
+endmodule
