@@ -1,0 +1,2 @@
+-f rtl/gx_router.f
+rtl/mesh/gx_mesh.sv
