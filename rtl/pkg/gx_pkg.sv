@@ -204,6 +204,36 @@ package gx_pkg;
 
   localparam int unsigned HeadWidth = $bits(gx_head_t);
 
+  // Address region, in 4 KB pages
+  localparam int unsigned PageWidth = AddrWidth - 12;
+  localparam int unsigned NodeWidth = 4;
+
+  typedef struct packed {
+    logic                 enable;
+    logic [NodeWidth-1:0] target;
+    logic [PageWidth-1:0] base;
+    logic [PageWidth-1:0] limit;
+  } gx_region_t;
+
+  // Error log events, kinds as in the register map
+  typedef enum logic [2:0] {
+    ErrNone      = 3'd0,
+    ErrDecode    = 3'd1,
+    ErrSlverr    = 3'd2,
+    ErrDecerr    = 3'd3,
+    ErrUnknownId = 3'd4,
+    ErrExokay    = 3'd5
+  } gx_err_kind_e;
+
+  typedef struct packed {
+    logic                 valid;
+    gx_err_kind_e         kind;
+    logic [NodeWidth-1:0] node;
+    logic                 write;
+    logic                 crit;
+    logic [AddrWidth-1:0] addr;
+  } gx_err_t;
+
   // Dimension-ordered XY route from (x, y) to (dst_x, dst_y)
   function automatic gx_port_e gx_xy_route(gx_coord_t x, gx_coord_t y, gx_coord_t dst_x,
                                            gx_coord_t dst_y);

@@ -1,0 +1,139 @@
+Tile
+====
+
+A tile is everything at one node besides its router: the initiator network
+interface with its reorder buffer, the target network interface, the local
+link that joins both to the router, and the two width and clock converters
+of the node's AXI ports. ``gx_tile`` instantiates them, and ``gx_noc``
+instantiates one tile per node beside the mesh and the configuration unit.
+This document fixes the boundaries between those units. What is seen at the
+top-level ports is in the interface specification, the router in the router
+specification and the reorder buffer in its own document.
+
+Every unit in a tile runs on the mesh clock and reset, except the endpoint
+halves of the converters. Inside the tile the AXI channels are at the flit
+width, as the 256-bit (large build) or 128-bit (small build) bundles of
+``gx_axi_pkg``. They are passed to every unit as the type parameters
+``axi_req_t`` and ``axi_rsp_t``.
+
+Packet streams
+--------------
+
+The initiator and the target each hand their packets to the local link as
+two flit streams, index 0 for the critical VC and index 1 for the bulk VC.
+The initiator's streams carry VC 0 and 1, the target's carry VC 2 and 3.
+
+==================  ====  ================================  ===========================================
+signal              dir   type                              meaning
+==================  ====  ================================  ===========================================
+``inj_valid[c]``    out   1                                 a flit of class ``c`` is presented
+``inj_ctl[c]``      out   ``gx_flit_ctl_t``                 its control, ``valid`` equal to
+                                                            ``inj_valid[c]`` and the VC filled in
+``inj_payload[c]``  out   ``PayloadWidth``                  its payload
+``inj_ready[c]``    in    1                                 the flit is taken in this cycle
+==================  ====  ================================  ===========================================
+
+A stream presents whole packets. Once a head has been presented, the rest
+of its packet follows in consecutive cycles whenever ``inj_ready`` allows,
+so a stream never bubbles inside a packet. ``inj_valid`` and the flit stay
+stable until ``inj_ready``, and never depend on ``inj_ready``. ``inj_ready``
+may depend on ``inj_valid`` in the same cycle. The presented flit comes from
+a register of the interface, because the local link passes it to the
+router's local input in the same cycle.
+
+The head of a read request is presented in the cycle after the AR
+handshake, and the router writes it into its local input buffer at the end
+of that cycle. That is the NI stage of the zero-load budget.
+
+Local link
+----------
+
+``gx_local_link`` joins the four streams to the router's local input and
+steers the router's local output.
+
+Injection. The local link keeps one credit counter per VC for the router's
+local input (0 to ``VcDepth``, reset to ``VcDepth``) and sends at most one
+flit a cycle. A flit is sent only with a credit, and a head only when the
+counter of its VC is full (atomic reallocation, as the router specification
+requires of whatever drives the local input). Among the streams that may
+send, it grants in this order:
+
+1. a critical flit (VC 0 or 2), round robin between the two;
+2. the bulk packet in progress, if there is one and it can send;
+3. a new bulk head, but a VC 1 head only when no VC 3 packet is in progress
+   on the link, and a VC 3 head when no VC 1 packet is in progress or the VC 1
+   packet in progress has no credit in this cycle.
+
+So two bulk packets do not share the injection link flit by flit while both
+can move, but a stalled request never holds back a response. If both bulk
+packets are in progress, VC 3 goes first. The anchor requests that the
+router returns on its local input are ignored, because the interfaces hold
+whole packets.
+
+Ejection. The router's local output flits on VC 0 and 1 go to the target
+and those on VC 2 and 3 to the reorder buffer, with no register in between.
+The credit returned to the router is the OR of the credits that the target
+(bits 0 and 1) and the reorder buffer (bits 2 and 3) raise.
+
+Initiator ports
+---------------
+
+``gx_initiator #(Cfg, MyX, MyY, axi_req_t, axi_rsp_t)`` has these groups of
+ports besides ``clk`` and ``rst_n``:
+
+==============================  ==============================================
+group                           signals
+==============================  ==============================================
+AXI slave at the flit width     ``axi_req`` (in, ``axi_req_t``) and ``axi_rsp``
+                                (out, ``axi_rsp_t``)
+class                           ``ar_crit``, ``aw_crit`` (in), the class of
+                                the AR and AW now presented
+region table                    ``regions`` (in, ``gx_region_t [NumRegions]``)
+timestamp                       ``timestamp`` (in, 16 bits)
+reorder buffer                  the ROB's ``rd_req_*`` and ``wr_req_*``
+                                (driven), and its ``r_*`` and ``b_*`` channels
+                                (taken and mapped back to the AXI ID)
+packet streams                  ``inj_*[2]`` as above, VC 0 and 1
+error events                    ``err`` (out, ``gx_err_t``), a one-cycle
+                                event per unmapped burst (kind 1)
+==============================  ==============================================
+
+Until the QoS regulator is built, ``ar_crit`` and ``aw_crit`` are tied low
+in the tile, so every transaction is bulk.
+
+Target ports
+------------
+
+``gx_target #(Cfg, MyX, MyY, axi_req_t, axi_rsp_t)`` has these groups of
+ports besides ``clk`` and ``rst_n``:
+
+==============================  ==============================================
+group                           signals
+==============================  ==============================================
+ejected requests                ``ej_ctl`` (in, ``gx_flit_ctl_t``, VC 0 and 1
+                                only), ``ej_payload`` (in), ``ej_credit`` (out,
+                                ``NumVcs`` bits, only bits 0 and 1 used)
+AXI master at the flit width    ``axi_req`` (out, ``axi_req_t``) and ``axi_rsp``
+                                (in, ``axi_rsp_t``)
+timestamp                       ``timestamp`` (in, 16 bits)
+packet streams                  ``inj_*[2]`` as above, VC 2 and 3
+error events                    ``err`` (out, ``gx_err_t``), a one-cycle
+                                event per SLVERR, DECERR, EXOKAY or unknown ID
+==============================  ==============================================
+
+The ejection port is a downstream buffer of ``VcDepth`` flits per VC in the
+router's sense. The target raises one credit per flit that leaves its
+ejection buffer. The head of a read request is in that buffer at the start
+of the cycle after it crossed the link, and ARVALID rises at the start of
+the cycle after that, which is the target's one cycle in the zero-load
+budget.
+
+Configuration wires
+-------------------
+
+The configuration unit drives every tile with registered, quasi-static
+values: the region table (``gx_region_t``), the anchor enables of each
+router port and the anchor timeout. A mesh-wide ``timestamp`` counter runs
+from the mesh reset and is distributed to every tile, so all heads are
+stamped against the same count. Error events from every tile go back to the
+configuration unit, which logs the first one and counts them all.
