@@ -1,0 +1,184 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had no part in
+it and saw only the requirements and the plan. They worked concrete cases
+through it, recomputed its budgets and reported only faults they could show
+with a failing case. Rows R1 to R11 are the result, and the architecture
+carries every fix. A second review of the network interface plan found S1 to
+S6, and the specification adopts the rule given in each row. The last column
+names the test or run that covers the row, and "not yet covered" where that
+test does not exist yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 32 32 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - R1
+     - critical
+     - Sources each holding a bulk return-ID entry of one target while they
+       wait for the later pieces of a long write use up the table. The
+       first piece of one more source then sits at the head of VC 1 and
+       blocks the later pieces that would free the entries.
+     - Each class share of each table has at least ``MeshX * MeshY``
+       entries, because a source has at most one partly delivered burst
+       per class at a target.
+     - not yet covered
+   * - R2
+     - critical
+     - A target streaming W for a bulk write whose flits are still crawling
+       through a loaded mesh makes a later critical write wait behind it,
+       which no per-hop term of the bound accounts for.
+     - Every write packet is staged whole at the target before its AW, in
+       a write staging RAM with a critical share.
+     - not yet covered
+   * - R3
+     - major
+     - The request head had no local ID, so two writes of one manager ID
+       to one address reached the subordinate under different IDs and
+       could be reordered.
+     - Every request head carries the local ID and the message type, which
+       gives the direction.
+     - not yet covered
+   * - R4
+     - major
+     - The RAMs stored only data, so a partial-strobe write lost its
+       strobes in staging and an SLVERR beat came back as OKAY.
+     - Every RAM stores WSTRB or the per-beat RRESP beside the data.
+     - not yet covered
+   * - R5
+     - minor
+     - The paper's pseudocode sends nothing in the round that sets the
+       anchor, so a ready flit waits a cycle at every anchoring hop.
+     - The anchoring round also forwards a flit, and the architecture
+       states this departure from "A link scheduler for network on chip",
+       section 2.2.
+     - not yet covered (the link scheduler carries a work-conservation
+       assertion, but no landed test runs it)
+   * - R6
+     - critical
+     - In the small build a wrapping burst from a 512-bit port splits into
+       packets of 4, 16, 16, 16 and 12 beats. The first takes the last free
+       ROB slots, R starts the burst, and the second packet never gets 16
+       slots because other IDs' data cannot leave while R is committed.
+     - A split burst holds a floor of 16 slots from its first packet to its
+       last, and its later packets reuse the slots its own beats free.
+     - not yet covered
+   * - R7
+     - critical
+     - Writing a zero rate left a critical packet that was already waiting
+       for tokens stranded for ever, since it is never demoted. A depth
+       below one packet's charge did the same.
+     - A zero rate releases the waiting packets without metering, and the
+       depth acts as at least 18 flits.
+     - not yet covered
+   * - R8
+     - critical
+     - Flushing a converter FIFO on the other side's reset withdrew an
+       AWVALID that the subordinate had not yet taken, after it had taken
+       two W beats, so the next write picked up orphan beats.
+     - A presented transfer stays until its handshake. A flush drops only
+       entries not yet presented, and a presented AW or AR counts as
+       issued.
+     - not yet covered
+   * - R9
+     - major
+     - Counting hops as links, the zero-load AR limit is ``2H + 5 = 2R +
+       3``, and the plan gave ``2R + 4``. A same-clock test build at the
+       flit width would also have hidden a register in the AR path of a
+       width-converting port.
+     - The head is written into the router's local buffer at the end of
+       the NI stage. The same-clock build keeps the port widths, and the
+       converter adds no register on AR or AW for a same-clock port.
+     - not yet covered
+   * - R10
+     - major
+     - An initiator's write and the local target's response started on the
+       local link together and alternated flit by flit until the anchors
+       reached the source, so about one 17-flit packet in five took more
+       than 19 cycles.
+     - Two bulk packets do not share the injection link flit by flit (as
+       amended by S1).
+     - not yet covered
+   * - R11
+     - major
+     - With 64 response staging slots, bulk reads at one target were capped
+       near ``48 / (L + 25)`` beats per cycle, so above about 35 cycles of
+       subordinate latency the target rather than the DDR port set the read
+       rate.
+     - 128 response staging slots in the large build, and the architecture
+       states the subordinate latency this covers (about 100 cycles).
+     - not yet covered
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 32 32 22
+
+   * - id
+     - severity
+     - failing case
+     - rule adopted
+     - covered by
+   * - S1
+     - critical
+     - With the R10 rule, a bulk write packet on VC 1 that has no credit
+       keeps VC 3 responses off the local link. Their staging slots are
+       never freed, and the target that the write waits for may be waiting
+       for exactly those slots, so the node deadlocks.
+     - A VC 3 head may start when the VC 1 packet in progress has no
+       credit, and VC 3 goes first while both are in progress. Only VC 1
+       waits for VC 3 to finish.
+     - not yet covered
+   * - S2
+     - critical
+     - With one return-ID table per class for both directions, partly
+       delivered writes can take every entry, so a read waits, and the
+       later pieces of those writes queue behind it on VC 1.
+     - Separate read and write tables, each with at least ``MeshX *
+       MeshY`` entries per class.
+     - not yet covered
+   * - S3
+     - critical
+     - A W beat accepted or presented before its AW can be left behind by
+       a mesh reset flush, so the subordinate holds W data with no address
+       and pairs it with the next write.
+     - The initiator accepts a W beat only after its AW, and the target
+       presents a W beat only after presenting its AW.
+     - not yet covered
+   * - S4
+     - major
+     - The bound counted only flows that share a link with the packet
+       itself. A packet ahead on the same VC can be held up by flows the
+       measured packet never meets, and the credit return before a VC is
+       reallocated was missing.
+     - The bound takes the transitive set of flows that share links, and
+       adds the credit loop for every VC reallocation.
+     - not yet covered
+   * - S5
+     - major
+     - A critical write can wait behind any number of bulk W bursts at the
+       target, which the bound did not include.
+     - The target presents a bulk AW only when no earlier W burst is
+       unfinished, and the bound adds one complete bulk W burst, with its
+       WREADY stalls, to every critical write.
+     - not yet covered
+   * - S6
+     - critical
+     - During an asynchronous FIFO flush, a write pointer that jumps to
+       zero can reach the live side before the flush does, and a torn or
+       stale pointer then shows an old entry as new.
+     - The reset indication is synchronized into the live domain, where it
+       gates empty and full, and the pointers cross through at least one
+       synchronizer stage more, so the gate always closes first.
+     - not yet covered

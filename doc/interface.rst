@@ -1,0 +1,853 @@
+Interface
+=========
+
+This is what the outside world sees of ``gx_noc``: its ports, what appears
+at them, and its registers. The rules here are what the reference model and
+the top-level tests check. How the inside works is in the architecture
+document, and the router's own behaviour in the router specification.
+
+Every node ``n`` has an initiator port, an AXI4 slave port to which a
+manager (a CPU cluster, the accelerator, the safety island) connects, and a
+target port, an AXI4 master port that drives a subordinate (a DDR
+controller, an SRAM, a peripheral bridge). A manager's request is decoded
+against the region table, split into packets, carried over the mesh and
+presented at the target port of the node that owns the region. The
+responses travel back and leave the initiator port in AXI order. One APB4
+slave port on the mesh clock holds the registers, and one interrupt output
+reports errors.
+
+Parameters and builds
+---------------------
+
+==============  ==========  ==================================================
+parameter       kind        meaning
+==============  ==========  ==================================================
+``Cfg``         gx_cfg_t    the build, ``GxCfgLarge`` or ``GxCfgSmall`` from
+                            ``gx_pkg``, or their same-clock variants
+``axi_req_t``   type        AXI request struct (manager to subordinate)
+``axi_rsp_t``   type        AXI response struct (subordinate to manager)
+==============  ==========  ==================================================
+
+``NumNodes`` below is ``Cfg.MeshX * Cfg.MeshY``. Node ``n`` sits at
+``x = n % MeshX``, ``y = n / MeshX``, as in the router specification.
+
+Each port has its own data width and clocking, fixed by the build. Widths
+are in bits. "async" means the port has its own clock, unrelated to the
+mesh clock, and "mesh" means the port runs on the mesh clock. The same-clock
+variants (``GxCfgLargeSameClk``, ``GxCfgSmallSameClk``) keep every width and
+put every port on the mesh clock. They are used only by tests.
+
+Large build (4 x 4 mesh, 256-bit flits):
+
+======  ===============  ==============  ===============  ==============
+node    initiator width  initiator clk   target width     target clk
+======  ===============  ==============  ===============  ==============
+0       64               async           64               mesh
+1       128              mesh            128              async
+2       256              async           256              mesh
+3       512              mesh            512              async
+4       256              mesh            256              async
+5       256              async           256              mesh
+6       256              mesh            256              async
+7       256              async           256              mesh
+8       256              async           256              mesh
+9       256              mesh            256              async
+10      256              async           256              mesh
+11      256              mesh            256              async
+12      64               mesh            512              async
+13      128              async           256              mesh
+14      256              mesh            256              async
+15      512              async           256              mesh
+======  ===============  ==============  ===============  ==============
+
+Small build (2 x 2 mesh, 128-bit flits):
+
+======  ===============  ==============  ===============  ==============
+node    initiator width  initiator clk   target width     target clk
+======  ===============  ==============  ===============  ==============
+0       64               mesh            256              async
+1       128              async           512              mesh
+2       256              async           128              mesh
+3       512              mesh            64               async
+======  ===============  ==============  ===============  ==============
+
+Ports
+-----
+
+Arrays are indexed by node. On a port that the build puts on the mesh
+clock, the port's clock input is unused, and its reset still resets the
+endpoint side of that port.
+
+=================  ===  =================================  ================================================
+port               dir  type or width                      meaning
+=================  ===  =================================  ================================================
+``clk``            in   1                                  mesh clock, also the APB clock
+``rst_n``          in   1                                  mesh reset, active low, asynchronous assertion
+``init_clk``       in   ``[NumNodes]``                     initiator port clock (unused and tied to ``clk``
+                                                           on a mesh-clock port)
+``init_rst_n``     in   ``[NumNodes]``                     initiator port reset, active low
+``init_req``       in   ``axi_req_t [NumNodes]``           AXI requests from the managers
+``init_rsp``       out  ``axi_rsp_t [NumNodes]``           AXI responses to the managers
+``tgt_clk``        in   ``[NumNodes]``                     target port clock (unused and tied to ``clk`` on
+                                                           a mesh-clock port)
+``tgt_rst_n``      in   ``[NumNodes]``                     target port reset, active low
+``tgt_req``        out  ``axi_req_t [NumNodes]``           AXI requests to the subordinates
+``tgt_rsp``        in   ``axi_rsp_t [NumNodes]``           AXI responses from the subordinates
+``apb_psel``       in   1                                  APB4 select
+``apb_penable``    in   1                                  APB4 enable
+``apb_pwrite``     in   1                                  APB4 write
+``apb_paddr``      in   12                                 APB4 byte address
+``apb_pwdata``     in   32                                 APB4 write data
+``apb_pstrb``      in   4                                  APB4 write strobes
+``apb_pprot``      in   3                                  APB4 protection, ignored
+``apb_prdata``     out  32                                 APB4 read data
+``apb_pready``     out  1                                  APB4 ready
+``apb_pslverr``    out  1                                  APB4 error
+``irq``            out  1                                  interrupt, active high, level, on ``clk``
+=================  ===  =================================  ================================================
+
+Every reset input may be asserted at any time, asynchronously. Each is
+released through a two-stage reset synchronizer in its own clock domain, so
+the logic behind it leaves reset on the second rising edge of that clock
+after the input rises.
+
+AXI structs
+~~~~~~~~~~~
+
+The two structs are type parameters, so the integrator (and the testbench)
+defines them. ``gx_noc`` reads and drives the members by name, so the names
+and widths below must be exactly these. Member order is free. The signals
+AxREGION, AxUSER, WUSER, RUSER and BUSER are not used and must not be
+members.
+
+The data width is that of the build's widest port, which is 512 bits in both
+shipped builds, so both builds take the same struct types. A narrower port
+uses the low byte lanes. Its higher data and strobe bits are ignored on
+inputs and driven to zero on outputs.
+
+``axi_req_t``:
+
+=========================  ======  ======================================
+member                     width   AXI signal
+=========================  ======  ======================================
+``aw.id``                  8       AWID (``Cfg.AxiIdWidth``)
+``aw.addr``                40      AWADDR (``AddrWidth``)
+``aw.len``                 8       AWLEN
+``aw.size``                3       AWSIZE
+``aw.burst``               2       AWBURST
+``aw.lock``                1       AWLOCK
+``aw.cache``               4       AWCACHE
+``aw.prot``                3       AWPROT
+``aw.qos``                 4       AWQOS
+``aw_valid``               1       AWVALID
+``w.data``                 512     WDATA
+``w.strb``                 64      WSTRB
+``w.last``                 1       WLAST
+``w_valid``                1       WVALID
+``b_ready``                1       BREADY
+``ar.id`` .. ``ar.qos``    as aw   ARID .. ARQOS, same members as ``aw``
+``ar_valid``               1       ARVALID
+``r_ready``                1       RREADY
+=========================  ======  ======================================
+
+``axi_rsp_t``:
+
+=========================  ======  ======================================
+member                     width   AXI signal
+=========================  ======  ======================================
+``aw_ready``               1       AWREADY
+``w_ready``                1       WREADY
+``b_valid``                1       BVALID
+``b.id``                   8       BID
+``b.resp``                 2       BRESP
+``ar_ready``               1       ARREADY
+``r_valid``                1       RVALID
+``r.id``                   8       RID
+``r.data``                 512     RDATA
+``r.resp``                 2       RRESP
+``r.last``                 1       RLAST
+=========================  ======  ======================================
+
+Both ports follow AXI4. A VALID, once raised, stays high with a stable
+payload until its handshake, on both sides of every port and through every
+reset of the other side.
+
+Initiator port
+--------------
+
+IDs and limits
+~~~~~~~~~~~~~~
+
+A manager may use any ``Cfg.AxiIdWidth``-bit ID (8 bits). At most
+``NumIds`` (16) distinct IDs can be in flight per direction at one port. An
+ID is in flight from the handshake of its first outstanding AR (or AW) to
+the handshake of the last response of its last outstanding transaction. A
+request that would bring a seventeenth distinct ID into flight is held
+(ARREADY or AWREADY low) until an ID leaves, and the requests behind it on
+that channel wait with it. Responses carry the ID of their request.
+
+The other limits of one port are the read tags (``ReadTags``, 64 read
+packets in flight), the write tags (``WriteTags``, 64 write bursts in
+flight), the reorder buffer (``RobSlots`` flit-width beats) and the write
+staging (``InitWrStageSlots`` flit-width beats). When any of them is used
+up, the port holds ARREADY, AWREADY or WREADY low. It never refuses a
+request and never loses one. Their critical reserves are given in the
+reorder buffer specification.
+
+A request whose ID has transactions outstanding in the other class (see
+`QoS and the critical class`_) is held until those transactions have
+completed, together with the requests behind it on that channel.
+
+Requests of one channel leave the initiator in the order they were
+accepted. A bulk request accepted after a critical one that waits for
+regulator tokens waits too.
+
+Write data
+~~~~~~~~~~
+
+The port raises WREADY for a beat only once the AW of that beat's burst has
+been accepted. A manager that drives W ahead of AW is legal and is simply
+held. W beats are taken in AW order, as AXI4 requires.
+
+Responses
+~~~~~~~~~
+
+R and B follow AXI4 ordering: responses of one ID, per direction, leave in
+the order of their requests, and responses of different IDs in any order.
+The R beats of one burst leave back to back, never interleaved with beats of
+another burst, although RVALID may drop between them. RLAST is set on the
+last beat, and every read returns exactly AxLEN + 1 beats. BREADY and
+RREADY may be held low for any time. The port never drops or repeats a
+response.
+
+Address map
+-----------
+
+The region table has ``NumRegions`` entries (16 in the large build, 8 in the
+small). Region ``k`` maps the 4 KB pages ``REGION_BASE(k)`` to
+``REGION_LIMIT(k)``, limit included, to the target port of node
+``REGION_CTRL(k).TARGET``. A request matches region ``k`` when the region is
+enabled and ``BASE <= AxADDR[39:12] <= LIMIT``. A region whose limit is
+below its base matches nothing. When several regions match, the lowest index
+wins. An AXI burst never crosses a 4 KB boundary, so the start address
+decides the whole burst. Local to local is allowed: a region may point at
+the target port of the requesting node.
+
+A request that matches no region is unmapped. It never enters the network,
+takes no regulator tokens and reaches no subordinate. A read returns AxLEN +
+1 beats of zero data with RRESP DECERR. For a write, the port accepts all
+its W beats, drops them and returns BRESP DECERR after the last one. Both
+keep their place in the per-ID order, and both are logged (kind 1 in
+``ERR_INFO``).
+
+Burst splitting
+---------------
+
+A burst is carried as one or more packets, which we call pieces. Every
+piece reaches the target port as one AXI burst, and the pieces of one burst
+all go to one target, in order.
+
+Let ``z`` be the manager's beat size (``2**AxSIZE`` bytes), ``F`` the flit
+width in bytes (32 large, 16 small) and ``T`` the target port width in
+bytes. The network carries beats of ``zn = min(z, F)`` bytes. The target
+port carries beats of ``zt = min(zn, T)`` bytes. No converter ever merges
+two beats into one. A beat is split only when it is wider than the path it
+enters.
+
+=====  ==================================================================
+burst  pieces
+=====  ==================================================================
+INCR   The burst covers bytes ``[A, E)`` with ``E = align(A, z) + N*z``
+       for ``N = AxLEN + 1`` beats. Counted in ``zn``-byte network beats
+       from ``align(A, zn)``, piece ``k`` holds network beats ``16k`` to
+       ``16k + 15`` (fewer in the last piece) and the burst's bytes in
+       them. Its address is ``A`` for the first piece and
+       ``align(A, zn) + 16*k*zn`` for the others.
+WRAP   The burst is first cut at the wrap boundary into two segments,
+       ``[A, W0 + N*z)`` and ``[W0, A)``, where ``W0 = align(A, N*z)``
+       (only one segment when ``A = W0``). Each segment is then cut into
+       pieces of at most 16 network beats from its start, like INCR.
+FIXED  When ``z <= min(F, T)``, pieces of at most 16 beats, each presented
+       as FIXED with the manager's address and AxSIZE. Otherwise every
+       manager beat is a piece of its own, covering ``[A, align(A, z) +
+       z)``, presented as INCR.
+=====  ==================================================================
+
+``align(a, s)`` is ``a`` rounded down to a multiple of ``s``. A piece never
+holds more than 16 network beats and never crosses a 4 KB boundary.
+
+At the target port an INCR piece over bytes ``[a, e)`` appears as AxADDR
+``a``, AxBURST INCR, AxSIZE ``log2(zt)`` and AxLEN ``(e - align(a, zt)) / zt
+- 1``. AxCACHE, AxPROT and AxQOS are the manager's, AxLOCK is zero, and
+AxID is described under `Target port`_.
+
+Two examples from the large build:
+
+* A 512-bit manager writes INCR, AxLEN 15, AxSIZE 6, at 0x1000, to the
+  64-bit target port of node 0. The network carries 32 beats of 32 bytes in
+  two pieces. The target port shows AW 0x1000, AxSIZE 3, AxLEN 63, then AW
+  0x1200, AxSIZE 3, AxLEN 63.
+* A 64-bit manager reads WRAP, AxLEN 3, AxSIZE 3, at 0x2018. The segments
+  are ``[0x2018, 0x2020)`` and ``[0x2000, 0x2018)``, so a 256-bit target
+  port shows AR 0x2018 AxLEN 0 and AR 0x2000 AxLEN 2, both AxSIZE 3. The
+  manager gets its four beats in wrap order (0x2018, 0x2000, 0x2008,
+  0x2010).
+
+In the small build a 512-bit manager's WRAP, AxLEN 15, at window offset
+0x3C0 becomes pieces of 4, 16, 16, 16 and 12 network beats.
+
+Data lanes follow the AXI rule at every width: the byte at address ``x``
+travels on lane ``x mod W`` of a ``W``-byte bus. WSTRB at the target port
+is the manager's strobe of each byte, and lanes outside a beat's bytes have
+strobe zero. On reads the lanes outside the bytes of a beat carry
+unspecified data, and the model must not compare them.
+
+Each manager read beat gets the most severe RRESP of the target port beats
+that carried its bytes (DECERR over SLVERR over OKAY).
+
+Target port
+-----------
+
+IDs
+~~~
+
+Every target keeps four return-ID tables, one per direction and class, of
+``RetIdShare`` entries each (16 large, 4 small, which is ``MeshX * MeshY``).
+An entry stands for one (source node, manager ID) pair with transactions in
+flight at this target, in one direction and class. AxID at the target port
+is the entry number, ``class * RetIdShare + entry``, with class 0 for bulk
+and 1 for critical, and the higher ID bits zero. So the port uses IDs 0 to
+31 in the large build and 0 to 7 in the small, and critical transactions use
+the upper half. A pair with nothing in flight takes the lowest free entry of
+its table. All transactions of one pair that are in flight at the same time
+use the same ID.
+
+The subordinate may return responses of different IDs in any order and may
+interleave R beats of different IDs. A response whose ID has nothing
+outstanding is dropped and logged (kind 4).
+
+When a request finds no entry for its pair and no free entry in its table,
+it waits inside the network on its VC until one is freed. This stalls the
+requests behind it on that VC, and never those of the other class.
+
+Request order and priority
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* AR and AW are independent. Within a class, pieces are presented in the
+  order they arrived from the network.
+* A waiting critical AR or AW is presented before a waiting bulk one. An AR
+  or AW already presented is never withdrawn.
+* A W beat is presented only once its AW has been presented. The port never
+  waits for AWREADY before raising WVALID.
+* A bulk AW is presented only when every earlier W burst is complete. A
+  critical AW may be presented while one bulk W burst is still running, and
+  its W beats then follow that burst.
+* Every write piece is staged whole before its AW, so once WVALID rises the
+  port presents the beats of the burst back to back.
+* RREADY and BREADY are high whenever the port is out of reset. Room for
+  every response is reserved before a request is presented.
+
+Write responses
+~~~~~~~~~~~~~~~
+
+The manager gets one BRESP per burst. When a write was split, the target
+waits for the BRESP of every piece and returns the most severe: DECERR over
+SLVERR over OKAY. EXOKAY from a subordinate counts as OKAY and is logged
+(kind 5).
+
+Packets and VCs
+---------------
+
+==============  ======  ==============  ==================================
+packet          VC      flits           carries
+==============  ======  ==============  ==================================
+read request    0 or 1  1               head
+write request   0 or 1  1 + beats       head, W data with WSTRB
+read response   2 or 3  1 + beats       head, R data with per-beat RRESP
+write response  2 or 3  1               head with BRESP
+==============  ======  ==============  ==================================
+
+VC 0 carries critical requests, VC 1 bulk requests, VC 2 critical responses
+and VC 3 bulk responses. A response uses the class of its request. A data
+flit carries one network beat. Its payload holds the data on its byte lanes
+and a sideband of ``FlitWidth/8`` bits, which is WSTRB for write data and
+RRESP in the low two bits for read data. The head flit holds ``gx_head_t``
+in the low 108 bits of its data:
+
+=================  ========  ============================================
+field              bits      meaning
+=================  ========  ============================================
+``addr``           107:68    piece start address (requests)
+``size``           67:65     ``log2(zn)``, the network beat size
+``burst``          64:63     INCR or FIXED, as presented at the target
+``cache``          62:59     AxCACHE
+``prot``           58:56     AxPROT
+``qos``            55:52     AxQOS
+``split_first``    51        first piece of its burst
+``split_last``     50        last piece of its burst
+``resp``           49:48     BRESP of a write response, the most severe
+                             RRESP of a read response, zero on requests
+``timestamp``      47:32     mesh cycle in which the packet became ready
+                             to inject (see `Worst latency capture`_)
+``beats_m1``       31:28     data flits minus one (zero for one-flit
+                             packets)
+``tag``            27:22     initiator's read or write tag
+``local_id``       21:18     initiator's local ID for the manager ID
+``crit``           17        critical class
+``msg``            16:15     0 read request, 1 write request, 2 read
+                             response, 3 write response
+``src_x``          14:12     source node x
+``src_y``          11:9      source node y
+``dst_x``          8:6       destination node x
+``dst_y``          5:3       destination node y
+``port``           2:0       output port at the router about to receive
+                             the head (lookahead route)
+=================  ========  ============================================
+
+A one-beat burst, or one that is not split, has both ``split_first`` and
+``split_last`` set. A read response copies ``tag``, ``local_id``, ``crit``
+and the split flags of its request and swaps the coordinates. The one write
+response of a burst does the same with both split flags set.
+
+The initiator drives VC 0 and VC 1 and the target drives VC 2 and VC 3 on
+the local injection link. A new packet starts on VC ``v`` only when all
+``VcDepth`` credits of ``v`` are back, and no flit is sent without a credit.
+Critical flits take the link first, alternating between VC 0 and VC 2. For
+the bulk VCs:
+
+* A VC 1 head starts only when no VC 3 packet is in progress.
+* A VC 3 head starts when no VC 1 packet is in progress, or when the VC 1
+  packet in progress has no credit in that cycle.
+* While both are in progress, VC 3 goes first and VC 1 takes the cycles in
+  which VC 3 has no flit or no credit.
+
+Responses therefore never wait for a request packet that cannot move, and
+two bulk packets share the link only while the request is stalled.
+
+Ordering
+--------
+
+The table gives the outcome wherever two requests meet on one address or
+one resource. "Performed" means the subordinate has taken the transfer.
+Subordinates are assumed to follow AXI4, in particular to keep the order of
+same-ID transactions and to return BRESP only once the write is visible to
+later accesses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - outcome
+   * - one port, one ID, one direction
+     - Responses return in request order. Transactions to one target are
+       performed in request order. Transactions to different targets are
+       performed in any order.
+   * - one port, one ID, two writes to one address
+     - Performed in order, so the later write's bytes stay.
+   * - one port, one ID, write then read of one address, the read issued
+       before the write's BRESP
+     - The order is free. Each byte reads old or new data.
+   * - one port, one ID, read then write of one address, the write issued
+       before the read's last beat
+     - The order is free. Each byte reads old or new data.
+   * - any access issued after the BRESP of a write to the same address,
+       from any port
+     - It sees that write's data, or newer data.
+   * - one port, different IDs
+     - The order is free, both for responses and at the subordinates.
+   * - two ports writing one address, neither waiting for the other's
+       BRESP
+     - The order is free. Each byte ends with the value of whichever write
+       its subordinate performed last.
+   * - two ports, one reading and one writing one address
+     - The order is free. Each byte reads old or new data.
+   * - the pieces of one split burst
+     - Performed in order at one target under one ID. A burst is not
+       atomic: another port may see some pieces performed and others not.
+   * - a critical and a bulk request at one target
+     - A waiting critical AR or AW is presented first. One ID never has
+       both classes in flight, so this changes no order that AXI defines.
+   * - a read and a write at one target
+     - AR and AW are independent. The order is free.
+   * - requests from many ports with one target's return-ID table full
+     - The later request waits in the network on its VC until an entry is
+       freed. Nothing is dropped or answered early.
+   * - an unmapped and a mapped request of one ID
+     - DECERR keeps its place in the per-ID order.
+   * - a request accepted while a region register is being written
+     - Decoded with either the old or the new setting, the same one for
+       every piece (see `Configuration changes`_).
+
+Errors
+------
+
+============================  ==============================================
+event                         response at the initiator port
+============================  ==============================================
+unmapped address              DECERR, zero read data, W beats dropped
+subordinate SLVERR            passed through, per beat on R
+subordinate DECERR            passed through, per beat on R
+split write                   one BRESP, most severe of the pieces:
+                              DECERR over SLVERR over OKAY
+converted read beat           most severe RRESP of the beats that carried
+                              its bytes
+subordinate EXOKAY            OKAY
+reset of another domain       SLVERR (see `Resets`_)
+============================  ==============================================
+
+A read beat carries its own RRESP and the data the subordinate returned,
+even when other beats of the burst failed.
+
+Exclusive access
+----------------
+
+Exclusive access is not supported. AxLOCK is forwarded as zero, and an
+exclusive access is performed as a normal one. An exclusive read returns
+its data with OKAY, never EXOKAY, which tells the manager that exclusive
+access failed. Note that an exclusive write is performed too, and returns
+OKAY. A manager that goes on to an exclusive write after an OKAY on the
+exclusive read breaks its own atomicity.
+
+QoS and the critical class
+--------------------------
+
+The class of a burst is decided when its AR or AW is accepted. It is
+critical when the regulator rate of that initiator (``QOS_REG(n).RATE``) is
+not zero and AxQOS is at least ``QOS_THRESH(n).THRESH``. Otherwise it is
+bulk. Every piece of a burst has the class of the burst, and AxQOS is
+forwarded unchanged.
+
+Critical traffic is metered at injection by a token bucket per initiator.
+The bucket holds up to ``max(DEPTH, 18)`` flits and gains ``min(RATE,
+1024) / 1024`` flit in every mesh cycle. A critical packet is charged for
+its own flits and for the flits of its response, which is ``beats + 2`` for
+both reads and writes, at most 18. A packet waits until the bucket holds its
+charge and then takes it. Packets of one initiator take tokens in order. A
+waiting packet is never demoted to bulk. The bucket is full after reset. A
+write of ``RATE`` or ``DEPTH`` never raises the level but cuts it to the new
+depth.
+
+When ``RATE`` is written to zero, every new burst of that initiator is bulk,
+and the critical packets already waiting are released at once without
+tokens.
+
+Latency
+-------
+
+In the same-clock build at zero load, with the initiator's resources free
+and the regulator not involved (a bulk read), an AR handshake at the
+initiator port at clock edge 0 makes ARVALID at the target port first
+sampled high at edge ``2R + 3``, where ``R`` is the number of routers on the
+XY route (``R = H + 1`` for ``H`` links between routers). This holds for
+every port width. For a read from a node to its own target port it is edge
+5. The requirement is 2 cycles per hop plus at most 3 of injection and 2 of
+ejection, which is the same figure.
+
+The bound for critical packets is derived in the architecture document,
+section "Latency bound".
+
+Worst latency capture
+~~~~~~~~~~~~~~~~~~~~~
+
+The network latency of a packet is the mesh cycle in which its tail flit
+leaves the destination router on the local output, minus the head's
+timestamp, taken modulo 2\ :sup:`16`. The timestamp is the mesh cycle in
+which the packet became ready to inject: head complete, tags and slots held,
+all W beats staged, and for a critical packet its tokens taken. Every node
+counts mesh cycles from the same reset, so source and destination counters
+agree. At zero load a packet of ``n`` flits over ``H`` links has a latency
+of ``2H + n + 1``.
+
+For every node, ``LAT_CRIT(n)`` and ``LAT_BULK(n)`` keep the worst latency
+of the packets of that class that left the network at that node, both
+requests (to the target) and responses (to the initiator), with the source
+node and kind of that packet. A latency above 65,535 cycles cannot be
+measured.
+
+Resets
+------
+
+There are three kinds of reset domain: the mesh (``rst_n``, which also
+resets every register), each initiator port (``init_rst_n[n]``) and each
+target port (``tgt_rst_n[n]``). A port never accepts a transfer while the
+logic behind it is in reset, and never in the first two cycles of its clock
+after its reset input rises. Outputs of a port in reset are low: READY and
+VALID of both ports, ``apb_pready`` and ``irq``.
+
+Mesh reset alone
+~~~~~~~~~~~~~~~~
+
+All traffic inside the mesh is lost, and all registers return to their
+reset values, so every region is disabled afterwards.
+
+* Each initiator port holds ARREADY and AWREADY low. WREADY is high only for
+  W beats owed by AWs accepted before the reset, which are taken and
+  dropped. Every transaction outstanding at the reset is completed at the
+  port: each R beat not yet presented carries zero data and SLVERR (RLAST
+  on the burst's last beat), and each write not yet answered gets BRESP
+  SLVERR once all its W beats are in. Per-ID order is kept. A response
+  already presented when the reset came stays until its handshake with its
+  original contents.
+* Each target port completes a W burst in progress with beats of zero data
+  and zero WSTRB, up to WLAST. An AR or AW already presented stays until its
+  handshake and then counts as issued, so an AW presented with no W beats
+  sent yet gets all its beats this way. The port keeps RREADY and BREADY
+  high and drops the responses still owed by its subordinate, and presents
+  nothing new.
+
+A write answered with SLVERR by the reset may or may not have been
+performed, byte by byte. After ``rst_n`` is released, an initiator port
+accepts new requests once its owed completions have all been handshaken,
+and a target port presents new requests once every response owed by its
+subordinate has arrived. An access presented in the first cycle after the
+release is accepted later and completes normally. Because the region table
+is reset, it returns DECERR unless software has programmed the table first.
+An APB access in the first cycle after the release waits with ``apb_pready``
+low and then completes against the reset values.
+
+Initiator port reset alone
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The mesh keeps running. Requests of the port that were accepted but had not
+yet reached the initiator on the mesh side are dropped (at an asynchronous
+port they may still be in the clock-crossing FIFO), and so are W beats still
+in that FIFO. Every write burst whose AW has reached the initiator is
+completed: missing W beats are filled with zero WSTRB, so every piece reaches
+its target and completes there. Bytes of W beats that had not reached the
+initiator are not written. Reads in flight are performed and their data is
+discarded. Responses for the port are discarded until nothing of it is
+outstanding.
+
+The port accepts new requests once its reset has been released and every
+transaction outstanding at the reset has finished in the network. An access
+presented in the first cycle after the release waits for that and then
+completes normally.
+
+Target port reset alone
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The subordinate is assumed to be reset with its port. Every transaction
+outstanding at the port is answered with SLVERR: R beats not yet received
+carry zero data and SLVERR, beats received before the reset keep their data
+and RRESP, and writes get BRESP SLVERR (merged as usual with the other
+pieces of their burst). W beats not yet sent are dropped. Requests that
+reach the target while the port is in reset, or that were waiting there,
+are answered the same way at once, so the network never stalls on a port in
+reset.
+
+A request that reaches the target more than 4 mesh cycles plus 3 port
+cycles after ``tgt_rst_n`` is released is presented normally. One that
+arrives earlier gets either outcome. A request issued by a manager in the
+first cycle after the release reaches the target ``2R + 2`` cycles later at
+the earliest.
+
+Configuration changes
+---------------------
+
+A register write is in effect in every tile from the cycle after its APB
+access phase ends. The initiator decodes and classifies a request when it
+takes it from the port on the mesh side. At a mesh-clock port that is the
+cycle of the AR or AW handshake. At an asynchronous port it is a few cycles
+later, so a request handshaken shortly before the write may be decoded with
+either value. Software that needs a clean switch quiesces the managers
+concerned first.
+
+==========================  ====================================================
+setting                     traffic in flight
+==========================  ====================================================
+region table                Requests already decoded keep their target. Every
+                            piece of a burst uses the decode of the burst.
+QoS threshold               Bursts already accepted keep their class.
+regulator rate and depth    The bucket is cut to the new depth at once. A new
+                            rate applies from the next cycle. A zero rate
+                            releases the waiting critical packets.
+anchor enables              Clearing a port's bit releases its anchor at the
+                            end of that cycle. Setting it lets the port anchor
+                            from the next cycle. Only timing changes.
+anchor timeout              Used from the next cycle, also by an anchor
+                            already stalled. Only timing changes.
+interrupt enable            ``irq`` follows in the next cycle.
+==========================  ====================================================
+
+Register map
+------------
+
+The APB4 slave is on the mesh clock and is reset by ``rst_n``. Registers
+are 32 bits at word offsets, and ``apb_paddr[1:0]`` is ignored. A read has
+no wait states. A write holds ``apb_pready`` low for two cycles of the
+access phase, so the value is in effect from the cycle after the access
+ends. Bytes whose
+``apb_pstrb`` bit is low are not written. An offset that is not listed
+below, or that names a region or node the build does not have, returns
+``apb_pslverr`` with zero read data and has no effect. Writes to RO
+registers and to reserved bits are ignored without error, and reserved bits
+read as zero.
+
+Access types: RO read only, RW read and write, W1C write one to clear, WO
+write only (reads zero), RWC read only with any write clearing it to zero.
+
+=================  ================  ======  ============================================
+offset             register          access  contents
+=================  ================  ======  ============================================
+0x000              BUILD_ID          RO      constant 0x47584E43
+0x004              BUILD_VERSION     RO      register map version
+0x008              BUILD_MESH        RO      mesh size, VC depth, link stages, flit width
+0x00C              BUILD_SIZES       RO      regions, return-ID share, IDs, ID width
+0x010              BUILD_BUFFERS     RO      reorder buffer and response staging sizes
+0x014              BUILD_INIT_WIDTH  RO      initiator port widths
+0x018              BUILD_TGT_WIDTH   RO      target port widths
+0x01C              BUILD_ASYNC       RO      asynchronous ports
+0x020              IRQ_STATUS        W1C     pending interrupt causes
+0x024              IRQ_ENABLE        RW      interrupt enables
+0x030              ERR_INFO          RO      first error: node, kind, direction
+0x034              ERR_ADDR_LO       RO      first error: address bits 31:0
+0x038              ERR_ADDR_HI       RO      first error: address bits 39:32
+0x03C              ERR_COUNT_DECODE  RO      unmapped requests
+0x040              ERR_COUNT_SUB     RO      subordinate error responses
+0x044              ERR_COUNT_PROTO   RO      subordinate protocol errors
+0x048              ERR_CLEAR         WO      clears the error log
+0x050              ANCHOR_TIMEOUT    RW      anchor stall timeout
+0x100 + 16k        REGION_BASE(k)    RW      first page of region ``k``
+0x104 + 16k        REGION_LIMIT(k)   RW      last page of region ``k``
+0x108 + 16k        REGION_CTRL(k)    RW      target and enable of region ``k``
+0x200 + 4n         ANCHOR_EN(n)      RW      anchoring per output port of router ``n``
+0x300 + 8n         QOS_THRESH(n)     RW      class threshold of initiator ``n``
+0x304 + 8n         QOS_REG(n)        RW      regulator of initiator ``n``
+0x400 + 8n         LAT_CRIT(n)       RWC     worst critical latency at node ``n``
+0x404 + 8n         LAT_BULK(n)       RWC     worst bulk latency at node ``n``
+=================  ================  ======  ============================================
+
+``k`` runs from 0 to ``NumRegions - 1`` and ``n`` from 0 to ``NumNodes - 1``.
+
+Build identification
+~~~~~~~~~~~~~~~~~~~~
+
+All fields are constants of the build.
+
+=================  =======  ==============  ============  ============  =====================
+register           bits     field           large         small         meaning
+=================  =======  ==============  ============  ============  =====================
+BUILD_ID           31:0     ID              0x47584E43    0x47584E43    "GXNC"
+BUILD_VERSION      15:8     MAJOR           1             1             register map major
+BUILD_VERSION      7:0      MINOR           0             0             register map minor
+BUILD_MESH         3:0      MESH_X          4             2             ``MeshX``
+BUILD_MESH         7:4      MESH_Y          4             2             ``MeshY``
+BUILD_MESH         11:8     VC_DEPTH        4             4             ``VcDepth``
+BUILD_MESH         13:12    LINK_STAGES     0             0             ``LinkStages``
+BUILD_MESH         31:16    FLIT_WIDTH      256           128           ``FlitWidth``
+BUILD_SIZES        7:0      REGIONS         16            8             ``NumRegions``
+BUILD_SIZES        15:8     RET_ID_SHARE    16            4             ``RetIdShare``
+BUILD_SIZES        23:16    IDS             16            16            ``NumIds``
+BUILD_SIZES        31:24    ID_WIDTH        8             8             ``AxiIdWidth``
+BUILD_BUFFERS      15:0     ROB_SLOTS       128           32            ``RobSlots``
+BUILD_BUFFERS      31:16    RESP_SLOTS      128           32            ``RespStageSlots``
+BUILD_INIT_WIDTH   2n+1:2n  WIDTH(n)        0xE4AAAAE4    0x000000E4    ``InitWidth``
+BUILD_TGT_WIDTH    2n+1:2n  WIDTH(n)        0xABAAAAE4    0x0000001E    ``TgtWidth``
+BUILD_ASYNC        15:0     INIT            0xA5A5        0x0006        ``InitAsync``
+BUILD_ASYNC        31:16    TGT             0x5A5A        0x0009        ``TgtAsync``
+=================  =======  ==============  ============  ============  =====================
+
+A width code is 0 for 64 bits, 1 for 128, 2 for 256 and 3 for 512
+(``gx_ep_width_e``). The same-clock variants read 0 in BUILD_ASYNC. The
+whole registers read 0x00000100 (BUILD_VERSION), 0x01000444 and 0x00800422
+(BUILD_MESH), 0x08101010 and 0x08100408 (BUILD_SIZES), 0x00800080 and
+0x00200020 (BUILD_BUFFERS), large and small.
+
+Interrupts and error log
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================  ======  ==========  =====  ===============================================
+register           bits    field       reset  meaning
+=================  ======  ==========  =====  ===============================================
+IRQ_STATUS         0       DECODE      0      an unmapped request was seen (kind 1)
+IRQ_STATUS         1       SUB         0      a subordinate returned SLVERR or DECERR
+                                              (kinds 2 and 3)
+IRQ_STATUS         2       PROTO       0      a subordinate protocol error (kinds 4 and 5)
+IRQ_ENABLE         2:0     same        0      enable of each IRQ_STATUS bit
+ERR_INFO           3:0     NODE        0      initiator node (kind 1) or target node
+ERR_INFO           4       WRITE       0      1 for a write, 0 for a read
+ERR_INFO           5       CRIT        0      class of the request, 1 for critical
+ERR_INFO           10:8    KIND        0      see below
+ERR_INFO           31      VALID       0      a first error is held
+ERR_ADDR_LO        31:0    ADDR_LO     0      address bits 31:0
+ERR_ADDR_HI        7:0     ADDR_HI     0      address bits 39:32
+ERR_COUNT_DECODE   15:0    COUNT       0      kind 1 events, saturating at 0xFFFF
+ERR_COUNT_SUB      15:0    COUNT       0      kind 2 and 3 events, saturating
+ERR_COUNT_PROTO    15:0    COUNT       0      kind 4 and 5 events, saturating
+ERR_CLEAR          0       RECORD      \-     1 clears ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI
+ERR_CLEAR          1       COUNTS      \-     1 clears the three counts
+=================  ======  ==========  =====  ===============================================
+
+======  ======================================  =================================
+kind    event                                   address logged
+======  ======================================  =================================
+1       unmapped request at an initiator        AxADDR of the burst
+2       SLVERR from a subordinate               AxADDR of the piece
+3       DECERR from a subordinate               AxADDR of the piece
+4       response with an ID that has nothing    zero
+        outstanding, dropped
+5       EXOKAY from a subordinate               AxADDR of the piece
+======  ======================================  =================================
+
+For kind 4, WRITE tells a B response from an R response, and CRIT is
+zero. A piece counts once however many of its beats failed. The log holds the
+first event since it was last cleared, and every event is counted and sets
+its IRQ_STATUS bit. ``irq`` is high while any bit of ``IRQ_STATUS &
+IRQ_ENABLE`` is set. Responses made up by a reset are neither logged nor
+counted. An event in the same cycle as a clear is kept.
+
+Region table
+~~~~~~~~~~~~
+
+=================  ======  ==========  =====  ===============================================
+register           bits    field       reset  meaning
+=================  ======  ==========  =====  ===============================================
+REGION_BASE(k)     27:0    BASE        0      address bits 39:12 of the first page
+REGION_LIMIT(k)    27:0    LIMIT       0      address bits 39:12 of the last page
+REGION_CTRL(k)     3:0     TARGET      0      target node (bits 3:2 reserved in the small build)
+REGION_CTRL(k)     31      ENABLE      0      region enabled
+=================  ======  ==========  =====  ===============================================
+
+Anchoring
+~~~~~~~~~
+
+=================  ======  ==========  =====  ===============================================
+register           bits    field       reset  meaning
+=================  ======  ==========  =====  ===============================================
+ANCHOR_TIMEOUT     7:0     CYCLES      16     stall cycles after which an anchor is released,
+                                              0 acts as 1
+ANCHOR_EN(n)       4:0     PORT        0x1F   bit ``p`` enables anchoring at output port
+                                              ``p`` of router ``n`` (north 0, east 1,
+                                              south 2, west 3, local 4)
+=================  ======  ==========  =====  ===============================================
+
+QoS
+~~~
+
+=================  ======  ==========  =====  ===============================================
+register           bits    field       reset  meaning
+=================  ======  ==========  =====  ===============================================
+QOS_THRESH(n)      3:0     THRESH      15     AxQOS at or above this is critical
+QOS_REG(n)         10:0    RATE        0      bucket gain per mesh cycle in 1/1024 flit,
+                                              values above 1024 act as 1024, 0 means no
+                                              critical traffic
+QOS_REG(n)         25:16   DEPTH       18     bucket size in flits, values below 18 act
+                                              as 18
+=================  ======  ==========  =====  ===============================================
+
+Latency capture
+~~~~~~~~~~~~~~~
+
+=================  ======  ==========  =====  ===============================================
+register           bits    field       reset  meaning
+=================  ======  ==========  =====  ===============================================
+LAT_CRIT(n)        15:0    WORST       0      worst critical network latency in mesh cycles
+LAT_CRIT(n)        19:16   SOURCE      0      source node of that packet
+LAT_CRIT(n)        20      RESPONSE    0      1 if it was a response, 0 a request
+LAT_CRIT(n)        31      VALID       0      a packet has been captured
+LAT_BULK(n)        31:0    same        0      the same for bulk packets
+=================  ======  ==========  =====  ===============================================
+
+A packet replaces the captured one when its latency is larger. A packet
+ejected in the same cycle as a clear is captured after the clear.
