@@ -1,0 +1,9 @@
+rtl/pkg/gx_pkg.sv
+rtl/common/gx_ram_1r1w.sv
+rtl/ni/gx_rob_pick.sv
+rtl/ni/gx_rob_free.sv
+rtl/ni/gx_rob_tags.sv
+rtl/ni/gx_rob_store.sv
+rtl/ni/gx_rob_rchan.sv
+rtl/ni/gx_rob_bchan.sv
+rtl/ni/gx_rob.sv

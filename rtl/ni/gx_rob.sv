@@ -1,0 +1,550 @@
+// Reorder buffer of the initiator network interface
+//
+// Read packets reserve a tag and data slots here before they are issued, and
+// their response beats are stored per tag until the R channel returns them in
+// per-ID order. A burst split into several packets holds a floor of 16 slots and
+// one tag until its last packet is granted, so a burst that R has started can
+// always finish. Write bursts take a write tag and their responses leave on B in
+// per-ID order. Response flits are registered on arrival and never stalled.
+module gx_rob
+  import gx_pkg::*;
+#(
+  parameter gx_cfg_t Cfg = GxCfgSmall,
+  localparam int unsigned PayloadWidth = gx_payload_width(Cfg),
+  localparam int unsigned BeatsWidth = 10
+) (
+  input  logic                             clk,
+  input  logic                             rst_n,
+  // read reservations
+  input  logic                             rd_req_valid,
+  output logic                             rd_req_ready,
+  input  logic         [ LocalIdWidth-1:0] rd_req_id,
+  input  logic                             rd_req_crit,
+  input  logic                             rd_req_first,
+  input  logic                             rd_req_last,
+  input  logic                             rd_req_decerr,
+  input  logic         [   BeatsWidth-1:0] rd_req_beats_m1,
+  output logic         [     TagWidth-1:0] rd_req_tag,
+  // write tags
+  input  logic                             wr_req_valid,
+  output logic                             wr_req_ready,
+  input  logic         [ LocalIdWidth-1:0] wr_req_id,
+  input  logic                             wr_req_crit,
+  input  logic                             wr_req_decerr,
+  output logic         [     TagWidth-1:0] wr_req_tag,
+  // response flits from the ejection port
+  input  gx_flit_ctl_t                     rsp_ctl,
+  input  logic         [ PayloadWidth-1:0] rsp_payload,
+  output logic         [       NumVcs-1:0] rsp_credit,
+  // AXI R
+  output logic                             r_valid,
+  input  logic                             r_ready,
+  output logic         [ LocalIdWidth-1:0] r_id,
+  output logic         [Cfg.FlitWidth-1:0] r_data,
+  output logic         [              1:0] r_resp,
+  output logic                             r_last,
+  // AXI B
+  output logic                             b_valid,
+  input  logic                             b_ready,
+  output logic         [ LocalIdWidth-1:0] b_id,
+  output logic         [              1:0] b_resp
+);
+
+  localparam int unsigned NumSlots = Cfg.RobSlots;
+  localparam int unsigned NumTags = Cfg.ReadTags;
+  localparam int unsigned SlotFloor = MaxPacketBeats;
+  localparam int unsigned CritSlots = (NumSlots / 4 > SlotFloor) ? NumSlots / 4 : SlotFloor;
+  localparam int unsigned CritTags = NumTags / 8;
+  localparam int unsigned TagIndexWidth = (NumTags > 1) ? $clog2(NumTags) : 1;
+  localparam int unsigned SlotCountWidth = $clog2(NumSlots + 1);
+  localparam int unsigned TagCountWidth = $clog2(NumTags + 1);
+  localparam int unsigned AccWidth = SlotCountWidth + 3;
+  localparam int unsigned PacketBeatsWidth = $clog2(MaxPacketBeats);
+  localparam int unsigned DataWidth = Cfg.FlitWidth + 2;
+  localparam int unsigned NumClasses = 2;
+
+  typedef logic [TagIndexWidth-1:0] tag_t;
+  typedef logic [SlotCountWidth-1:0] slot_count_t;
+  typedef logic [TagCountWidth-1:0] tag_count_t;
+  typedef logic signed [AccWidth-1:0] acc_t;
+
+  // Build checks
+  if (Cfg.NumIds != (1 << LocalIdWidth)) begin : g_ids_check
+    $error("NumIds %0d must equal 2**LocalIdWidth", Cfg.NumIds);
+  end
+  if (NumTags > (1 << TagWidth) || Cfg.WriteTags > (1 << TagWidth)) begin : g_tags_check
+    $error("ReadTags and WriteTags must fit the %0d-bit tag field", TagWidth);
+  end
+  if (NumSlots < CritSlots + SlotFloor) begin : g_slots_check
+    $error("RobSlots %0d leaves no bulk burst room beside %0d critical slots", NumSlots, CritSlots);
+  end
+  if (NumTags < CritTags + 2) begin : g_crit_tags_check
+    $error("ReadTags %0d is too small for a critical share of %0d", NumTags, CritTags);
+  end
+
+  logic                                               run_q;
+
+  // Read tag lists and attributes
+  logic                                               rd_grant;
+  tag_t                                               rd_alloc_tag;
+  tag_count_t                                         rd_tags_free;
+  logic         [     NumTags-1:0]                    tag_busy;
+  logic         [     NumTags-1:0]                    tag_head;
+  logic         [     NumTags-1:0]                    tag_has_next;
+  logic         [     NumTags-1:0][TagIndexWidth-1:0] tag_next;
+  logic         [     NumTags-1:0][ LocalIdWidth-1:0] tag_id;
+  logic         [     NumTags-1:0]                    tag_crit_q;
+  logic         [     NumTags-1:0]                    tag_decerr_q;
+  logic         [     NumTags-1:0]                    tag_last_q;
+  logic         [     NumTags-1:0]                    tag_open_q;
+  logic         [     NumTags-1:0][   BeatsWidth-1:0] tag_beats_m1_q;
+  logic         [     NumTags-1:0]                    tag_has_beat;
+
+  // Reader
+  logic                                               issue_valid;
+  logic                                               issue_decerr;
+  tag_t                                               issue_tag;
+  logic                                               finish_valid;
+  logic                                               store_rd_valid;
+  logic         [   DataWidth-1:0]                    store_rd_data;
+
+  // Accounting
+  slot_count_t                                        slots_free_q;
+  tag_count_t                                         tags_free_q;
+  logic         [  NumClasses-1:0]                    open_q;
+  slot_count_t  [  NumClasses-1:0]                    open_beats_q;
+  tag_count_t   [  NumClasses-1:0]                    open_tags_q;
+  acc_t                                               req_beats;
+  acc_t                                               cls_beats;
+  acc_t                                               slot_need;
+  acc_t                                               tag_need;
+  logic                                               slot_ok;
+  logic                                               tag_ok;
+  logic                                               req_class;
+  logic                                               req_multi;
+  logic                                               issue_open;
+  logic         [  NumClasses-1:0]                    class_grant;
+  logic         [  NumClasses-1:0]                    class_close;
+  acc_t         [  NumClasses-1:0]                    beats_after;
+  acc_t         [  NumClasses-1:0]                    tags_after;
+  acc_t         [  NumClasses-1:0]                    slot_hold_change;
+  acc_t         [  NumClasses-1:0]                    tag_hold_change;
+  acc_t                                               slots_free_next;
+  acc_t                                               tags_free_next;
+
+  // Response intake
+  gx_flit_ctl_t                                       in_ctl_q;
+  logic         [PayloadWidth-1:0]                    in_payload_q;
+  gx_head_t                                           in_head;
+  logic                                               in_vc_bulk;
+  logic         [  NumClasses-1:0][     TagWidth-1:0] packet_tag_q;
+  logic                                               beat_valid;
+  tag_t                                               beat_tag;
+  logic                                               wresp_valid;
+
+  function automatic acc_t floor_hold(acc_t beats);
+    return (beats > acc_t'(SlotFloor)) ? beats : acc_t'(SlotFloor);
+  endfunction
+
+  function automatic acc_t tag_hold(acc_t tags);
+    return (tags > acc_t'(1)) ? tags : acc_t'(1);
+  endfunction
+
+  // Ready outputs stay low in reset and in the cycle after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) run_q <= 1'b0;
+    else run_q <= 1'b1;
+  end
+
+  // Read reservation
+  assign req_class = rd_req_crit;
+  // Only DECERR entries, which reserve no slots, use the upper bits
+  assign req_beats = acc_t'(rd_req_beats_m1[PacketBeatsWidth-1:0]) + acc_t'(1);
+  assign cls_beats = acc_t'(open_beats_q[req_class]);
+  assign req_multi = !rd_req_decerr && !(rd_req_first && rd_req_last);
+
+  always_comb begin
+    if (rd_req_decerr) begin
+      slot_need = '0;
+    end else if (rd_req_first && rd_req_last) begin
+      slot_need = req_beats;
+    end else if (rd_req_first) begin
+      slot_need = acc_t'(SlotFloor);
+    end else begin
+      slot_need = floor_hold(cls_beats + req_beats) - floor_hold(cls_beats);
+    end
+
+    if (rd_req_decerr || rd_req_first || open_tags_q[req_class] != '0) tag_need = acc_t'(1);
+    else tag_need = '0;
+  end
+
+  assign slot_ok = (slot_need == '0) ||
+      (slot_need + (req_class ? acc_t'(0) : acc_t'(CritSlots)) <= acc_t'(slots_free_q));
+  assign tag_ok = (tag_need == '0) ||
+      (tag_need + (req_class ? acc_t'(0) : acc_t'(CritTags)) <= acc_t'(tags_free_q));
+
+  assign rd_req_ready = run_q && slot_ok && tag_ok;
+  assign rd_grant = rd_req_valid && rd_req_ready;
+  assign rd_req_tag = TagWidth'(rd_alloc_tag);
+
+  gx_rob_tags #(
+    .NumTags(NumTags),
+    .NumIds (Cfg.NumIds)
+  ) u_tags (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .alloc_valid  (rd_grant),
+    .alloc_id     (rd_req_id),
+    .alloc_tag    (rd_alloc_tag),
+    .free_count   (rd_tags_free),
+    .release_valid(finish_valid),
+    .release_tag  (issue_tag),
+    .tag_busy     (tag_busy),
+    .tag_head     (tag_head),
+    .tag_has_next (tag_has_next),
+    .tag_next     (tag_next),
+    .tag_id       (tag_id)
+  );
+
+  // Slot and tag accounting. An open burst holds max(16, beats) slots and
+  // max(1, tags) tags, and a closing one keeps exactly what it still needs.
+  assign issue_open = tag_open_q[issue_tag];
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      logic drain;
+      logic finish;
+      logic open_after;
+      acc_t slot_hold_before;
+      acc_t slot_hold_after;
+      acc_t tag_hold_before;
+      acc_t tag_hold_after;
+
+      drain = issue_valid && !issue_decerr && issue_open && tag_crit_q[issue_tag] == c[0];
+      finish = finish_valid && issue_open && tag_crit_q[issue_tag] == c[0];
+      class_grant[c] = rd_grant && req_multi && req_class == c[0];
+      class_close[c] = class_grant[c] && rd_req_last;
+      open_after = (open_q[c] || class_grant[c]) && !class_close[c];
+
+      beats_after[c] = acc_t'(open_beats_q[c]) - acc_t'(drain) +
+          (class_grant[c] ? req_beats : acc_t'(0));
+      tags_after[c] = acc_t'(open_tags_q[c]) - acc_t'(finish) + acc_t'(class_grant[c]);
+
+      slot_hold_before = open_q[c] ? floor_hold(acc_t'(open_beats_q[c])) : acc_t'(0);
+      tag_hold_before = open_q[c] ? tag_hold(acc_t'(open_tags_q[c])) : acc_t'(0);
+      if (class_close[c]) begin
+        slot_hold_after = beats_after[c];
+        tag_hold_after  = tags_after[c];
+      end else if (open_after) begin
+        slot_hold_after = floor_hold(beats_after[c]);
+        tag_hold_after  = tag_hold(tags_after[c]);
+      end else begin
+        slot_hold_after = '0;
+        tag_hold_after  = '0;
+      end
+
+      slot_hold_change[c] = slot_hold_before - slot_hold_after;
+      tag_hold_change[c]  = tag_hold_before - tag_hold_after;
+    end
+  end
+
+  assign slots_free_next = acc_t'(slots_free_q) +
+      acc_t'(issue_valid && !issue_decerr && !issue_open) -
+      ((rd_grant && !rd_req_decerr && !req_multi) ? req_beats : acc_t'(0)) +
+      slot_hold_change[0] + slot_hold_change[1];
+
+  assign tags_free_next = acc_t'(tags_free_q) + acc_t'(finish_valid && !issue_open) -
+      acc_t'(rd_grant && !req_multi) + tag_hold_change[0] + tag_hold_change[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots_free_q <= slot_count_t'(NumSlots);
+      tags_free_q  <= tag_count_t'(NumTags);
+      open_q       <= '0;
+      open_beats_q <= '0;
+      open_tags_q  <= '0;
+    end else begin
+      slots_free_q <= slot_count_t'(slots_free_next);
+      tags_free_q  <= tag_count_t'(tags_free_next);
+      for (int c = 0; c < NumClasses; c++) begin
+        if (class_close[c]) begin
+          open_q[c]       <= 1'b0;
+          open_beats_q[c] <= '0;
+          open_tags_q[c]  <= '0;
+        end else begin
+          open_q[c]       <= open_q[c] || class_grant[c];
+          open_beats_q[c] <= slot_count_t'(beats_after[c]);
+          open_tags_q[c]  <= tag_count_t'(tags_after[c]);
+        end
+      end
+    end
+  end
+
+  // Tag attributes. Closing a burst clears the open bit of its earlier packets.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_crit_q     <= '0;
+      tag_decerr_q   <= '0;
+      tag_last_q     <= '0;
+      tag_open_q     <= '0;
+      tag_beats_m1_q <= '0;
+    end else begin
+      for (int tag = 0; tag < NumTags; tag++) begin
+        if (class_close[tag_crit_q[tag]]) tag_open_q[tag] <= 1'b0;
+      end
+      if (rd_grant) begin
+        tag_crit_q[rd_alloc_tag]     <= rd_req_crit;
+        tag_decerr_q[rd_alloc_tag]   <= rd_req_decerr;
+        tag_last_q[rd_alloc_tag]     <= rd_req_last;
+        tag_open_q[rd_alloc_tag]     <= req_multi && !rd_req_last;
+        tag_beats_m1_q[rd_alloc_tag] <= rd_req_beats_m1;
+      end
+    end
+  end
+
+  // Response intake
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_ctl_q <= '0;
+    else in_ctl_q <= rsp_ctl;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_ctl.valid) in_payload_q <= rsp_payload;
+  end
+
+  always_comb begin
+    rsp_credit = '0;
+    rsp_credit[in_ctl_q.vc] = in_ctl_q.valid;
+  end
+
+  assign in_head    = gx_head_t'(in_payload_q[HeadWidth-1:0]);
+  assign in_vc_bulk = in_ctl_q.vc[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_tag_q <= '0;
+    end else if (in_ctl_q.valid && in_ctl_q.head) begin
+      packet_tag_q[in_vc_bulk] <= in_head.tag;
+    end
+  end
+
+  // Head fields and sideband bits that only the network uses
+  logic unused_flit_bits;
+  assign unused_flit_bits = ^{in_payload_q[PayloadWidth-1:Cfg.FlitWidth+2], in_head};
+
+  assign beat_valid  = in_ctl_q.valid && !in_ctl_q.head;
+  assign beat_tag    = tag_t'(packet_tag_q[in_vc_bulk]);
+  assign wresp_valid = in_ctl_q.valid && in_ctl_q.head && in_head.msg == MsgWriteResp;
+
+  // Data slots
+  gx_rob_store #(
+    .Cfg(Cfg)
+  ) u_store (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .wr_valid    (beat_valid),
+    .wr_tag      (beat_tag),
+    .wr_data     ({in_payload_q[Cfg.FlitWidth+:2], in_payload_q[Cfg.FlitWidth-1:0]}),
+    .rd_valid    (store_rd_valid),
+    .rd_tag      (issue_tag),
+    .rd_data     (store_rd_data),
+    .tag_has_beat(tag_has_beat)
+  );
+
+  // R channel
+  gx_rob_rchan #(
+    .Cfg(Cfg)
+  ) u_rchan (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .tag_head      (tag_head),
+    .tag_has_next  (tag_has_next),
+    .tag_next      (tag_next),
+    .tag_id        (tag_id),
+    .tag_crit      (tag_crit_q),
+    .tag_decerr    (tag_decerr_q),
+    .tag_last      (tag_last_q),
+    .tag_beats_m1  (tag_beats_m1_q),
+    .tag_has_beat  (tag_has_beat),
+    .alloc_valid   (rd_grant),
+    .alloc_id      (rd_req_id),
+    .alloc_tag     (rd_alloc_tag),
+    .issue_valid   (issue_valid),
+    .issue_decerr  (issue_decerr),
+    .issue_tag     (issue_tag),
+    .finish_valid  (finish_valid),
+    .store_rd_valid(store_rd_valid),
+    .store_rd_data (store_rd_data),
+    .r_valid       (r_valid),
+    .r_ready       (r_ready),
+    .r_id          (r_id),
+    .r_data        (r_data),
+    .r_resp        (r_resp),
+    .r_last        (r_last)
+  );
+
+  // Write tags and B channel
+  gx_rob_bchan #(
+    .Cfg(Cfg)
+  ) u_bchan (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .enable       (run_q),
+    .wr_req_valid (wr_req_valid),
+    .wr_req_ready (wr_req_ready),
+    .wr_req_id    (wr_req_id),
+    .wr_req_crit  (wr_req_crit),
+    .wr_req_decerr(wr_req_decerr),
+    .wr_req_tag   (wr_req_tag),
+    .resp_valid   (wresp_valid),
+    .resp_tag     (in_head.tag),
+    .resp_code    (in_head.resp),
+    .b_valid      (b_valid),
+    .b_ready      (b_ready),
+    .b_id         (b_id),
+    .b_resp       (b_resp)
+  );
+
+`ifndef SYNTHESIS
+  typedef logic [NumTags-1:0][BeatsWidth:0] remaining_t;
+
+  remaining_t                                remaining_q;
+  logic       [   NumTags-1:0][BeatsWidth:0] arrived_q;
+  logic       [   NumTags-1:0]               resp_started_q;
+  logic       [Cfg.NumIds-1:0]               id_open_q;
+
+  // Reference counts rebuilt per tag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remaining_q    <= '0;
+      arrived_q      <= '0;
+      resp_started_q <= '0;
+      id_open_q      <= '0;
+    end else begin
+      if (issue_valid && !issue_decerr) remaining_q[issue_tag] <= remaining_q[issue_tag] - 1'b1;
+      if (beat_valid) arrived_q[beat_tag] <= arrived_q[beat_tag] + 1'b1;
+      if (in_ctl_q.valid && in_ctl_q.head && in_head.msg == MsgReadResp) begin
+        resp_started_q[tag_t'(in_head.tag)] <= 1'b1;
+      end
+      if (rd_grant) begin
+        remaining_q[rd_alloc_tag]    <= rd_req_decerr ? '0 : (BeatsWidth + 1)'(req_beats);
+        arrived_q[rd_alloc_tag]      <= '0;
+        resp_started_q[rd_alloc_tag] <= 1'b0;
+        id_open_q[rd_req_id]         <= !rd_req_last;
+      end
+    end
+  end
+
+  // Arguments carry the sampled values into the assertions
+  function automatic int held_slots(logic [NumTags-1:0] busy, logic [NumTags-1:0] decerr,
+                                    logic [NumTags-1:0] open, logic [NumTags-1:0] crit,
+                                    remaining_t remaining, logic [NumClasses-1:0] class_open);
+    int nonopen = 0;
+    int open_beats  [NumClasses] = '{0, 0};
+    int held;
+    for (int t = 0; t < NumTags; t++) begin
+      if (busy[t] && !decerr[t]) begin
+        if (open[t]) open_beats[crit[t]] += int'(remaining[t]);
+        else nonopen += int'(remaining[t]);
+      end
+    end
+    held = nonopen;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (class_open[c]) held += (open_beats[c] > SlotFloor) ? open_beats[c] : SlotFloor;
+    end
+    return held;
+  endfunction
+
+  function automatic int held_tags(logic [NumTags-1:0] busy, logic [NumTags-1:0] open,
+                                   logic [NumTags-1:0] crit, logic [NumClasses-1:0] class_open);
+    int nonopen = 0;
+    int open_tags[NumClasses] = '{0, 0};
+    int held;
+    for (int t = 0; t < NumTags; t++) begin
+      if (busy[t]) begin
+        if (open[t]) open_tags[crit[t]] += 1;
+        else nonopen += 1;
+      end
+    end
+    held = nonopen;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (class_open[c]) held += (open_tags[c] > 1) ? open_tags[c] : 1;
+    end
+    return held;
+  endfunction
+
+  // Requests
+  request_fields_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid |-> (rd_req_decerr ? rd_req_first && rd_req_last :
+                                        rd_req_beats_m1 < BeatsWidth'(MaxPacketBeats)));
+
+  first_matches_open_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_grant |-> rd_req_first == !id_open_q[rd_req_id]);
+
+  one_open_burst_per_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_grant && req_multi |-> (rd_req_first ? !open_q[req_class] : open_q[req_class]));
+
+  grant_has_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_grant |-> rd_tags_free != '0);
+
+  // Counts
+  slots_free_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slots_free_next >= 0 && slots_free_next <= acc_t'(NumSlots));
+
+  tags_free_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tags_free_next >= 0 && tags_free_next <= acc_t'(NumTags));
+
+  open_counts_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beats_after[0] >= 0 && beats_after[1] >= 0 && tags_after[0] >= 0 && tags_after[1] >= 0);
+
+  slots_match_reservations :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(slots_free_q) + held_slots(
+      tag_busy, tag_decerr_q, tag_open_q, tag_crit_q, remaining_q, open_q
+  ) == NumSlots);
+
+  tags_match_reservations :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(tags_free_q) + held_tags(
+      tag_busy, tag_open_q, tag_crit_q, open_q
+  ) == NumTags);
+
+  tags_free_within_list :
+  assert property (@(posedge clk) disable iff (!rst_n) tags_free_q <= rd_tags_free);
+
+  // Response flits
+  response_vc_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_ctl_q.valid |-> in_ctl_q.vc == VcRespCrit || in_ctl_q.vc == VcRespBulk);
+
+  response_message_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_ctl_q.valid && in_ctl_q.head |->
+      in_head.msg == MsgReadResp || in_head.msg == MsgWriteResp);
+
+  read_response_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_ctl_q.valid && in_ctl_q.head && in_head.msg == MsgReadResp |->
+      32'(in_head.tag) < NumTags && tag_busy[tag_t'(in_head.tag)] &&
+      !tag_decerr_q[tag_t'(in_head.tag)] && !resp_started_q[tag_t'(in_head.tag)] &&
+      BeatsWidth'(in_head.beats_m1) == tag_beats_m1_q[tag_t'(in_head.tag)] && !in_ctl_q.tail);
+
+  beat_within_reservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> tag_busy[beat_tag] && !tag_decerr_q[beat_tag] && resp_started_q[beat_tag] &&
+      arrived_q[beat_tag] <= (BeatsWidth + 1)'(tag_beats_m1_q[beat_tag]));
+
+  beat_tail_on_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> in_ctl_q.tail ==
+      (arrived_q[beat_tag] == (BeatsWidth + 1)'(tag_beats_m1_q[beat_tag])));
+
+  write_response_single_flit :
+  assert property (@(posedge clk) disable iff (!rst_n) wresp_valid |-> in_ctl_q.tail);
+`endif
+
+endmodule

@@ -1,0 +1,287 @@
+// R channel of the reorder buffer
+//
+// One tag is loaded at a time and its beats are read from the store in order,
+// one per cycle while beats are there and the output queue has room. A tag that
+// is not the last of its burst is followed by the next tag of the same ID, so R
+// never interleaves bursts. Between bursts we pick a list front whose first beat
+// is stored, critical first. The RAM's one-cycle read is hidden by a three-entry
+// output queue, which counts reads in flight against its free entries.
+module gx_rob_rchan
+  import gx_pkg::*;
+#(
+  parameter gx_cfg_t Cfg = GxCfgSmall,
+  localparam int unsigned NumTags = Cfg.ReadTags,
+  localparam int unsigned TagIndexWidth = (NumTags > 1) ? $clog2(NumTags) : 1,
+  localparam int unsigned DataWidth = Cfg.FlitWidth + 2,
+  localparam int unsigned BeatsWidth = 10
+) (
+  input  logic                                        clk,
+  input  logic                                        rst_n,
+  // read tag state
+  input  logic [      NumTags-1:0]                    tag_head,
+  input  logic [      NumTags-1:0]                    tag_has_next,
+  input  logic [      NumTags-1:0][TagIndexWidth-1:0] tag_next,
+  input  logic [      NumTags-1:0][ LocalIdWidth-1:0] tag_id,
+  input  logic [      NumTags-1:0]                    tag_crit,
+  input  logic [      NumTags-1:0]                    tag_decerr,
+  input  logic [      NumTags-1:0]                    tag_last,
+  input  logic [      NumTags-1:0][   BeatsWidth-1:0] tag_beats_m1,
+  input  logic [      NumTags-1:0]                    tag_has_beat,
+  // tag taken in this cycle
+  input  logic                                        alloc_valid,
+  input  logic [ LocalIdWidth-1:0]                    alloc_id,
+  input  logic [TagIndexWidth-1:0]                    alloc_tag,
+  // beat leaving the ROB, and its tag finishing
+  output logic                                        issue_valid,
+  output logic                                        issue_decerr,
+  output logic [TagIndexWidth-1:0]                    issue_tag,
+  output logic                                        finish_valid,
+  // store read port
+  output logic                                        store_rd_valid,
+  input  logic [    DataWidth-1:0]                    store_rd_data,
+  // AXI R
+  output logic                                        r_valid,
+  input  logic                                        r_ready,
+  output logic [ LocalIdWidth-1:0]                    r_id,
+  output logic [Cfg.FlitWidth-1:0]                    r_data,
+  output logic [              1:0]                    r_resp,
+  output logic                                        r_last
+);
+
+  localparam int unsigned QueueDepth = 3;
+  localparam logic [1:0] RespDecerr = 2'b11;
+
+  typedef logic [TagIndexWidth-1:0] tag_t;
+  typedef logic [LocalIdWidth-1:0] id_t;
+  typedef logic [1:0] queue_ptr_t;
+
+  typedef struct packed {
+    id_t                      id;
+    logic                     last;
+    logic [1:0]               resp;
+    logic [Cfg.FlitWidth-1:0] data;
+  } beat_t;
+
+  // Reader state
+  logic                        busy_q;
+  logic                        wait_q;
+  tag_t                        tag_q;
+  id_t                         id_q;
+  logic       [BeatsWidth-1:0] beat_q;
+
+  // Read in flight and output queue
+  logic                        flight_valid_q;
+  logic                        flight_decerr_q;
+  logic                        flight_last_q;
+  id_t                         flight_id_q;
+  beat_t      [QueueDepth-1:0] queue_q;
+  queue_ptr_t                  queue_rd_q;
+  queue_ptr_t                  queue_wr_q;
+  logic       [           1:0] queue_count_q;
+
+  logic                        room;
+  logic                        cur_ready;
+  logic                        cur_final;
+  logic                        burst_end;
+  logic                        follow_next;
+  logic                        follow_alloc;
+  logic                        pick_needed;
+  logic       [   NumTags-1:0] tag_ready;
+  logic       [   NumTags-1:0] cur_onehot;
+  logic       [   NumTags-1:0] next_onehot;
+  logic       [   NumTags-1:0] pick_req;
+  logic                        pick_valid;
+  tag_t                        pick_tag;
+  logic                        load_valid;
+  tag_t                        load_tag;
+  id_t                         load_id;
+  logic                        queue_push;
+  logic                        queue_pop;
+  beat_t                       queue_in;
+  beat_t                       queue_out;
+
+  function automatic queue_ptr_t queue_inc(queue_ptr_t value);
+    return (value == queue_ptr_t'(QueueDepth - 1)) ? '0 : value + 1'b1;
+  endfunction
+
+  // Issue of the loaded tag's next beat
+  assign room = (32'(queue_count_q) + 32'(flight_valid_q)) < QueueDepth;
+  assign cur_ready = tag_decerr[tag_q] || tag_has_beat[tag_q];
+  assign cur_final = (beat_q == tag_beats_m1[tag_q]);
+  assign issue_valid = busy_q && cur_ready && room;
+  assign issue_decerr = tag_decerr[tag_q];
+  assign issue_tag = tag_q;
+  assign finish_valid = issue_valid && cur_final;
+  assign burst_end = finish_valid && tag_last[tag_q];
+
+  assign store_rd_valid = issue_valid && !tag_decerr[tag_q];
+
+  // Next tag of the same burst, already listed or appended in this cycle
+  assign follow_next = finish_valid && !tag_last[tag_q] && tag_has_next[tag_q];
+  assign follow_alloc = alloc_valid && alloc_id == id_q &&
+      ((finish_valid && !tag_last[tag_q] && !tag_has_next[tag_q]) || wait_q);
+
+  // Start of a new burst
+  for (genvar tag = 0; tag < NumTags; tag++) begin : g_tag
+    assign tag_ready[tag]   = tag_decerr[tag] || tag_has_beat[tag];
+    assign cur_onehot[tag]  = busy_q && tag_q == tag_t'(tag);
+    assign next_onehot[tag] = burst_end && tag_has_next[tag_q] && tag_next[tag_q] == tag_t'(tag);
+  end
+
+  assign pick_needed = (!busy_q && !wait_q) || burst_end;
+  assign pick_req    = tag_ready & ((tag_head & ~cur_onehot) | next_onehot);
+
+  gx_rob_pick #(
+    .Width(NumTags)
+  ) u_pick (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req        (pick_req),
+    .prio       (tag_crit),
+    .advance    (pick_needed),
+    .grant_valid(pick_valid),
+    .grant_index(pick_tag)
+  );
+
+  // A tag taken in this cycle has no list entry yet, so its ID comes from the request
+  always_comb begin
+    load_valid = 1'b0;
+    load_tag   = pick_tag;
+    load_id    = tag_id[pick_tag];
+    if (follow_next) begin
+      load_valid = 1'b1;
+      load_tag   = tag_next[tag_q];
+      load_id    = id_q;
+    end else if (follow_alloc) begin
+      load_valid = 1'b1;
+      load_tag   = alloc_tag;
+      load_id    = alloc_id;
+    end else if (pick_needed && pick_valid) begin
+      load_valid = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+      wait_q <= 1'b0;
+      tag_q  <= '0;
+      id_q   <= '0;
+      beat_q <= '0;
+    end else begin
+      if (issue_valid) beat_q <= beat_q + 1'b1;
+
+      if (load_valid) begin
+        busy_q <= 1'b1;
+        wait_q <= 1'b0;
+        tag_q  <= load_tag;
+        id_q   <= load_id;
+        beat_q <= '0;
+      end else if (finish_valid) begin
+        busy_q <= 1'b0;
+        wait_q <= !tag_last[tag_q];
+      end
+    end
+  end
+
+  // Read in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_valid_q  <= 1'b0;
+      flight_decerr_q <= 1'b0;
+      flight_last_q   <= 1'b0;
+      flight_id_q     <= '0;
+    end else begin
+      flight_valid_q <= issue_valid;
+      if (issue_valid) begin
+        flight_decerr_q <= tag_decerr[tag_q];
+        flight_last_q   <= burst_end;
+        flight_id_q     <= id_q;
+      end
+    end
+  end
+
+  // Output queue
+  assign queue_push    = flight_valid_q;
+  assign queue_pop     = r_valid && r_ready;
+  assign queue_in.id   = flight_id_q;
+  assign queue_in.last = flight_last_q;
+  assign queue_in.resp = flight_decerr_q ? RespDecerr : store_rd_data[Cfg.FlitWidth+:2];
+  assign queue_in.data = flight_decerr_q ? '0 : store_rd_data[Cfg.FlitWidth-1:0];
+
+  always_ff @(posedge clk) begin
+    if (queue_push) queue_q[queue_wr_q] <= queue_in;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_rd_q    <= '0;
+      queue_wr_q    <= '0;
+      queue_count_q <= '0;
+    end else begin
+      if (queue_push) queue_wr_q <= queue_inc(queue_wr_q);
+      if (queue_pop) queue_rd_q <= queue_inc(queue_rd_q);
+      if (queue_push && !queue_pop) queue_count_q <= queue_count_q + 1'b1;
+      else if (!queue_push && queue_pop) queue_count_q <= queue_count_q - 1'b1;
+    end
+  end
+
+  // The read pointer never reaches 3, so that code reads entry 2
+  always_comb begin
+    case (queue_rd_q)
+      2'd0:    queue_out = queue_q[0];
+      2'd1:    queue_out = queue_q[1];
+      default: queue_out = queue_q[2];
+    endcase
+  end
+
+  assign r_valid = (queue_count_q != '0);
+  assign r_id    = queue_out.id;
+  assign r_data  = queue_out.data;
+  assign r_resp  = queue_out.resp;
+  assign r_last  = queue_out.last;
+
+`ifndef SYNTHESIS
+  logic out_open_q;
+  id_t  out_id_q;
+
+  // Burst in progress on R
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_open_q <= 1'b0;
+      out_id_q   <= '0;
+    end else if (queue_pop) begin
+      out_open_q <= !r_last;
+      out_id_q   <= r_id;
+    end
+  end
+
+  r_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid && !r_ready |=> r_valid);
+
+  r_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid && !r_ready |=> $stable(
+      {r_id, r_data, r_resp, r_last}
+  ));
+
+  r_no_interleave :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid && out_open_q |-> r_id == out_id_q);
+
+  queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(queue_count_q) + 32'(flight_valid_q) <= QueueDepth);
+
+  loaded_tag_is_front :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> tag_head[tag_q]);
+
+  burst_stays_on_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy_q && !tag_last[tag_q] ##1 busy_q |-> id_q == $past(
+      id_q
+  ) && tag_id[tag_q] == id_q);
+
+  busy_or_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) !(busy_q && wait_q));
+`endif
+
+endmodule
