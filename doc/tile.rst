@@ -137,3 +137,31 @@ router port and the anchor timeout. A mesh-wide ``timestamp`` counter runs
 from the mesh reset and is distributed to every tile, so all heads are
 stamped against the same count. Error events from every tile go back to the
 configuration unit, which logs the first one and counts them all.
+
+Converters
+----------
+
+Each AXI port of a node has its own converter between the top-level port
+(the build's 512-bit bundle, on the port clock) and its interface (the
+flit-width bundle, on the mesh clock). ``gx_conv_init`` faces a manager and
+``gx_conv_tgt`` a subordinate. Both take these parameters and ports:
+
+==============================  ==============================================
+parameter or port               meaning
+==============================  ==============================================
+``Cfg``                         the build
+``Width``                       the port's width code (``gx_ep_width_e``)
+``Async``                       the port has its own clock
+``port_req_t``, ``port_rsp_t``  the top-level bundles (512 bits)
+``axi_req_t``, ``axi_rsp_t``    the flit-width bundles
+``ep_clk``, ``ep_rst_n``        port clock and reset (raw, synchronized inside)
+``clk``, ``rst_n``              mesh clock and reset (synchronized already)
+``port_req``, ``port_rsp``      the top-level port, manager or subordinate side
+``axi_req``, ``axi_rsp``        the interface side
+``ep_in_reset``                 out, on the mesh clock: the port's side is in
+                                reset or not yet released
+==============================  ==============================================
+
+With ``Async`` low and ``Width`` equal to the flit width a converter is
+wires only. With ``Async`` low it adds no register on AR or AW whatever the
+width.
