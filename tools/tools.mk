@@ -1,0 +1,23 @@
+# Simulator, lint and elaboration commands
+
+GX_POPPY ?= poppy
+GX_GATESYN ?= gatesyn
+GX_VERILATOR ?= verilator
+GX_SLANG ?= slang
+export GX_POPPY
+
+# $(call gx_sim,NAME,FILELIST,TOP,SEED,EXTRA)
+# Two-state with every register drawn from SEED, assertions on, log in build/tests/NAME.log
+gx_sim = tools/sim.sh $(strip $(1)) $(strip $(2)) $(strip $(3)) $(strip $(4)) $(5)
+
+# $(call gx_lint_verilator,FILELIST,TOP,EXTRA)
+gx_lint_verilator = $(GX_VERILATOR) --lint-only -Wall --timing $(3) -f $(strip $(1)) \
+  --top-module $(strip $(2))
+
+# $(call gx_lint_slang,FILELIST,TOP,EXTRA)
+gx_lint_slang = $(GX_SLANG) -q -Wextra -Werror $(3) -f $(strip $(1)) --top $(strip $(2))
+
+# $(call gx_elab,FILELIST,TOP,EXTRA)
+# MACROS stay black boxes, declared by their models in MACRO_MODELS
+gx_elab = $(GX_GATESYN) lint --top $(strip $(2)) --rules chip --no-latches \
+  $(addprefix --blackbox ,$(MACROS)) $(addprefix --ours ,$(MACRO_MODELS)) $(3) -f $(strip $(1))
