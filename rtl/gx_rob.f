@@ -1,5 +1,5 @@
 rtl/pkg/gx_pkg.sv
-rtl/common/gx_ram_1r1w.sv
+-f rtl/gx_common.f
 rtl/ni/gx_rob_pick.sv
 rtl/ni/gx_rob_free.sv
 rtl/ni/gx_rob_tags.sv

@@ -1,0 +1,11 @@
+# RAM wrapper and synchronizers
+TESTS += common_ram_s1 common_ram_s2 common_sync_s1
+
+test-common_ram_s1:
+	$(call gx_sim,common_ram_s1,dv/common/ram_tb.f,gx_ram_tb,1)
+
+test-common_ram_s2:
+	$(call gx_sim,common_ram_s2,dv/common/ram_tb.f,gx_ram_tb,2)
+
+test-common_sync_s1:
+	$(call gx_sim,common_sync_s1,dv/common/sync_tb.f,gx_sync_tb,1)

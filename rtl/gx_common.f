@@ -1,0 +1,3 @@
+rtl/common/gx_ram_1r1w.sv
+rtl/common/gx_sync.sv
+rtl/common/gx_rst_sync.sv
