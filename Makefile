@@ -1,0 +1,65 @@
+# Guadix-NoC lint, elaboration, tests, models and mutants
+
+SHELL := bash
+.DEFAULT_GOAL := all
+
+# Lint and elaboration tops: mesh_large is dv/lint/gx_lint_mesh.f with top gx_lint_mesh
+LINT_TOPS := mesh_large mesh_small common
+lint_name = $(firstword $(subst _, ,$(1)))
+lint_list = dv/lint/gx_lint_$(call lint_name,$(1)).f
+lint_top = gx_lint_$(call lint_name,$(1))
+lint_defines = $(if $(findstring _small,$(1)),+define+GX_SMALL)
+
+# Register file macros, black boxes to elaboration
+MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+MACRO_MODELS := $(file < dv/models/models.f)
+
+TESTS :=
+MODELS :=
+
+include tools/tools.mk
+include $(wildcard dv/*/*.mk)
+
+.PHONY: all lint elab test model mutants clean
+
+all: lint elab test
+
+lint: $(addprefix check-lint-,$(LINT_TOPS))
+	@$(call summary,$(addprefix lint-,$(LINT_TOPS)))
+
+elab: $(addprefix check-elab-,$(LINT_TOPS))
+	@$(call summary,$(addprefix elab-,$(LINT_TOPS)))
+
+test: $(addprefix check-test-,$(TESTS))
+	@$(call summary,$(addprefix test-,$(TESTS)))
+
+lint-%:
+	$(call gx_lint_verilator,$(call lint_list,$*),$(call lint_top,$*),\
+	  dv/lint/waivers.vlt -f dv/models/models.f $(call lint_defines,$*))
+	$(call gx_lint_slang,$(call lint_list,$*),$(call lint_top,$*),\
+	  -f dv/models/models.f $(call lint_defines,$*))
+
+elab-%:
+	$(call gx_elab,$(call lint_list,$*),$(call lint_top,$*),$(call lint_defines,$*))
+
+# One PASS or FAIL line per check, the log in build/checks
+check-%:
+	@mkdir -p build/checks
+	@if $(MAKE) --no-print-directory $* >build/checks/$*.log 2>&1; then result=PASS; \
+	else result=FAIL; fi; echo "$$result $(patsubst test-%,%,$*)" | tee build/checks/$*.result
+
+summary = if [ -z "$(strip $(1))" ]; then echo "nothing to check"; exit 1; fi; \
+  cat $(patsubst %,build/checks/%.result,$(1)) | \
+  awk '{ count[$$1]++ } END { printf "%d passed, %d failed\n", count["PASS"], count["FAIL"]; \
+  exit (count["FAIL"] > 0) }'
+
+# Protocol models, outside CI
+model: $(addprefix model-,$(MODELS))
+	@if [ -z "$(strip $(MODELS))" ]; then echo "no models defined"; exit 1; fi
+
+# Mutant table, each row on its own copy of the tree
+mutants:
+	dv/mutants/run.sh dv/mutants/mutants.tsv
+
+clean:
+	rm -rf build
