@@ -389,8 +389,11 @@ field              bits      meaning
                              RRESP of a read response, zero on requests
 ``timestamp``      47:32     mesh cycle in which the packet became ready
                              to inject (see `Worst latency capture`_)
-``beats_m1``       31:28     data flits minus one (zero for one-flit
-                             packets)
+``beats_m1``       31:28     data beats of the piece minus one: the
+                             data flits that follow a write request or
+                             read response head, and the response beats
+                             that a read request asks for (zero for a
+                             write response)
 ``tag``            27:22     initiator's read or write tag
 ``local_id``       21:18     initiator's local ID for the manager ID
 ``crit``           17        critical class

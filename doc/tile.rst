@@ -96,7 +96,13 @@ reorder buffer                  the ROB's ``rd_req_*`` and ``wr_req_*``
 packet streams                  ``inj_*[2]`` as above, VC 0 and 1
 error events                    ``err`` (out, ``gx_err_t``), a one-cycle
                                 event per unmapped burst (kind 1)
+port reset                      ``ep_in_reset`` (in, mesh clock), from the
+                                converter
 ==============================  ==============================================
+
+While ``ep_in_reset`` is high, and afterwards until nothing is outstanding,
+the initiator takes no AR or AW, fills the W beats it is still owed with
+zero strobes, and drops R and B responses.
 
 Until the QoS regulator is built, ``ar_crit`` and ``aw_crit`` are tied low
 in the tile, so every transaction is bulk.
@@ -165,3 +171,10 @@ parameter or port               meaning
 With ``Async`` low and ``Width`` equal to the flit width a converter is
 wires only. With ``Async`` low it adds no register on AR or AW whatever the
 width.
+
+The converters pass AR and AW unchanged, with the manager's AxSIZE and
+AxLEN. On the interface side W and R carry the network beats of the burst
+splitting rules in the interface specification: a manager beat wider than
+the flit becomes several flit-width beats, and WLAST and RLAST mark the last
+network beat of the burst. The initiator and the target work from those
+beats.
