@@ -1,0 +1,13 @@
+rtl/pkg/gx_pkg.sv
+rtl/pkg/gx_axi_pkg.sv
+rtl/common/gx_ram_1r1w.sv
+rtl/ni/gx_init_fifo.sv
+rtl/ni/gx_init_decode.sv
+rtl/ni/gx_init_idmap.sv
+rtl/ni/gx_init_split_init.sv
+rtl/ni/gx_init_split.sv
+rtl/ni/gx_init_read.sv
+rtl/ni/gx_init_wseq.sv
+rtl/ni/gx_init_wstage.sv
+rtl/ni/gx_init_inject.sv
+rtl/ni/gx_initiator.sv

@@ -1,0 +1,416 @@
+// Initiator network interface, request side
+//
+// The AXI slave port at the flit width decodes each burst against the region
+// table, maps its ID to a local ID, splits it into pieces and hands the packets
+// to the two injection streams. Reads reserve their response room in the
+// reorder buffer before their head leaves, and writes are staged whole per
+// piece. R and B come back from the reorder buffer with the local ID, which is
+// mapped back to the AXI ID here.
+module gx_initiator
+  import gx_pkg::*;
+#(
+  parameter gx_cfg_t Cfg = GxCfgSmall,
+  parameter int unsigned MyX = 0,
+  parameter int unsigned MyY = 0,
+  parameter type axi_req_t = gx_axi_pkg::gx_axi_req128_t,
+  parameter type axi_rsp_t = gx_axi_pkg::gx_axi_rsp128_t,
+  localparam int unsigned PayloadWidth = gx_payload_width(Cfg)
+) (
+  input  logic                                                clk,
+  input  logic                                                rst_n,
+  // AXI slave at the flit width
+  input  axi_req_t                                            axi_req,
+  output axi_rsp_t                                            axi_rsp,
+  input  logic                                                ep_in_reset,
+  input  logic                                                ar_crit,
+  input  logic                                                aw_crit,
+  // configuration
+  input  gx_region_t   [Cfg.NumRegions-1:0]                   regions,
+  input  logic         [TimestampWidth-1:0]                   timestamp,
+  // reorder buffer reservations
+  output logic                                                rd_req_valid,
+  input  logic                                                rd_req_ready,
+  output logic         [  LocalIdWidth-1:0]                   rd_req_id,
+  output logic                                                rd_req_crit,
+  output logic                                                rd_req_first,
+  output logic                                                rd_req_last,
+  output logic                                                rd_req_decerr,
+  output logic         [               9:0]                   rd_req_beats_m1,
+  input  logic         [      TagWidth-1:0]                   rd_req_tag,
+  output logic                                                wr_req_valid,
+  input  logic                                                wr_req_ready,
+  output logic         [  LocalIdWidth-1:0]                   wr_req_id,
+  output logic                                                wr_req_crit,
+  output logic                                                wr_req_decerr,
+  input  logic         [      TagWidth-1:0]                   wr_req_tag,
+  // reorder buffer R and B
+  input  logic                                                r_valid,
+  output logic                                                r_ready,
+  input  logic         [  LocalIdWidth-1:0]                   r_id,
+  input  logic         [ Cfg.FlitWidth-1:0]                   r_data,
+  input  logic         [               1:0]                   r_resp,
+  input  logic                                                r_last,
+  input  logic                                                b_valid,
+  output logic                                                b_ready,
+  input  logic         [  LocalIdWidth-1:0]                   b_id,
+  input  logic         [               1:0]                   b_resp,
+  // packet streams, VC 0 and 1
+  output logic         [               1:0]                   inj_valid,
+  output gx_flit_ctl_t [               1:0]                   inj_ctl,
+  output logic         [               1:0][PayloadWidth-1:0] inj_payload,
+  input  logic         [               1:0]                   inj_ready,
+  // unmapped burst events
+  output gx_err_t                                             err
+);
+
+  localparam int unsigned NumSlots = Cfg.InitWrStageSlots;
+  localparam int unsigned SlotWidth = (NumSlots > 1) ? $clog2(NumSlots) : 1;
+  localparam int unsigned IdWidth = Cfg.AxiIdWidth;
+  localparam int unsigned MyNode = MyY * Cfg.MeshX + MyX;
+
+  if ($bits(
+      axi_req.w.data
+    ) != Cfg.FlitWidth || $bits(
+      axi_rsp.r.data
+    ) != Cfg.FlitWidth || $bits(
+      axi_req.ar.id
+    ) != IdWidth) begin : g_bundle_check
+    $error("AXI bundles must be %0d bits wide with %0d-bit IDs", Cfg.FlitWidth, IdWidth);
+  end
+  if (Cfg.NumIds != (1 << LocalIdWidth)) begin : g_ids_check
+    $error("NumIds %0d must equal 2**LocalIdWidth", Cfg.NumIds);
+  end
+
+  typedef struct packed {
+    logic                 crit;
+    logic [AddrWidth-1:0] addr;
+  } event_t;
+
+  // Ready outputs stay low in reset and in the cycle after it
+  logic run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) run_q <= 1'b0;
+    else run_q <= 1'b1;
+  end
+
+  // Port side reset. We take no new request until everything accepted before it
+  // has finished, fill the W beats still owed and drop the responses.
+  logic rd_any_busy;
+  logic wr_any_busy;
+  logic flush_q;
+  logic flush;
+  logic accept_run;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flush_q <= 1'b0;
+    else flush_q <= ep_in_reset || (flush_q && (rd_any_busy || wr_any_busy));
+  end
+
+  assign flush      = ep_in_reset || flush_q;
+  assign accept_run = run_q && !flush;
+
+  // ID maps
+  logic                                 rd_id_ok;
+  logic [LocalIdWidth-1:0]              rd_id_local;
+  logic                                 rd_id_accept;
+  logic [  Cfg.NumIds-1:0][IdWidth-1:0] rd_id_table;
+  logic                                 wr_id_ok;
+  logic [LocalIdWidth-1:0]              wr_id_local;
+  logic                                 wr_id_accept;
+  logic [  Cfg.NumIds-1:0][IdWidth-1:0] wr_id_table;
+
+  gx_init_idmap #(
+    .NumIds (Cfg.NumIds),
+    .IdWidth(IdWidth)
+  ) u_rd_ids (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .lookup_id    (axi_req.ar.id),
+    .lookup_crit  (ar_crit),
+    .lookup_ok    (rd_id_ok),
+    .lookup_local (rd_id_local),
+    .accept       (rd_id_accept),
+    .release_valid(r_valid && r_ready && r_last),
+    .release_local(r_id),
+    .id_table     (rd_id_table),
+    .any_busy     (rd_any_busy)
+  );
+
+  gx_init_idmap #(
+    .NumIds (Cfg.NumIds),
+    .IdWidth(IdWidth)
+  ) u_wr_ids (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .lookup_id    (axi_req.aw.id),
+    .lookup_crit  (aw_crit),
+    .lookup_ok    (wr_id_ok),
+    .lookup_local (wr_id_local),
+    .accept       (wr_id_accept),
+    .release_valid(b_valid && b_ready),
+    .release_local(b_id),
+    .id_table     (wr_id_table),
+    .any_busy     (wr_any_busy)
+  );
+
+  // Read path
+  logic           ar_ready;
+  logic     [1:0] stream_ok;
+  logic           read_valid;
+  logic           read_crit;
+  gx_head_t       read_head;
+  logic     [1:0] err_ready;
+  logic     [1:0] err_new;
+  event_t   [1:0] err_event;
+
+  gx_init_read #(
+    .Cfg(Cfg),
+    .MyX(MyX),
+    .MyY(MyY)
+  ) u_read (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .run            (accept_run),
+    .ar_valid       (axi_req.ar_valid),
+    .ar_ready       (ar_ready),
+    .ar_addr        (axi_req.ar.addr),
+    .ar_len         (axi_req.ar.len),
+    .ar_size        (axi_req.ar.size),
+    .ar_burst       (axi_req.ar.burst),
+    .ar_cache       (axi_req.ar.cache),
+    .ar_prot        (axi_req.ar.prot),
+    .ar_qos         (axi_req.ar.qos),
+    .ar_crit        (ar_crit),
+    .regions        (regions),
+    .timestamp      (timestamp),
+    .id_ok          (rd_id_ok),
+    .id_local       (rd_id_local),
+    .id_accept      (rd_id_accept),
+    .stream_ok      (stream_ok),
+    .issue_valid    (read_valid),
+    .issue_crit     (read_crit),
+    .issue_head     (read_head),
+    .rd_req_valid   (rd_req_valid),
+    .rd_req_ready   (rd_req_ready),
+    .rd_req_id      (rd_req_id),
+    .rd_req_crit    (rd_req_crit),
+    .rd_req_first   (rd_req_first),
+    .rd_req_last    (rd_req_last),
+    .rd_req_decerr  (rd_req_decerr),
+    .rd_req_beats_m1(rd_req_beats_m1),
+    .rd_req_tag     (rd_req_tag),
+    .err_ready      (err_ready[0]),
+    .err_valid      (err_new[0]),
+    .err_crit       (err_event[0].crit),
+    .err_addr       (err_event[0].addr)
+  );
+
+  // Write path
+  logic                                       aw_ready;
+  logic                                       w_ready;
+  logic                                       piece_valid;
+  logic                                       piece_ready;
+  gx_head_t                                   piece_head;
+  logic                                       piece_drop;
+  logic     [             9:0]                piece_drop_beats_m1;
+  logic                                       drop_done;
+  logic     [             1:0]                staged_valid;
+  gx_head_t [             1:0]                staged_head;
+  logic     [             1:0][SlotWidth-1:0] staged_slot;
+  logic     [             1:0]                staged_pop;
+  logic                                       ram_rd_en;
+  logic     [   SlotWidth-1:0]                ram_rd_addr;
+  logic     [PayloadWidth-1:0]                ram_rd_data;
+
+  gx_init_wseq #(
+    .Cfg(Cfg),
+    .MyX(MyX),
+    .MyY(MyY)
+  ) u_wseq (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .run                (accept_run),
+    .aw_valid           (axi_req.aw_valid),
+    .aw_ready           (aw_ready),
+    .aw_addr            (axi_req.aw.addr),
+    .aw_len             (axi_req.aw.len),
+    .aw_size            (axi_req.aw.size),
+    .aw_burst           (axi_req.aw.burst),
+    .aw_cache           (axi_req.aw.cache),
+    .aw_prot            (axi_req.aw.prot),
+    .aw_qos             (axi_req.aw.qos),
+    .aw_crit            (aw_crit),
+    .regions            (regions),
+    .id_ok              (wr_id_ok),
+    .id_local           (wr_id_local),
+    .id_accept          (wr_id_accept),
+    .err_ready          (err_ready[1]),
+    .err_valid          (err_new[1]),
+    .err_crit           (err_event[1].crit),
+    .err_addr           (err_event[1].addr),
+    .wr_req_valid       (wr_req_valid),
+    .wr_req_ready       (wr_req_ready),
+    .wr_req_id          (wr_req_id),
+    .wr_req_crit        (wr_req_crit),
+    .wr_req_decerr      (wr_req_decerr),
+    .wr_req_tag         (wr_req_tag),
+    .piece_valid        (piece_valid),
+    .piece_ready        (piece_ready),
+    .piece_head         (piece_head),
+    .piece_drop         (piece_drop),
+    .piece_drop_beats_m1(piece_drop_beats_m1),
+    .drop_done          (drop_done)
+  );
+
+  gx_init_wstage #(
+    .Cfg(Cfg)
+  ) u_wstage (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .run                (run_q),
+    .fill               (flush),
+    .w_valid            (axi_req.w_valid),
+    .w_ready            (w_ready),
+    .w_data             (axi_req.w.data),
+    .w_strb             (axi_req.w.strb),
+    .w_last             (axi_req.w.last),
+    .piece_valid        (piece_valid),
+    .piece_ready        (piece_ready),
+    .piece_head         (piece_head),
+    .piece_drop         (piece_drop),
+    .piece_drop_beats_m1(piece_drop_beats_m1),
+    .drop_done          (drop_done),
+    .staged_valid       (staged_valid),
+    .staged_head        (staged_head),
+    .staged_slot        (staged_slot),
+    .staged_pop         (staged_pop),
+    .ram_rd_en          (ram_rd_en),
+    .ram_rd_addr        (ram_rd_addr),
+    .ram_rd_data        (ram_rd_data)
+  );
+
+  // Packet streams
+  gx_init_inject #(
+    .Cfg(Cfg)
+  ) u_inject (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .timestamp   (timestamp),
+    .read_valid  (read_valid),
+    .read_crit   (read_crit),
+    .read_head   (read_head),
+    .stream_ok   (stream_ok),
+    .staged_valid(staged_valid),
+    .staged_head (staged_head),
+    .staged_slot (staged_slot),
+    .staged_pop  (staged_pop),
+    .ram_rd_en   (ram_rd_en),
+    .ram_rd_addr (ram_rd_addr),
+    .ram_rd_data (ram_rd_data),
+    .inj_valid   (inj_valid),
+    .inj_ctl     (inj_ctl),
+    .inj_payload (inj_payload),
+    .inj_ready   (inj_ready)
+  );
+
+  // AXI responses from the reorder buffer
+  assign r_ready = axi_req.r_ready || flush;
+  assign b_ready = axi_req.b_ready || flush;
+
+  always_comb begin
+    axi_rsp          = '0;
+    axi_rsp.aw_ready = aw_ready;
+    axi_rsp.w_ready  = w_ready;
+    axi_rsp.b_valid  = b_valid && !flush;
+    axi_rsp.b.id     = wr_id_table[b_id];
+    axi_rsp.b.resp   = b_resp;
+    axi_rsp.ar_ready = ar_ready;
+    axi_rsp.r_valid  = r_valid && !flush;
+    axi_rsp.r.id     = rd_id_table[r_id];
+    axi_rsp.r.data   = r_data;
+    axi_rsp.r.resp   = r_resp;
+    axi_rsp.r.last   = r_last;
+  end
+
+  // Unmapped burst events, one per cycle, reads and writes taking turns
+  logic    [1:0] pending_q;
+  event_t  [1:0] pending_event_q;
+  logic          turn_q;
+  logic    [1:0] drain;
+  gx_err_t       err_q;
+
+  assign drain[0]  = pending_q[0] && (!pending_q[1] || !turn_q);
+  assign drain[1]  = pending_q[1] && (!pending_q[0] || turn_q);
+  assign err_ready = ~pending_q | drain;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q       <= '0;
+      pending_event_q <= '0;
+      turn_q          <= 1'b0;
+      err_q           <= '0;
+    end else begin
+      for (int d = 0; d < 2; d++) begin
+        if (err_new[d]) begin
+          pending_q[d]       <= 1'b1;
+          pending_event_q[d] <= err_event[d];
+        end else if (drain[d]) begin
+          pending_q[d] <= 1'b0;
+        end
+      end
+      if (|drain) turn_q <= drain[0];
+      err_q       <= '0;
+      err_q.valid <= |drain;
+      err_q.kind  <= ErrDecode;
+      err_q.node  <= NodeWidth'(MyNode);
+      err_q.write <= drain[1];
+      err_q.crit  <= drain[1] ? pending_event_q[1].crit : pending_event_q[0].crit;
+      err_q.addr  <= drain[1] ? pending_event_q[1].addr : pending_event_q[0].addr;
+    end
+  end
+
+  assign err = err_q;
+
+`ifndef SYNTHESIS
+  r_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) axi_rsp.r_valid && !axi_req.r_ready |=>
+      axi_rsp.r_valid);
+
+  r_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) axi_rsp.r_valid && !axi_req.r_ready |=>
+      $stable(
+    axi_rsp.r
+  ));
+
+  b_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) axi_rsp.b_valid && !axi_req.b_ready |=>
+      axi_rsp.b_valid);
+
+  b_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) axi_rsp.b_valid && !axi_req.b_ready |=>
+      $stable(
+    axi_rsp.b
+  ));
+
+  no_transfer_in_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !run_q || flush |-> !axi_rsp.ar_ready && !axi_rsp.aw_ready && !axi_rsp.w_ready);
+
+  read_event_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) err_new[0] |-> err_ready[0]);
+
+  write_event_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) err_new[1] |-> err_ready[1]);
+
+  read_head_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_req.ar_valid && axi_rsp.ar_ready && !rd_req_decerr |=>
+      inj_valid[!$past(
+    ar_crit
+  )] && inj_ctl[!$past(
+    ar_crit
+  )].head);
+`endif
+
+endmodule
