@@ -1,0 +1,3 @@
+-f rtl/gx_rob.f
+-f dv/models/models.f
+dv/rob/gx_rob_tb.sv
