@@ -1,0 +1,729 @@
+// Response side of the target interface
+//
+// R beats are registered and written into the response staging RAM at the
+// slots that their AR reserved, found through the return-ID table's front
+// tracker. B responses retire their tracker and merge the BRESP of split
+// pieces. Finished responses queue per class and direction, and a two-stage
+// head builder reads the request's attributes back and hands each response
+// packet to its class stream, which reads its data from the staging RAM.
+module gx_tgt_rsp
+  import gx_pkg::*;
+#(
+  parameter gx_cfg_t Cfg = GxCfgSmall,
+  parameter int unsigned MyX = 0,
+  parameter int unsigned MyY = 0,
+  localparam int unsigned PayloadWidth = gx_payload_width(Cfg),
+  localparam int unsigned EntryWidth = (Cfg.RetIdShare > 1) ? $clog2(Cfg.RetIdShare) : 1,
+  localparam int unsigned RespSlotWidth = $clog2(Cfg.RespStageSlots),
+  localparam int unsigned RoomWidth = $clog2(Cfg.RespStageSlots + 1),
+  localparam int unsigned WrTrackers = 16,
+  localparam int unsigned WrTrackerWidth = $clog2(WrTrackers)
+) (
+  input  logic                                                  clk,
+  input  logic                                                  rst_n,
+  // AXI R and B at the flit width
+  output logic                                                  resp_ready,
+  input  logic                                                  r_valid,
+  input  logic         [Cfg.AxiIdWidth-1:0]                     r_id,
+  input  logic         [ Cfg.FlitWidth-1:0]                     r_data,
+  input  logic         [               1:0]                     r_resp,
+  input  logic                                                  r_last,
+  input  logic                                                  b_valid,
+  input  logic         [Cfg.AxiIdWidth-1:0]                     b_id,
+  input  logic         [               1:0]                     b_resp,
+  // reads presented at the port
+  input  logic                                                  rd_alloc_valid,
+  input  logic                                                  rd_alloc_crit,
+  input  logic         [    EntryWidth-1:0]                     rd_alloc_entry,
+  input  gx_head_t                                              rd_alloc_head,
+  output logic         [               1:0][     RoomWidth-1:0] rd_room,
+  // writes presented at the port
+  input  logic                                                  wr_alloc_valid,
+  input  logic                                                  wr_alloc_crit,
+  input  logic         [    EntryWidth-1:0]                     wr_alloc_entry,
+  input  gx_head_t                                              wr_alloc_head,
+  output logic         [               1:0]                     wr_tracker_free,
+  // read tables, [class] with 0 for bulk
+  output logic         [               1:0]                     rd_append,
+  output logic         [    EntryWidth-1:0]                     rd_append_entry,
+  output logic         [ RespSlotWidth-1:0]                     rd_append_tracker,
+  output logic         [    EntryWidth-1:0]                     rd_front_entry,
+  input  logic         [               1:0]                     rd_front_valid,
+  input  logic         [               1:0][ RespSlotWidth-1:0] rd_front_tracker,
+  output logic         [               1:0]                     rd_retire,
+  // write tables
+  output logic         [               1:0]                     wr_append,
+  output logic         [    EntryWidth-1:0]                     wr_append_entry,
+  output logic         [WrTrackerWidth-1:0]                     wr_append_tracker,
+  output logic         [    EntryWidth-1:0]                     wr_front_entry,
+  input  logic         [               1:0]                     wr_front_valid,
+  input  logic         [               1:0][WrTrackerWidth-1:0] wr_front_tracker,
+  output logic         [               1:0]                     wr_retire,
+  output logic         [               1:0]                     wr_retire_resp,
+  output logic                                                  wr_retire_last,
+  input  logic         [               1:0][               1:0] wr_merged_resp,
+  // response streams, index 0 critical on VC 2 and index 1 bulk on VC 3
+  input  logic         [TimestampWidth-1:0]                     timestamp,
+  output logic         [               1:0]                     inj_valid,
+  output gx_flit_ctl_t [               1:0]                     inj_ctl,
+  output logic         [               1:0][  PayloadWidth-1:0] inj_payload,
+  input  logic         [               1:0]                     inj_ready,
+  // error events
+  output gx_err_t                                               err
+);
+
+  localparam int unsigned Entries = Cfg.RetIdShare;
+  localparam int unsigned RespSlots = Cfg.RespStageSlots;
+  localparam int unsigned CritSlots = MaxPacketBeats;
+  localparam int unsigned BulkSlots = RespSlots - CritSlots;
+  localparam int unsigned WordWidth = Cfg.FlitWidth + 2;
+  localparam int unsigned BeatsWidth = $clog2(MaxPacketBeats + 1);
+  localparam int unsigned CritSlotWidth = $clog2(CritSlots);
+  localparam int unsigned BulkSlotWidth = $clog2(BulkSlots);
+  localparam int unsigned MyNode = MyY * Cfg.MeshX + MyX;
+  localparam int unsigned Bulk = 0;
+  localparam int unsigned Crit = 1;
+
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespExokay = 2'b01;
+  localparam logic [1:0] RespSlverr = 2'b10;
+  localparam logic [1:0] RespDecerr = 2'b11;
+
+  if (BulkSlots < MaxPacketBeats) begin : g_slots_check
+    $error(
+        "RespStageSlots %0d leaves no bulk share beside %0d critical slots", RespSlots, CritSlots
+    );
+  end
+
+  typedef logic [RespSlotWidth-1:0] slot_t;
+  typedef logic [WrTrackerWidth-1:0] wr_tracker_t;
+  typedef logic [EntryWidth-1:0] entry_t;
+  typedef logic [BeatsWidth-1:0] beats_t;
+
+  // Request attributes kept for the response
+  typedef struct packed {
+    logic [AddrWidth-1:0]    addr;
+    logic [3:0]              beats_m1;
+    logic                    split_first;
+    logic                    split_last;
+    logic [TagWidth-1:0]     tag;
+    logic [LocalIdWidth-1:0] local_id;
+    gx_coord_t               src_x;
+    gx_coord_t               src_y;
+  } info_t;
+
+  localparam int unsigned InfoWidth = $bits(info_t);
+
+  // Finished responses
+  typedef struct packed {
+    slot_t      tracker;
+    logic [1:0] resp;
+    logic       exokay;
+  } rd_done_t;
+
+  typedef struct packed {
+    wr_tracker_t tracker;
+    logic [1:0]  piece_resp;
+    logic [1:0]  merged_resp;
+    logic        exokay;
+    logic        last;
+  } wr_done_t;
+
+  function automatic logic [1:0] worst(logic [1:0] a, logic [1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic info_t info_of(gx_head_t head);
+    info_t info;
+    info.addr        = head.addr;
+    info.beats_m1    = head.beats_m1;
+    info.split_first = head.split_first;
+    info.split_last  = head.split_last;
+    info.tag         = head.tag;
+    info.local_id    = head.local_id;
+    info.src_x       = head.src_x;
+    info.src_y       = head.src_y;
+    return info;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic gx_err_kind_e err_kind(logic [1:0] resp, logic exokay);
+    if (resp == RespDecerr) return ErrDecerr;
+    if (resp == RespSlverr) return ErrSlverr;
+    if (exokay) return ErrExokay;
+    return ErrNone;
+  endfunction
+
+  // Ready once out of reset
+  logic run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) run_q <= 1'b0;
+    else run_q <= 1'b1;
+  end
+
+  assign resp_ready = run_q;
+
+  // Registered R and B
+  logic                      r_valid_q;
+  logic [Cfg.AxiIdWidth-1:0] r_id_q;
+  logic [ Cfg.FlitWidth-1:0] r_data_q;
+  logic [               1:0] r_resp_q;
+  logic                      r_last_q;
+  logic                      b_valid_q;
+  logic [Cfg.AxiIdWidth-1:0] b_id_q;
+  logic [               1:0] b_resp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+      r_id_q    <= '0;
+      r_resp_q  <= '0;
+      r_last_q  <= 1'b0;
+      b_valid_q <= 1'b0;
+      b_id_q    <= '0;
+      b_resp_q  <= '0;
+    end else begin
+      r_valid_q <= r_valid && resp_ready;
+      b_valid_q <= b_valid && resp_ready;
+      if (r_valid && resp_ready) begin
+        r_id_q   <= r_id;
+        r_resp_q <= r_resp;
+        r_last_q <= r_last;
+      end
+      if (b_valid && resp_ready) begin
+        b_id_q   <= b_id;
+        b_resp_q <= b_resp;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid && resp_ready) r_data_q <= r_data;
+  end
+
+  // Staging rings, critical at slots 0 to 15 and bulk above
+  logic   [                    1:0] ring_alloc;
+  slot_t  [                    1:0] ring_base;
+  logic   [                    1:0] ring_release;
+  slot_t  [                    1:0] ring_release_slot;
+  logic   [      CritSlotWidth-1:0] crit_base;
+  logic   [      BulkSlotWidth-1:0] bulk_base;
+  logic   [$clog2(CritSlots+1)-1:0] crit_room;
+  logic   [$clog2(BulkSlots+1)-1:0] bulk_room;
+  beats_t                           alloc_beats;
+
+  assign alloc_beats = beats_t'(rd_alloc_head.beats_m1) + 1'b1;
+  assign ring_alloc[Crit] = rd_alloc_valid && rd_alloc_crit;
+  assign ring_alloc[Bulk] = rd_alloc_valid && !rd_alloc_crit;
+
+  gx_tgt_ring #(
+    .Slots(CritSlots)
+  ) u_crit_ring (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .alloc        (ring_alloc[Crit]),
+    .alloc_beats  (alloc_beats),
+    .alloc_base   (crit_base),
+    .release_valid(ring_release[Crit]),
+    .release_slot (CritSlotWidth'(ring_release_slot[Crit])),
+    .room         (crit_room)
+  );
+
+  gx_tgt_ring #(
+    .Slots(BulkSlots)
+  ) u_bulk_ring (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .alloc        (ring_alloc[Bulk]),
+    .alloc_beats  (alloc_beats),
+    .alloc_base   (bulk_base),
+    .release_valid(ring_release[Bulk]),
+    .release_slot (BulkSlotWidth'(ring_release_slot[Bulk] - slot_t'(CritSlots))),
+    .room         (bulk_room)
+  );
+
+  assign ring_base[Crit] = slot_t'(crit_base);
+  assign ring_base[Bulk] = slot_t'(bulk_base) + slot_t'(CritSlots);
+  assign rd_room[Crit]   = RoomWidth'(crit_room);
+  assign rd_room[Bulk]   = RoomWidth'(bulk_room);
+
+  // Read trackers, named by their first staging slot
+  slot_t                      rd_tracker_new;
+  logic  [RespSlots-1:0][3:0] rd_beats_m1_q;
+
+  assign rd_tracker_new = ring_base[rd_alloc_crit];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_beats_m1_q <= '0;
+    end else if (rd_alloc_valid) begin
+      rd_beats_m1_q[rd_tracker_new] <= rd_alloc_head.beats_m1;
+    end
+  end
+
+  assign rd_append         = {rd_alloc_valid && rd_alloc_crit, rd_alloc_valid && !rd_alloc_crit};
+  assign rd_append_entry   = rd_alloc_entry;
+  assign rd_append_tracker = rd_tracker_new;
+
+  // Write trackers, a pool per class
+  logic        [1:0][WrTrackers-1:0] wr_busy_q;
+  logic        [1:0][WrTrackers-1:0] wr_last_q;
+  wr_tracker_t [1:0]                 wr_free_index;
+  logic        [1:0]                 wr_free_release;
+  wr_tracker_t                       wr_release_tracker;
+
+  always_comb begin
+    wr_free_index   = '0;
+    wr_tracker_free = '0;
+    for (int cls = 0; cls < 2; cls++) begin
+      for (int index = WrTrackers - 1; index >= 0; index--) begin
+        if (!wr_busy_q[cls][index]) begin
+          wr_tracker_free[cls] = 1'b1;
+          wr_free_index[cls]   = wr_tracker_t'(index);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_busy_q <= '0;
+      wr_last_q <= '0;
+    end else begin
+      for (int cls = 0; cls < 2; cls++) begin
+        if (wr_free_release[cls]) wr_busy_q[cls][wr_release_tracker] <= 1'b0;
+      end
+      if (wr_alloc_valid) begin
+        wr_busy_q[wr_alloc_crit][wr_free_index[wr_alloc_crit]] <= 1'b1;
+        wr_last_q[wr_alloc_crit][wr_free_index[wr_alloc_crit]] <= wr_alloc_head.split_last;
+      end
+    end
+  end
+
+  assign wr_append         = {wr_alloc_valid && wr_alloc_crit, wr_alloc_valid && !wr_alloc_crit};
+  assign wr_append_entry   = wr_alloc_entry;
+  assign wr_append_tracker = wr_free_index[wr_alloc_crit];
+
+  // Attribute RAMs
+  logic info_rd_req;
+  slot_t info_rd_slot;
+  info_t rd_info;
+  logic info_wr_req;
+  logic [WrTrackerWidth:0] info_wr_index;
+  info_t wr_info;
+
+  gx_ram_1r1w #(
+    .Depth(RespSlots),
+    .Width(InfoWidth)
+  ) u_rd_info (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .wr_en  (rd_alloc_valid),
+    .wr_addr(rd_tracker_new),
+    .wr_data(info_of(rd_alloc_head)),
+    .rd_en  (info_rd_req),
+    .rd_addr(info_rd_slot),
+    .rd_data(rd_info)
+  );
+
+  gx_ram_1r1w #(
+    .Depth(2 * WrTrackers),
+    .Width(InfoWidth)
+  ) u_wr_info (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .wr_en  (wr_alloc_valid),
+    .wr_addr({wr_alloc_crit, wr_free_index[wr_alloc_crit]}),
+    .wr_data(info_of(wr_alloc_head)),
+    .rd_en  (info_wr_req),
+    .rd_addr(info_wr_index),
+    .rd_data(wr_info)
+  );
+
+  // Response IDs
+  logic   r_crit;
+  entry_t r_entry;
+  logic   r_known;
+  logic   b_crit;
+  entry_t b_entry;
+  logic   b_known;
+
+  assign r_crit = r_id_q >= Cfg.AxiIdWidth'(Entries);
+  assign r_entry = entry_t'(r_crit ? r_id_q - Cfg.AxiIdWidth'(Entries) : r_id_q);
+  assign r_known = r_id_q < Cfg.AxiIdWidth'(2 * Entries) && rd_front_valid[r_crit];
+  assign b_crit = b_id_q >= Cfg.AxiIdWidth'(Entries);
+  assign b_entry = entry_t'(b_crit ? b_id_q - Cfg.AxiIdWidth'(Entries) : b_id_q);
+  assign b_known = b_id_q < Cfg.AxiIdWidth'(2 * Entries) && wr_front_valid[b_crit];
+
+  assign rd_front_entry = r_entry;
+  assign wr_front_entry = b_entry;
+
+  // R beats into the staging RAM
+  beats_t [            1:0][Entries-1:0]      beat_q;
+  logic   [            1:0][Entries-1:0][1:0] r_acc_q;
+  logic   [            1:0][Entries-1:0]      r_exokay_q;
+  slot_t                                      r_tracker;
+  beats_t                                     r_beat;
+  logic   [            1:0]                   r_resp_fixed;
+  logic   [            1:0]                   r_worst;
+  logic                                       r_exokay;
+  logic   [RespSlotWidth:0]                   r_offset;
+  logic   [RespSlotWidth:0]                   r_sum;
+  slot_t                                      r_slot;
+  logic                                       r_write;
+  logic                                       r_done;
+
+  assign r_tracker    = rd_front_tracker[r_crit];
+  assign r_beat       = beat_q[r_crit][r_entry];
+  assign r_resp_fixed = (r_resp_q == RespExokay) ? RespOkay : r_resp_q;
+  assign r_worst      = worst(r_acc_q[r_crit][r_entry], r_resp_fixed);
+  assign r_exokay     = r_exokay_q[r_crit][r_entry] || r_resp_q == RespExokay;
+
+  // Beat slot, wrapped inside the class ring
+  always_comb begin
+    r_offset = r_crit ? '0 : (RespSlotWidth + 1)'(CritSlots);
+    r_sum    = (RespSlotWidth + 1)'(r_tracker) + (RespSlotWidth + 1)'(r_beat);
+    if (r_sum >= r_offset + (RespSlotWidth + 1)'(r_crit ? CritSlots : BulkSlots)) begin
+      r_sum = r_sum - (RespSlotWidth + 1)'(r_crit ? CritSlots : BulkSlots);
+    end
+    r_slot = slot_t'(r_sum);
+  end
+
+  // Beats past the length of the AR are dropped so that no other packet's slot is hit
+  assign r_write   = r_valid_q && r_known && r_beat <= beats_t'(rd_beats_m1_q[r_tracker]);
+  assign r_done    = r_valid_q && r_known && r_last_q;
+  assign rd_retire = {r_done && r_crit, r_done && !r_crit};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q     <= '0;
+      r_acc_q    <= '0;
+      r_exokay_q <= '0;
+    end else if (r_valid_q && r_known) begin
+      if (r_last_q) begin
+        beat_q[r_crit][r_entry]     <= '0;
+        r_acc_q[r_crit][r_entry]    <= RespOkay;
+        r_exokay_q[r_crit][r_entry] <= 1'b0;
+      end else begin
+        beat_q[r_crit][r_entry]     <= r_beat + 1'b1;
+        r_acc_q[r_crit][r_entry]    <= r_worst;
+        r_exokay_q[r_crit][r_entry] <= r_exokay;
+      end
+    end
+  end
+
+  // B responses
+  wr_tracker_t       b_tracker;
+  logic              b_last;
+  logic        [1:0] b_resp_fixed;
+  logic              b_done;
+
+  assign b_tracker      = wr_front_tracker[b_crit];
+  assign b_last         = wr_last_q[b_crit][b_tracker];
+  assign b_resp_fixed   = (b_resp_q == RespExokay) ? RespOkay : b_resp_q;
+  assign b_done         = b_valid_q && b_known;
+  assign wr_retire      = {b_done && b_crit, b_done && !b_crit};
+  assign wr_retire_resp = b_resp_fixed;
+  assign wr_retire_last = b_last;
+
+  // Finished responses per class
+  logic     [1:0] rd_done_pop;
+  rd_done_t [1:0] rd_done_front;
+  logic     [1:0] rd_done_valid;
+  logic     [1:0] wr_done_pop;
+  wr_done_t [1:0] wr_done_front;
+  logic     [1:0] wr_done_valid;
+  logic     [1:0] rd_done_full;
+  logic     [1:0] wr_done_full;
+  rd_done_t       rd_done_new;
+  wr_done_t       wr_done_new;
+
+  assign rd_done_new = '{tracker: r_tracker, resp: r_worst, exokay: r_exokay};
+  assign wr_done_new = '{
+          tracker: b_tracker,
+          piece_resp: b_resp_fixed,
+          merged_resp: wr_merged_resp[b_crit],
+          exokay: b_resp_q == RespExokay,
+          last: b_last
+      };
+
+  for (genvar cls = 0; cls < 2; cls++) begin : g_done
+    logic [$clog2(((cls == Crit) ? CritSlots : BulkSlots) + 1)-1:0] rd_done_count;
+    logic [$clog2(WrTrackers + 1)-1:0] wr_done_count;
+    logic unused_counts;
+
+    assign unused_counts = ^{rd_done_count, wr_done_count};
+
+    gx_tgt_fifo #(
+      .Depth((cls == Crit) ? CritSlots : BulkSlots),
+      .Width($bits(rd_done_t))
+    ) u_rd_done (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (rd_retire[cls]),
+      .push_data(rd_done_new),
+      .pop      (rd_done_pop[cls]),
+      .front    (rd_done_front[cls]),
+      .not_empty(rd_done_valid[cls]),
+      .full     (rd_done_full[cls]),
+      .count    (rd_done_count)
+    );
+
+    gx_tgt_fifo #(
+      .Depth(WrTrackers),
+      .Width($bits(wr_done_t))
+    ) u_wr_done (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (wr_retire[cls]),
+      .push_data(wr_done_new),
+      .pop      (wr_done_pop[cls]),
+      .front    (wr_done_front[cls]),
+      .not_empty(wr_done_valid[cls]),
+      .full     (wr_done_full[cls]),
+      .count    (wr_done_count)
+    );
+  end
+
+  // Head builder, first stage picks a finished response and reads its attributes
+  logic         [1:0] stream_free;
+  logic         [1:0] stream_load;
+  logic         [1:0] rd_pick;
+  logic         [1:0] wr_pick;
+  logic         [1:0] rd_ok;
+  logic         [1:0] wr_ok;
+  logic         [1:0] prefer_write_q;
+  logic               event_free;
+  logic               build_valid_q;
+  logic               build_crit_q;
+  logic               build_write_q;
+  logic               build_packet_q;
+  logic         [1:0] build_resp_q;
+  gx_err_kind_e       build_kind_q;
+  slot_t              build_tracker_q;
+  gx_err_t            build_err_q;
+
+  for (genvar cls = 0; cls < 2; cls++) begin : g_pick
+    logic reserved;
+    assign reserved = build_valid_q && build_packet_q && build_crit_q == cls[0];
+    assign rd_ok[cls] = rd_done_valid[cls] && stream_free[cls] && !reserved &&
+        (event_free || err_kind(
+        rd_done_front[cls].resp, rd_done_front[cls].exokay
+    ) == ErrNone);
+    assign wr_ok[cls] = wr_done_valid[cls] &&
+        (!wr_done_front[cls].last || (stream_free[cls] && !reserved)) &&
+        (event_free || err_kind(
+        wr_done_front[cls].piece_resp, wr_done_front[cls].exokay
+    ) == ErrNone);
+  end
+
+  assign event_free = !build_err_q.valid && !(build_valid_q && build_kind_q != ErrNone);
+
+  always_comb begin
+    rd_pick = '0;
+    wr_pick = '0;
+    if (rd_ok[Crit] || wr_ok[Crit]) begin
+      if (wr_ok[Crit] && (!rd_ok[Crit] || prefer_write_q[Crit])) wr_pick[Crit] = 1'b1;
+      else rd_pick[Crit] = 1'b1;
+    end else if (rd_ok[Bulk] || wr_ok[Bulk]) begin
+      if (wr_ok[Bulk] && (!rd_ok[Bulk] || prefer_write_q[Bulk])) wr_pick[Bulk] = 1'b1;
+      else rd_pick[Bulk] = 1'b1;
+    end
+  end
+
+  assign rd_done_pop   = rd_pick;
+  assign wr_done_pop   = wr_pick;
+  assign info_rd_req   = |rd_pick;
+  assign info_rd_slot  = rd_done_front[rd_pick[Crit]].tracker;
+  assign info_wr_req   = |wr_pick;
+  assign info_wr_index = {wr_pick[Crit], wr_done_front[wr_pick[Crit]].tracker};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefer_write_q  <= '0;
+      build_valid_q   <= 1'b0;
+      build_crit_q    <= 1'b0;
+      build_write_q   <= 1'b0;
+      build_packet_q  <= 1'b0;
+      build_resp_q    <= '0;
+      build_kind_q    <= ErrNone;
+      build_tracker_q <= '0;
+    end else begin
+      for (int cls = 0; cls < 2; cls++) begin
+        if (rd_pick[cls] || wr_pick[cls]) prefer_write_q[cls] <= rd_pick[cls];
+      end
+      build_valid_q <= |{rd_pick, wr_pick};
+      if (|rd_pick) begin
+        build_crit_q <= rd_pick[Crit];
+        build_write_q <= 1'b0;
+        build_packet_q <= 1'b1;
+        build_resp_q <= rd_done_front[rd_pick[Crit]].resp;
+        build_kind_q <= err_kind(
+            rd_done_front[rd_pick[Crit]].resp, rd_done_front[rd_pick[Crit]].exokay
+        );
+        build_tracker_q <= rd_done_front[rd_pick[Crit]].tracker;
+      end else if (|wr_pick) begin
+        build_crit_q <= wr_pick[Crit];
+        build_write_q <= 1'b1;
+        build_packet_q <= wr_done_front[wr_pick[Crit]].last;
+        build_resp_q <= wr_done_front[wr_pick[Crit]].merged_resp;
+        build_kind_q <= err_kind(
+            wr_done_front[wr_pick[Crit]].piece_resp, wr_done_front[wr_pick[Crit]].exokay
+        );
+        build_tracker_q <= slot_t'(wr_done_front[wr_pick[Crit]].tracker);
+      end
+    end
+  end
+
+  // Second stage builds the head and frees the write tracker
+  info_t    build_info;
+  gx_head_t head_new;
+  beats_t   head_beats;
+
+  assign build_info = build_write_q ? wr_info : rd_info;
+
+  always_comb begin
+    head_new = '0;
+    head_new.resp = build_resp_q;
+    head_new.timestamp = timestamp;
+    head_new.beats_m1 = build_write_q ? 4'd0 : build_info.beats_m1;
+    head_new.tag = build_info.tag;
+    head_new.local_id = build_info.local_id;
+    head_new.crit = build_crit_q;
+    head_new.msg = build_write_q ? MsgWriteResp : MsgReadResp;
+    head_new.split_first = build_write_q ? 1'b1 : build_info.split_first;
+    head_new.split_last = build_write_q ? 1'b1 : build_info.split_last;
+    head_new.src_x = gx_coord_t'(MyX);
+    head_new.src_y = gx_coord_t'(MyY);
+    head_new.dst_x = build_info.src_x;
+    head_new.dst_y = build_info.src_y;
+    head_new.port =
+        gx_xy_route(gx_coord_t'(MyX), gx_coord_t'(MyY), build_info.src_x, build_info.src_y);
+  end
+
+  assign head_beats = build_write_q ? '0 : beats_t'(build_info.beats_m1) + 1'b1;
+  assign stream_load = {
+    build_valid_q && build_packet_q && build_crit_q,
+    build_valid_q && build_packet_q && !build_crit_q
+  };
+  assign wr_free_release = {
+    build_valid_q && build_write_q && build_crit_q, build_valid_q && build_write_q && !build_crit_q
+  };
+  assign wr_release_tracker = wr_tracker_t'(build_tracker_q);
+
+  // Staging RAM and the streams that read it
+  logic                  ram_rd_en;
+  slot_t                 ram_rd_addr;
+  logic  [WordWidth-1:0] rd_word;
+
+  gx_ram_1r1w #(
+    .Depth(RespSlots),
+    .Width(WordWidth)
+  ) u_stage (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .wr_en  (r_write),
+    .wr_addr(r_slot),
+    .wr_data({r_resp_fixed, r_data_q}),
+    .rd_en  (ram_rd_en),
+    .rd_addr(ram_rd_addr),
+    .rd_data(rd_word)
+  );
+
+  gx_tgt_inject #(
+    .Cfg(Cfg)
+  ) u_inject (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .stream_free      (stream_free),
+    .stream_load      (stream_load),
+    .head_new         (head_new),
+    .head_beats       (head_beats),
+    .head_slot        (build_tracker_q),
+    .ram_rd_en        (ram_rd_en),
+    .ram_rd_addr      (ram_rd_addr),
+    .rd_word          (rd_word),
+    .ring_release     (ring_release),
+    .ring_release_slot(ring_release_slot),
+    .inj_valid        (inj_valid),
+    .inj_ctl          (inj_ctl),
+    .inj_payload      (inj_payload),
+    .inj_ready        (inj_ready)
+  );
+
+  // Error events, one a cycle
+  gx_err_t err_r_q;
+  gx_err_t err_b_q;
+  gx_err_t err_q;
+  gx_err_t build_err_new;
+
+  always_comb begin
+    build_err_new       = '0;
+    build_err_new.valid = build_valid_q && build_kind_q != ErrNone;
+    build_err_new.kind  = build_kind_q;
+    build_err_new.node  = NodeWidth'(MyNode);
+    build_err_new.write = build_write_q;
+    build_err_new.crit  = build_crit_q;
+    build_err_new.addr  = build_info.addr;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_r_q     <= '0;
+      err_b_q     <= '0;
+      build_err_q <= '0;
+      err_q       <= '0;
+    end else begin
+      err_q <= '0;
+      if (err_r_q.valid) begin
+        err_q         <= err_r_q;
+        err_r_q.valid <= 1'b0;
+      end else if (err_b_q.valid) begin
+        err_q         <= err_b_q;
+        err_b_q.valid <= 1'b0;
+      end else if (build_err_q.valid) begin
+        err_q             <= build_err_q;
+        build_err_q.valid <= 1'b0;
+      end
+      // An unknown ID is logged once per burst, on its last beat
+      if (r_valid_q && !r_known && r_last_q) begin
+        err_r_q       <= '0;
+        err_r_q.valid <= 1'b1;
+        err_r_q.kind  <= ErrUnknownId;
+        err_r_q.node  <= NodeWidth'(MyNode);
+      end
+      if (b_valid_q && !b_known) begin
+        err_b_q       <= '0;
+        err_b_q.valid <= 1'b1;
+        err_b_q.kind  <= ErrUnknownId;
+        err_b_q.node  <= NodeWidth'(MyNode);
+        err_b_q.write <= 1'b1;
+      end
+      if (build_err_new.valid) build_err_q <= build_err_new;
+    end
+  end
+
+  assign err = err_q;
+
+`ifndef SYNTHESIS
+  a_r_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_valid_q && r_known |-> r_last_q == (r_beat == beats_t'(rd_beats_m1_q[r_tracker])));
+  a_wr_alloc_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_alloc_valid |-> wr_tracker_free[wr_alloc_crit]);
+  a_wr_release_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |wr_free_release |-> wr_busy_q[build_crit_q][wr_release_tracker]);
+  a_done_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(rd_retire[0] && rd_done_full[0]) && !(rd_retire[1] && rd_done_full[1]) &&
+      !(wr_retire[0] && wr_done_full[0]) && !(wr_retire[1] && wr_done_full[1]));
+  a_build_event_room :
+  assert property (@(posedge clk) disable iff (!rst_n) build_err_new.valid |-> !build_err_q.valid);
+  a_stream_load_free :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_load[Crit] |-> stream_free[Crit]);
+`endif
+
+endmodule
