@@ -1,7 +1,6 @@
 rtl/pkg/gx_pkg.sv
 rtl/pkg/gx_axi_pkg.sv
-rtl/common/gx_ram_1r1w.sv
-rtl/ni/gx_init_fifo.sv
+-f rtl/gx_common.f
 rtl/ni/gx_init_decode.sv
 rtl/ni/gx_init_idmap.sv
 rtl/ni/gx_init_split_init.sv

@@ -1,7 +1,6 @@
 rtl/pkg/gx_pkg.sv
 rtl/pkg/gx_axi_pkg.sv
-rtl/common/gx_ram_1r1w.sv
-rtl/ni/gx_tgt_fifo.sv
+-f rtl/gx_common.f
 rtl/ni/gx_tgt_idtable.sv
 rtl/ni/gx_tgt_ring.sv
 rtl/ni/gx_tgt_stream.sv

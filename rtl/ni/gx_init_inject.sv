@@ -93,7 +93,7 @@ module gx_init_inject
     assign queue_push[c] = ram_here[c] && !(refill[c] && !queue_valid[c]);
     assign data_flit[c]  = queue_valid[c] ? queue_front[c] : ram_rd_data;
 
-    gx_init_fifo #(
+    gx_fifo #(
       .Depth(QueueDepth),
       .Width(PayloadWidth)
     ) u_queue (

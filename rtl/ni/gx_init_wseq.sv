@@ -173,7 +173,7 @@ module gx_init_wseq
       qos: aw_qos
     };
 
-  gx_init_fifo #(
+  gx_fifo #(
     .Depth(AwDepth),
     .Width(AwEntryWidth)
   ) u_aw_queue (
@@ -292,7 +292,7 @@ module gx_init_wseq
     if (grant) tag_q <= wr_req_tag;
   end
 
-  gx_init_fifo #(
+  gx_fifo #(
     .Depth(PieceDepth),
     .Width(PieceWidth)
   ) u_piece_queue (

@@ -146,7 +146,7 @@ module gx_init_wstage
   assign staged_entry.slot = (count_q == '0) ? slot_t'(wr_ptr_q) : start_q;
 
   for (genvar c = 0; c < 2; c++) begin : g_class
-    gx_init_fifo #(
+    gx_fifo #(
       .Depth(StagedDepth),
       .Width(StagedWidth)
     ) u_staged (

@@ -129,7 +129,7 @@ module gx_tgt_req
 
     assign ej_push[cls] = ej_ctl.valid && ej_ctl.vc == Vc;
 
-    gx_tgt_fifo #(
+    gx_fifo #(
       .Depth(Cfg.VcDepth),
       .Width($bits(flit_t))
     ) u_ej (
@@ -139,7 +139,7 @@ module gx_tgt_req
       .push_data({ej_ctl.head, ej_ctl.tail, ej_payload}),
       .pop      (ej_pop[cls]),
       .front    (front[cls]),
-      .not_empty(front_valid[cls]),
+      .valid(front_valid[cls]),
       .full     (ej_full[cls]),
       .count    (ej_count[cls])
     );
@@ -196,7 +196,7 @@ module gx_tgt_req
   logic                             crq_full;
   logic     [$clog2(Entries+1)-1:0] crq_count;
 
-  gx_tgt_fifo #(
+  gx_fifo #(
     .Depth(Entries),
     .Width($bits(request_t))
   ) u_crit_reads (
@@ -206,7 +206,7 @@ module gx_tgt_req
     .push_data({front_head[Crit], rd_lookup_entry[Crit]}),
     .pop      (crq_pop),
     .front    (crq_front),
-    .not_empty(crq_valid),
+    .valid(crq_valid),
     .full     (crq_full),
     .count    (crq_count)
   );
@@ -225,7 +225,7 @@ module gx_tgt_req
 
     assign unused_count = ^awq_count;
 
-    gx_tgt_fifo #(
+    gx_fifo #(
       .Depth(Depth),
       .Width($bits(request_t))
     ) u_awq (
@@ -235,7 +235,7 @@ module gx_tgt_req
       .push_data({front_head[cls], wr_lookup_entry[cls]}),
       .pop      (awq_pop[cls]),
       .front    (awq_front[cls]),
-      .not_empty(awq_valid[cls]),
+      .valid(awq_valid[cls]),
       .full     (awq_full[cls]),
       .count    (awq_count)
     );
@@ -381,7 +381,7 @@ module gx_tgt_req
   logic                      w_pop;
   logic   [PayloadWidth-1:0] stage_rdata;
 
-  gx_tgt_fifo #(
+  gx_fifo #(
     .Depth(2),
     .Width(5)
   ) u_worder (
@@ -391,7 +391,7 @@ module gx_tgt_req
     .push_data({wr_alloc_crit, wr_alloc_head.beats_m1}),
     .pop      (worder_pop),
     .front    (worder_front),
-    .not_empty(worder_valid),
+    .valid(worder_valid),
     .full     (worder_full),
     .count    (worder_count)
   );
@@ -429,7 +429,7 @@ module gx_tgt_req
     .rd_data(stage_rdata)
   );
 
-  gx_tgt_fifo #(
+  gx_fifo #(
     .Depth(WFifoDepth),
     .Width($bits(beat_t))
   ) u_wfifo (
@@ -439,7 +439,7 @@ module gx_tgt_req
     .push_data({w_inflight_crit_q, w_inflight_last_q, stage_rdata}),
     .pop      (w_pop),
     .front    (wfifo_front),
-    .not_empty(wfifo_valid),
+    .valid(wfifo_valid),
     .full     (wfifo_full),
     .count    (wfifo_count)
   );

@@ -456,7 +456,7 @@ module gx_tgt_rsp
 
     assign unused_counts = ^{rd_done_count, wr_done_count};
 
-    gx_tgt_fifo #(
+    gx_fifo #(
       .Depth((cls == Crit) ? CritSlots : BulkSlots),
       .Width($bits(rd_done_t))
     ) u_rd_done (
@@ -466,12 +466,12 @@ module gx_tgt_rsp
       .push_data(rd_done_new),
       .pop      (rd_done_pop[cls]),
       .front    (rd_done_front[cls]),
-      .not_empty(rd_done_valid[cls]),
+      .valid(rd_done_valid[cls]),
       .full     (rd_done_full[cls]),
       .count    (rd_done_count)
     );
 
-    gx_tgt_fifo #(
+    gx_fifo #(
       .Depth(WrTrackers),
       .Width($bits(wr_done_t))
     ) u_wr_done (
@@ -481,7 +481,7 @@ module gx_tgt_rsp
       .push_data(wr_done_new),
       .pop      (wr_done_pop[cls]),
       .front    (wr_done_front[cls]),
-      .not_empty(wr_done_valid[cls]),
+      .valid(wr_done_valid[cls]),
       .full     (wr_done_full[cls]),
       .count    (wr_done_count)
     );

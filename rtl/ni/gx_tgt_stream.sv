@@ -66,7 +66,7 @@ module gx_tgt_stream
   logic                     head_pop;
   logic                     start;
 
-  gx_tgt_fifo #(
+  gx_fifo #(
     .Depth(PrefetchDepth),
     .Width(WordWidth)
   ) u_prefetch (
@@ -76,7 +76,7 @@ module gx_tgt_stream
     .push_data(rd_data),
     .pop      (fifo_pop),
     .front    (fifo_front),
-    .not_empty(fifo_not_empty),
+    .valid(fifo_not_empty),
     .full     (fifo_full),
     .count    (fifo_count)
   );

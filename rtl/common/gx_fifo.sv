@@ -1,5 +1,5 @@
-// Small flop FIFO of the initiator, front entry read straight from its flop
-module gx_init_fifo #(
+// Small flop FIFO, front entry read straight from its flop
+module gx_fifo #(
   parameter int unsigned Depth = 2,
   parameter int unsigned Width = 8,
   localparam int unsigned IndexWidth = (Depth > 1) ? $clog2(Depth) : 1,
