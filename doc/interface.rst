@@ -330,6 +330,12 @@ When a request finds no entry for its pair and no free entry in its table,
 it waits inside the network on its VC until one is freed. This stalls the
 requests behind it on that VC, and never those of the other class.
 
+A write piece also waits while 16 write pieces of its class are outstanding
+at the subordinate (issued AW, BRESP not yet received), whatever the table
+holds. The target keeps 16 write trackers per class in both builds, and a
+subordinate that answers every issued write frees them, so this wait always
+ends. Reads are limited by the response staging instead.
+
 Request order and priority
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
