@@ -172,9 +172,16 @@ With ``Async`` low and ``Width`` equal to the flit width a converter is
 wires only. With ``Async`` low it adds no register on AR or AW whatever the
 width.
 
-The converters pass AR and AW unchanged, with the manager's AxSIZE and
-AxLEN. On the interface side W and R carry the network beats of the burst
+``gx_conv_init`` passes AR and AW unchanged, with the manager's AxSIZE and
+AxLEN. On its interface side W and R carry the network beats of the burst
 splitting rules in the interface specification: a manager beat wider than
 the flit becomes several flit-width beats, and WLAST and RLAST mark the last
-network beat of the burst. The initiator and the target work from those
-beats.
+network beat of the burst. The initiator works from those beats.
+
+``gx_target`` presents each piece in network beats (AxSIZE of the network
+beat, AxLEN of the piece's network beats minus one). Where the target port
+is at least as wide as the network beat, ``gx_conv_tgt`` passes AR and AW
+unchanged. Where it is narrower, ``gx_conv_tgt`` presents the piece at the
+port in port beats, as the burst splitting rules give it, splitting each W
+beat and joining the R beats back into network beats. It does this without a
+register on AR and AW for a same-clock port.
