@@ -210,9 +210,9 @@ critical flit is not a stall. A release by timeout sets ``blocked[b]``, and
 ``blocked[b]`` clears when the tail of ``b`` is granted on this port, so a
 timed-out packet is not anchored again on this port.
 
-``UpAnchor[b]`` is a register. Its next value is high while ``Anchor`` holds
-``b`` at the end of the cycle and the owning input VC holds no tail
-(``vc_tail_held`` low). The router sends it upstream on the input port that
+``UpAnchor[b]`` is a register. Its next value is high when the next value
+of ``Anchor`` is ``b`` and the owning input VC holds no tail in the current
+cycle (``vc_tail_held`` low). The router sends it upstream on the input port that
 owns output VC ``b``, as that input's ``anchor_req`` bit for ``b``. It
 therefore rises one cycle after the anchor is set, and falls one cycle after
 the tail enters the input VC or the anchor is released. On the local input
