@@ -19,6 +19,10 @@ module gx_target_tb;
   // slots may already be free, so the staging bounds leave them out.
   localparam int PrefetchMargin = 3;
   localparam int StallLimit = 20000;
+  // A write piece that waits only for a tracker gets the target's one-cycle
+  // zero-load stage after the BRESP that frees it. The response is taken in
+  // at one edge and AWVALID is registered at the next.
+  localparam int WakeCycles = 2;
   localparam longint PageBase = 40'h10_0000_0000 >> 12;
 
   // DUT ports
@@ -95,6 +99,7 @@ module gx_target_tb;
   logic [1:0] err_override[longint];
   bit hold_r[int];
   bit hold_b[int];
+  int b_let[int];
 
   // Random traffic
   int bursts_left;
@@ -163,6 +168,7 @@ module gx_target_tb;
   tgt_piece aw_log[$];
   tgt_piece w_log[$];
   tgt_unit reads_held[$];
+  int writes_out[2];
 
   // Local input
   bit inj_shown[2];
@@ -190,6 +196,7 @@ module gx_target_tb;
   int bulk_beats_peak;
   int table_peak[Tables];
   int wr_staged_peak[2];
+  int writes_out_peak[2];
 
   function automatic void fail(string msg);
     $fatal(1, "cycle %0d: %s", now, msg);
@@ -308,11 +315,13 @@ module gx_target_tb;
     r_busy = 0;
     b_busy = 0;
     r_last_id = -1;
+    writes_out = '{0, 0};
     reads_held.delete();
     answers.delete();
     errs_owed.delete();
     hold_r.delete();
     hold_b.delete();
+    b_let.delete();
     mem.delete();
   endtask
 
@@ -509,6 +518,7 @@ module gx_target_tb;
         tgt_piece p = ej_fifo[v].pop_front();
         p.flits_out++;
         if (p.write && p.flits_out == 1) writes_held.push_back(p);
+        if (p.flits_out == (p.write ? p.beats + 1 : 1)) p.staged_cycle = now;
       end
       last_progress = now;
     end
@@ -770,12 +780,26 @@ module gx_target_tb;
       if (aw_piece.crit && open_bulk > 1)
         fail($sformatf("critical AW of piece %0d presented while %0d bulk W bursts are unfinished",
                        aw_piece.serial, open_bulk));
+
+      // A BRESP of the class taken on this edge counts as received
+      begin
+        int busy = writes_out[aw_piece.crit];
+        if (b_busy && !b_bogus && axi_rsp.b_valid && axi_req.b_ready &&
+            b_piece.crit == aw_piece.crit)
+          busy--;
+        if (busy >= WriteTrackers)
+          fail($sformatf("AW of piece %0d presented with %0d %s write pieces awaiting BRESP",
+                         aw_piece.serial, busy, aw_piece.crit ? "critical" : "bulk"));
+      end
       claim_id(aw_piece, id);
       w_order.push_back(aw_piece);
       pieces_seen[1][aw_piece.crit]++;
     end
     if (taken) begin
       aw_piece.addr_done = 1;
+      writes_out[aw_piece.crit]++;
+      if (writes_out[aw_piece.crit] > writes_out_peak[aw_piece.crit])
+        writes_out_peak[aw_piece.crit] = writes_out[aw_piece.crit];
       sub_writes[id].push_back(aw_piece);
       aw_log.push_back(aw_piece);
       if (aw_piece.w_done) aw_piece.answer_at = now + pick_latency();
@@ -905,6 +929,8 @@ module gx_target_tb;
     end
     p = b_piece;
     u = p.unit;
+    p.b_cycle = now;
+    writes_out[p.crit]--;
     void'(sub_writes[int'(axi_rsp.b.id)].pop_front());
     u.merged = worse(u.merged, axi_rsp.b.resp);
     note_error(p, axi_rsp.b.resp);
@@ -969,13 +995,14 @@ module gx_target_tb;
     end
     foreach (sub_writes[k])
       if (sub_writes[k].size() > 0 && sub_writes[k][0].w_done && sub_writes[k][0].answer_at <= now &&
-          !hold_b.exists(k))
+          (!hold_b.exists(k) || b_let.exists(k) && b_let[k] > 0))
         ids.push_back(k);
     if (ids.size() == 0 || !chance(b_valid_percent)) begin
       axi_rsp.b_valid <= 1'b0;
       return;
     end
     id = ids[$urandom_range(ids.size() - 1)];
+    if (hold_b.exists(id)) b_let[id]--;
     p = sub_writes[id][0];
     b_busy = 1;
     b_bogus = 0;
@@ -1277,6 +1304,36 @@ module gx_target_tb;
     fail($sformatf("piece %0d not answered within %0d cycles", p.serial, limit));
   endtask
 
+  task automatic wait_issued(tgt_piece p, int limit, string what);
+    repeat (limit) begin
+      if (p.addr_done && p.w_done) return;
+      @(posedge clk);
+    end
+    fail($sformatf("%s: AW or W burst of piece %0d not taken within %0d cycles", what, p.serial,
+                   limit));
+  endtask
+
+  // Let exactly one held BRESP through on an ID and wait for its handshake
+  task automatic answer_one(int id, int limit, output tgt_piece freed);
+    if (!sub_writes.exists(id) || sub_writes[id].size() == 0)
+      fail($sformatf("no write piece awaiting BRESP on ID %0d", id));
+    freed = sub_writes[id][0];
+    b_let[id] = 1;
+    repeat (limit) begin
+      @(posedge clk);
+      if (freed.b_cycle != 0) return;
+    end
+    fail($sformatf("BRESP of piece %0d on ID %0d not given within %0d cycles", freed.serial, id,
+                   limit));
+  endtask
+
+  function automatic void expect_table_full(int t, string what);
+    int used = 0;
+    for (int e = 0; e < Share; e++) if (entry_units[t][e] > 0) used++;
+    if (used != Share)
+      fail($sformatf("%s: table %0d has %0d of %0d entries taken", what, t, used, Share));
+  endfunction
+
   task automatic expect_not_shown(tgt_piece p, int cycles, string what);
     repeat (cycles) begin
       @(posedge clk);
@@ -1533,47 +1590,103 @@ module gx_target_tb;
         fail($sformatf("table %0d never filled (%0d of %0d entries)", t, table_peak[t], Share));
   endtask
 
-  // Later requests of pairs that hold entries, with every entry's answers outstanding
+  // Later requests of pairs that hold entries in full tables, with the write
+  // trackers of each class taken in turn
   task automatic test_retid_hold();
+    int per_pair = WriteTrackers / Nodes;
     tgt_piece writes[2][Nodes][$];
+    int sent[2][Nodes];
     tgt_piece batch[$];
     tgt_piece filling[$];
+    tgt_piece fits;
+    tgt_piece blocked;
+    tgt_piece freed;
+    longint due;
+    if (Share != Nodes || WriteTrackers % Nodes != 0)
+      fail($sformatf("retid_hold needs one entry per source and the %0d trackers shared evenly, the build has %0d sources and %0d entries",
+                     WriteTrackers, Nodes, Share));
     gap_percent = 0;
     for (int id = 0; id < 2 * Share; id++) begin
       hold_r[id] = 1;
       hold_b[id] = 1;
     end
+
+    // Fill every table, and every tracker with the first pieces of one burst per pair
     for (int s = 0; s < Nodes; s++) begin
       burst(s, 1, 0, 0, page_addr(200 + s, 0), 3, 0, BurstIncr, batch);
       send(batch);
       filling.push_back(batch[0]);
       for (int c = 0; c < 2; c++) begin
-        burst(s, 2 + c, 1, c, page_addr(300 + 2 * s + c, 0), log2i(FlitBytes), 31, BurstIncr,
-              writes[c][s]);
-        batch = '{writes[c][s][0]};
+        burst(s, 2 + c, 1, c, page_addr(300 + 2 * s + c, 0), log2i(FlitBytes),
+              16 * (per_pair + 1) - 1, BurstIncr, writes[c][s]);
+        batch.delete();
+        for (int k = 0; k < per_pair; k++) batch.push_back(writes[c][s][k]);
         send(batch);
-        filling.push_back(batch[0]);
+        foreach (batch[k]) filling.push_back(batch[k]);
+        sent[c][s] = per_pair;
       end
     end
     foreach (filling[k]) wait_shown(filling[k], 2000, "request filling a table");
+    foreach (filling[k])
+      if (filling[k].write) wait_issued(filling[k], 2000, "write piece taking a tracker");
+    expect_table_full(table_of(0, 0), "after the fill");
+    expect_table_full(table_of(1, 0), "after the fill");
+    expect_table_full(table_of(1, 1), "after the fill");
+    for (int c = 0; c < 2; c++)
+      if (writes_out[c] != WriteTrackers)
+        fail($sformatf("fill left %0d %s write pieces awaiting BRESP, expected %0d", writes_out[c],
+                       c ? "critical" : "bulk", WriteTrackers));
+
     burst(Nodes - 1, 1, 0, 0, page_addr(250, 0), 3, 0, BurstIncr, batch);
     send(batch);
     wait_shown(batch[0], 200, "read of a pair holding an entry in a full table");
-    batch = '{writes[0][Nodes-1][1], writes[1][Nodes-1][1]};
-    send(batch);
-    wait_cycles(200);
-    foreach (batch[c])
-      if (batch[c].shown_cycle == 0)
-        $display("later %s write piece (tail in cycle %0d) still not presented",
-                 c ? "critical" : "bulk", batch[c].tail_cycle);
-    if (batch[0].shown_cycle == 0 || batch[1].shown_cycle == 0)
-      fail("later write piece of a pair holding an entry in a full table not presented within 200 cycles");
+
+    for (int c = 0; c < 2; c++) begin
+      string kind = c ? "critical" : "bulk";
+
+      // One BRESP back frees a tracker but no entry, and a later piece takes the tracker
+      answer_one(writes[c][0][0].axi_id, 2000, freed);
+      expect_table_full(table_of(1, c), $sformatf("%s write with one tracker free", kind));
+      fits = writes[c][Nodes-1][per_pair];
+      batch = '{fits};
+      send(batch);
+      sent[c][Nodes-1]++;
+      wait_shown(fits, 200, $sformatf("later %s write piece of a pair holding an entry, %0d pieces awaiting BRESP",
+                                      kind, WriteTrackers - 1));
+      wait_issued(fits, 2000, $sformatf("later %s write piece", kind));
+
+      // Every tracker taken, so the next later piece waits
+      blocked = writes[c][Nodes-2][per_pair];
+      batch = '{blocked};
+      send(batch);
+      sent[c][Nodes-2]++;
+      expect_not_shown(blocked, 300, $sformatf("later %s write piece with %0d pieces awaiting BRESP",
+                                               kind, WriteTrackers));
+      if (writes_out[c] != WriteTrackers)
+        fail($sformatf("%0d %s write pieces awaiting BRESP while one waits for a tracker, expected %0d",
+                       writes_out[c], kind, WriteTrackers));
+      expect_table_full(table_of(1, c), $sformatf("%s write waiting for a tracker", kind));
+
+      // Until one BRESP comes back
+      answer_one(writes[c][1][0].axi_id, 2000, freed);
+      wait_shown(blocked, 2000, $sformatf("later %s write piece after a tracker was freed", kind));
+      due = (freed.b_cycle > blocked.staged_cycle ? freed.b_cycle : blocked.staged_cycle) + WakeCycles;
+      if (blocked.shown_cycle > due)
+        fail($sformatf("later %s write piece presented in cycle %0d, BRESP in cycle %0d, staged in cycle %0d, due by cycle %0d",
+                       kind, blocked.shown_cycle, freed.b_cycle, blocked.staged_cycle, due));
+      wait_issued(blocked, 2000, $sformatf("later %s write piece", kind));
+    end
+
+    // Release everything and finish every burst
     hold_r.delete();
     hold_b.delete();
-    for (int s = 0; s < Nodes - 1; s++) begin
-      batch = '{writes[0][s][1], writes[1][s][1]};
-      send(batch);
-    end
+    b_let.delete();
+    for (int s = 0; s < Nodes; s++)
+      for (int c = 0; c < 2; c++) begin
+        batch.delete();
+        for (int k = sent[c][s]; k < writes[c][s].size(); k++) batch.push_back(writes[c][s][k]);
+        send(batch);
+      end
     wait_idle();
   endtask
 
@@ -1704,6 +1817,8 @@ module gx_target_tb;
     $display("entries used at most %0d %0d %0d %0d, write flits staged at least %0d bulk %0d critical",
              table_peak[0], table_peak[1], table_peak[2], table_peak[3],
              wr_staged_peak[0], wr_staged_peak[1]);
+    $display("write pieces awaiting BRESP at most %0d bulk %0d critical", writes_out_peak[0],
+             writes_out_peak[1]);
     $display("TEST PASSED");
     $finish;
   endtask
@@ -1723,6 +1838,7 @@ module gx_target_tb;
     bulk_beats_peak = 0;
     foreach (table_peak[t]) table_peak[t] = 0;
     wr_staged_peak = '{0, 0};
+    writes_out_peak = '{0, 0};
     foreach (pieces_seen[i, j]) pieces_seen[i][j] = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 200000;
