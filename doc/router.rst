@@ -117,10 +117,12 @@ Allocation is done in one cycle from registered state only. Input VC
 * Speculative: a head is at the front, the VC is not active and output VC
   ``(p, v)`` is free (not owned, all credits back).
 
-Its priority key is, from high to low: critical (VC 0 or 2), anchored (the
-scheduler of ``p`` has anchored VC ``v``, and the VC is active), then
-non-speculative. So a critical speculative head outranks an anchored bulk
-flit, and a speculative bulk head has the lowest key.
+Its priority key is one of four classes, from high to low: critical (VC 0
+or 2, speculative or not), anchored (the scheduler of ``p`` has anchored VC
+``v``, and the VC is active), non-speculative, and speculative. Speculation
+does not rank critical requests, so a critical speculative head and a
+critical body flit at one input are equal and go by round robin, and both
+outrank an anchored bulk flit. A speculative bulk head has the lowest key.
 
 VC allocation runs beside the input stage. For each output VC ``(p, v)``
 every speculative requester ``(i, v)`` with route ``p`` takes part, whether
