@@ -29,9 +29,11 @@ module gx_sync #(
     $error("gx_sync needs at least two stages");
   end
 
+  // The extra cycle covers a reset released by a flop on this clock, where the
+  // check would start on the edge that still clears the stages.
   // verilog_format: off
   q_follows_d : assert property (@(posedge clk) disable iff (!rst_n)
-    1'b1 ##Stages 1'b1 |-> q == $past(d, Stages));
+    1'b1 ##(Stages + 1) 1'b1 |-> q == $past(d, Stages));
   // verilog_format: on
 `endif
 
