@@ -1,0 +1,250 @@
+// Read data width converter
+//
+// Each accepted read burst is queued per ID with its address state, because
+// responses of different IDs may come back in any order. Every input beat looks
+// up the head burst of its ID and walks one step. A wider input beat gives the
+// output the chunk of its address, and narrower input beats are gathered into
+// one output beat (per queue when the source interleaves IDs) with the most
+// severe RRESP. A beat of an ID with nothing queued passes unconverted. A
+// flush forgets every queued burst.
+module gx_conv_rconv #(
+  parameter int unsigned InBytesLog = 5,
+  parameter int unsigned OutBytesLog = 3,
+  parameter int unsigned KeyWidth = 8,
+  parameter int unsigned NumSlots = 16,
+  parameter bit Cam = 1'b1,
+  parameter int unsigned Depth = 32,
+  parameter bit PerSlot = 1'b0,
+  localparam int unsigned InWidth = 8 << InBytesLog,
+  localparam int unsigned OutWidth = 8 << OutBytesLog
+) (
+  input  logic                clk,
+  input  logic                rst_n,
+  input  logic                flush,
+  // accepted bursts
+  input  logic                burst_valid,
+  output logic                burst_ready,
+  input  logic [KeyWidth-1:0] burst_key,
+  input  logic [        11:0] burst_addr,
+  input  logic [         7:0] burst_len,
+  input  logic [         2:0] burst_size,
+  input  logic [         1:0] burst_type,
+  // input beats
+  input  logic                in_valid,
+  output logic                in_ready,
+  input  logic [KeyWidth-1:0] in_id,
+  input  logic [ InWidth-1:0] in_data,
+  input  logic [         1:0] in_resp,
+  input  logic                in_last,
+  // output beats
+  output logic                out_valid,
+  input  logic                out_ready,
+  output logic [KeyWidth-1:0] out_id,
+  output logic [OutWidth-1:0] out_data,
+  output logic [         1:0] out_resp,
+  output logic                out_last
+);
+
+  localparam int unsigned NarrowLog = (InBytesLog < OutBytesLog) ? InBytesLog : OutBytesLog;
+  localparam int unsigned WideLog = (InBytesLog < OutBytesLog) ? OutBytesLog : InBytesLog;
+  localparam int unsigned ChunkWidth = (WideLog > NarrowLog) ? WideLog - NarrowLog : 1;
+  localparam int unsigned SlotWidth = (NumSlots > 1) ? $clog2(NumSlots) : 1;
+  localparam int unsigned NumAcc = PerSlot ? NumSlots : 1;
+  localparam int unsigned AccWidth = (NumAcc > 1) ? $clog2(NumAcc) : 1;
+
+  typedef struct packed {
+    logic [11:0] addr;
+    logic [11:0] start;
+    logic [2:0]  size;
+    logic [1:0]  burst;
+    logic [3:0]  wrap_len;
+    logic [7:0]  left;
+  } info_t;
+
+  localparam int unsigned InfoWidth = $bits(info_t);
+
+  // Burst queues
+  info_t                 push_info;
+  logic                  hit;
+  logic  [SlotWidth-1:0] slot;
+  info_t                 cur;
+  info_t                 next;
+  logic                  take;
+  logic                  first_valid;
+  logic  [ KeyWidth-1:0] first_key;
+  logic                  unused_first;
+
+  assign push_info = '{
+          addr: burst_addr,
+          start: burst_addr,
+          size: burst_size,
+          burst: burst_type,
+          wrap_len: burst_len[3:0],
+          left: burst_len
+      };
+
+  gx_conv_track #(
+    .KeyWidth (KeyWidth),
+    .NumSlots (NumSlots),
+    .Cam      (Cam),
+    .Depth    (Depth),
+    .InfoWidth(InfoWidth)
+  ) u_track (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .push_valid (burst_valid),
+    .push_ready (burst_ready),
+    .push_key   (burst_key),
+    .push_info  (push_info),
+    .look_key   (in_id),
+    .look_hit   (hit),
+    .look_slot  (slot),
+    .look_info  (cur),
+    .update     (take),
+    .pop        (take && in_last),
+    .update_info(next),
+    .first_valid(first_valid),
+    .first_key  (first_key)
+  );
+
+  assign unused_first = ^{first_valid, first_key};
+
+  // One step of the head burst
+  logic [ChunkWidth-1:0] chunk;
+  logic                  beat_end;
+  logic                  burst_end;
+
+  gx_conv_walk #(
+    .NarrowLog(NarrowLog),
+    .WideLog  (WideLog)
+  ) u_walk (
+    .addr     (cur.addr),
+    .start    (cur.start),
+    .size     (cur.size),
+    .burst    (cur.burst),
+    .wrap_len (cur.wrap_len),
+    .left     (cur.left),
+    .chunk    (chunk),
+    .beat_end (beat_end),
+    .burst_end(burst_end),
+    .next_addr(next.addr),
+    .next_left(next.left)
+  );
+
+  assign next.start    = cur.start;
+  assign next.size     = cur.size;
+  assign next.burst    = cur.burst;
+  assign next.wrap_len = cur.wrap_len;
+
+  // The walk's own burst end is only checked against RLAST
+  logic unused_burst_end;
+  assign unused_burst_end = burst_end;
+
+  // Output register
+  logic                out_valid_q;
+  logic [KeyWidth-1:0] out_id_q;
+  logic [OutWidth-1:0] out_data_q;
+  logic [         1:0] out_resp_q;
+  logic                out_last_q;
+  logic                emit;
+  logic [OutWidth-1:0] beat_data;
+  logic [         1:0] beat_resp;
+
+  assign in_ready = !out_valid_q || out_ready;
+  assign take     = in_valid && in_ready;
+  assign emit     = take && (beat_end || !hit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (emit) begin
+      out_valid_q <= 1'b1;
+    end else if (out_ready) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      out_id_q   <= in_id;
+      out_data_q <= beat_data;
+      out_resp_q <= beat_resp;
+      out_last_q <= in_last;
+    end
+  end
+
+  assign out_valid = out_valid_q;
+  assign out_id    = out_id_q;
+  assign out_data  = out_data_q;
+  assign out_resp  = out_resp_q;
+  assign out_last  = out_last_q;
+
+  // Data lanes
+  if (InBytesLog > OutBytesLog) begin : g_select
+    logic unused_slot;
+    assign unused_slot = ^slot;
+    assign beat_data   = hit ? in_data[chunk*OutWidth+:OutWidth] : in_data[OutWidth-1:0];
+    assign beat_resp   = in_resp;
+  end else if (InBytesLog < OutBytesLog) begin : g_gather
+    // RRESP codes rank by value (DECERR over SLVERR over EXOKAY over OKAY)
+    logic [          NumAcc-1:0][OutWidth/InWidth-1:0][InWidth-1:0] acc_q;
+    logic [          NumAcc-1:0][                 1:0]              acc_resp_q;
+    logic [OutWidth/InWidth-1:0][         InWidth-1:0]              acc_data;
+    logic [                 1:0]                                    acc_resp;
+    logic [        AccWidth-1:0]                                    acc;
+
+    if (NumAcc > 1) begin : g_per_slot
+      assign acc      = slot;
+      assign acc_data = acc_q[acc];
+      assign acc_resp = acc_resp_q[acc];
+    end else begin : g_single
+      logic unused_slot;
+      assign unused_slot = ^slot;
+      assign acc         = '0;
+      assign acc_data    = acc_q[0];
+      assign acc_resp    = acc_resp_q[0];
+    end
+
+    always_comb begin
+      beat_data = acc_data;
+      beat_data[chunk*InWidth+:InWidth] = in_data;
+      beat_resp = in_resp;
+      if (!hit) beat_data = {(OutWidth / InWidth) {in_data}};
+      else if (acc_resp > in_resp) beat_resp = acc_resp;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        acc_resp_q <= '0;
+      end else if (flush) begin
+        acc_resp_q <= '0;
+      end else if (take && hit) begin
+        acc_resp_q[acc] <= beat_end ? 2'd0 : beat_resp;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (take && hit) acc_q[acc][chunk] <= in_data;
+    end
+  end else begin : g_pass
+    logic unused_slot;
+    assign unused_slot = ^{slot, chunk};
+    assign beat_data   = in_data;
+    assign beat_resp   = in_resp;
+  end
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  last_matches_walk : assert property (@(posedge clk) disable iff (!rst_n)
+      take && hit |-> in_last == burst_end);
+
+  out_valid_held : assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid);
+
+  out_payload_stable : assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> $stable({out_id, out_data, out_resp, out_last}));
+  // verilog_format: on
+`endif
+
+endmodule

@@ -1,0 +1,517 @@
+// Width and clock converter of a target port
+//
+// Requests from the target interface are converted to the port width on the
+// mesh clock and cross to the subordinate's clock through one asynchronous FIFO
+// per channel (wires on a mesh-clock port). A network beat wider than the port
+// is cut into port beats, so AR and AW get the port's AxSIZE and a longer
+// AxLEN, computed without a register. R beats are picked out of or gathered
+// into flit-width beats by the address state of their ID, since the
+// subordinate may interleave IDs. On the port side we finish what was
+// presented when the mesh is reset and drop what the subordinate still owes.
+module gx_conv_tgt
+  import gx_pkg::*;
+#(
+  parameter gx_cfg_t Cfg = GxCfgSmall,
+  parameter gx_ep_width_e Width = EpWidth128,
+  parameter bit Async = 1'b0,
+  parameter type port_req_t = gx_axi_pkg::gx_axi_req512_t,
+  parameter type port_rsp_t = gx_axi_pkg::gx_axi_rsp512_t,
+  parameter type axi_req_t = gx_axi_pkg::gx_axi_req128_t,
+  parameter type axi_rsp_t = gx_axi_pkg::gx_axi_rsp128_t
+) (
+  input  logic      ep_clk,
+  input  logic      ep_rst_n,
+  input  logic      clk,
+  input  logic      rst_n,
+  output port_req_t port_req,
+  input  port_rsp_t port_rsp,
+  input  axi_req_t  axi_req,
+  output axi_rsp_t  axi_rsp,
+  output logic      ep_in_reset
+);
+
+  localparam int unsigned PortLog = 3 + int'(Width);
+  localparam int unsigned PortBits = 64 << Width;
+  localparam int unsigned FlitLog = $clog2(Cfg.FlitWidth / 8);
+  localparam int unsigned IdWidth = Cfg.AxiIdWidth;
+  localparam int unsigned AxWidth = $bits(port_req.aw);
+  localparam int unsigned BWidth = $bits(port_rsp.b);
+  localparam int unsigned NumPortIds = 2 * Cfg.RetIdShare;
+  localparam int unsigned TrackDepth = 32;
+
+  typedef struct packed {
+    logic [PortBits-1:0]   data;
+    logic [PortBits/8-1:0] strb;
+    logic                  last;
+  } w_t;
+
+  typedef struct packed {
+    logic [IdWidth-1:0]  id;
+    logic [PortBits-1:0] data;
+    logic [1:0]          resp;
+    logic                last;
+  } r_t;
+
+  localparam int unsigned WWidth = $bits(w_t);
+  localparam int unsigned RWidth = $bits(r_t);
+
+  localparam int unsigned FlitBits = $bits(axi_req.w.data);
+  localparam int unsigned BundleBits = $bits(port_req.w.data);
+  localparam int unsigned BundleIdWidth = $bits(port_req.ar.id);
+
+  localparam bit BundlesMatch = FlitBits == Cfg.FlitWidth && BundleBits >= PortBits &&
+      BundleIdWidth == IdWidth;
+
+  if (!BundlesMatch) begin : g_bundle_check
+    $error("bundle widths do not match the build");
+  end
+
+  // Port side, on the port clock
+  logic               ep_aw_valid;
+  logic [AxWidth-1:0] ep_aw;
+  logic               ep_w_valid;
+  w_t                 ep_w;
+  logic               ep_ar_valid;
+  logic [AxWidth-1:0] ep_ar;
+  logic               ep_r_ready;
+  r_t                 ep_r;
+  logic               ep_b_ready;
+
+  assign ep_r = '{
+          id: port_rsp.r.id,
+          data: port_rsp.r.data[PortBits-1:0],
+          resp: port_rsp.r.resp,
+          last: port_rsp.r.last
+      };
+
+  // The raw port reset also gates the handshake outputs, so they are low from
+  // the moment the reset is asserted whatever state the registers are in
+  always_comb begin
+    port_req                        = '0;
+    port_req.aw                     = ep_aw;
+    port_req.aw_valid               = ep_aw_valid && ep_rst_n;
+    port_req.w.data[PortBits-1:0]   = ep_w.data;
+    port_req.w.strb[PortBits/8-1:0] = ep_w.strb;
+    port_req.w.last                 = ep_w.last;
+    port_req.w_valid                = ep_w_valid && ep_rst_n;
+    port_req.b_ready                = ep_b_ready && ep_rst_n;
+    port_req.ar                     = ep_ar;
+    port_req.ar_valid               = ep_ar_valid && ep_rst_n;
+    port_req.r_ready                = ep_r_ready && ep_rst_n;
+  end
+
+  // Mesh side at the port width
+  logic               mesh_open;
+  logic               m_aw_valid;
+  logic               m_aw_ready;
+  logic [AxWidth-1:0] m_aw;
+  logic               m_w_valid;
+  logic               m_w_ready;
+  w_t                 m_w;
+  logic               m_ar_valid;
+  logic               m_ar_ready;
+  logic [AxWidth-1:0] m_ar;
+  logic               m_r_valid;
+  logic               m_r_ready;
+  r_t                 m_r;
+  logic               m_b_valid;
+  logic               m_b_ready;
+  logic [ BWidth-1:0] m_b;
+  logic               aw_sink_ready;
+  logic               w_sink_ready;
+  logic               ar_sink_ready;
+  logic               r_flush;
+
+  // Port side before the mesh-reset handling, on the port clock
+  logic               port_clk;
+  logic               ep_rst;
+  logic               mesh_down;
+  logic               u_aw_valid;
+  logic               u_aw_ready;
+  logic [AxWidth-1:0] u_aw;
+  logic               u_w_valid;
+  logic               u_w_ready;
+  w_t                 u_w;
+  logic [        4:0] u_w_level;
+  logic               u_ar_valid;
+  logic               u_ar_ready;
+  logic [AxWidth-1:0] u_ar;
+  logic               u_r_valid;
+  logic               u_r_ready;
+  logic               u_b_valid;
+  logic               u_b_ready;
+
+  // Requests for a port that is in reset are taken and dropped, and the
+  // target interface answers them itself
+  assign m_aw_ready  = aw_sink_ready || !mesh_open;
+  assign m_w_ready   = w_sink_ready || !mesh_open;
+  assign m_ar_ready  = ar_sink_ready || !mesh_open;
+  assign ep_in_reset = !mesh_open;
+
+  if (Async) begin : g_async
+    logic ep_live;
+    logic ep_open;
+
+    // The subordinate may return a response every port cycle and RREADY and
+    // BREADY must stay high, so the response FIFOs cover twice the pointer
+    // round trip of about eight cycles
+    gx_conv_cross #(
+      .ReqToMesh(1'b0),
+      .AxWidth  (AxWidth),
+      .WWidth   (WWidth),
+      .RWidth   (RWidth),
+      .BWidth   (BWidth),
+      .RspDepth (16)
+    ) u_cross (
+      .ep_clk      (ep_clk),
+      .ep_rst_n    (ep_rst_n),
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ep_live     (ep_live),
+      .ep_open     (ep_open),
+      .mesh_open   (mesh_open),
+      .in_aw_valid (m_aw_valid),
+      .in_aw_ready (aw_sink_ready),
+      .in_aw       (m_aw),
+      .in_w_valid  (m_w_valid),
+      .in_w_ready  (w_sink_ready),
+      .in_w        (m_w),
+      .in_ar_valid (m_ar_valid),
+      .in_ar_ready (ar_sink_ready),
+      .in_ar       (m_ar),
+      .out_aw_valid(u_aw_valid),
+      .out_aw_ready(u_aw_ready),
+      .out_aw      (u_aw),
+      .out_w_valid (u_w_valid),
+      .out_w_ready (u_w_ready),
+      .out_w       (u_w),
+      .out_w_level (u_w_level),
+      .out_ar_valid(u_ar_valid),
+      .out_ar_ready(u_ar_ready),
+      .out_ar      (u_ar),
+      .in_r_valid  (u_r_valid),
+      .in_r_ready  (u_r_ready),
+      .in_r        (ep_r),
+      .in_b_valid  (u_b_valid),
+      .in_b_ready  (u_b_ready),
+      .in_b        (port_rsp.b),
+      .out_r_valid (m_r_valid),
+      .out_r_ready (m_r_ready),
+      .out_r       (m_r),
+      .out_b_valid (m_b_valid),
+      .out_b_ready (m_b_ready),
+      .out_b       (m_b)
+    );
+
+    // An R beat presented before a port reset is converted before the flush
+    assign r_flush   = !mesh_open && !m_r_valid;
+    assign ep_rst    = ep_live;
+    assign mesh_down = !ep_open;
+    assign port_clk  = ep_clk;
+  end else begin : g_same_clock
+    logic ep_live;
+    logic b_stale;
+    logic r_stale;
+
+    gx_rst_sync #(
+      .Stages(2)
+    ) u_ep_rst (
+      .clk       (clk),
+      .rst_n     (ep_rst_n),
+      .sync_rst_n(ep_live)
+    );
+
+    logic unused_ep_clk;
+    assign unused_ep_clk = ep_clk;
+    assign port_clk      = clk;
+
+    // The port side below keeps the outputs low in reset
+    assign mesh_open     = ep_live && !b_stale && !r_stale;
+    assign r_flush       = !mesh_open;
+    assign ep_rst        = ep_live;
+    assign mesh_down     = !rst_n;
+    assign u_aw_valid    = m_aw_valid;
+    assign u_aw          = m_aw;
+    assign aw_sink_ready = u_aw_ready;
+    assign u_w_valid     = m_w_valid;
+    assign u_w           = m_w;
+    assign u_w_level     = '0;
+    assign w_sink_ready  = u_w_ready;
+    assign u_ar_valid    = m_ar_valid;
+    assign u_ar          = m_ar;
+    assign ar_sink_ready = u_ar_ready;
+
+    // A response the target is offered stays through the port's reset. R
+    // needs this only at the flit width, since the R converter holds its own.
+    gx_conv_hold #(
+      .Width(BWidth)
+    ) u_b_hold (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .up_down (!mesh_open),
+      .up_valid(u_b_valid),
+      .up_ready(u_b_ready),
+      .up_data (port_rsp.b),
+      .valid   (m_b_valid),
+      .ready   (m_b_ready),
+      .data    (m_b),
+      .stale   (b_stale)
+    );
+
+    if (PortLog == FlitLog) begin : g_r_hold
+      gx_conv_hold #(
+        .Width(RWidth)
+      ) u_r_hold (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .up_down (!mesh_open),
+        .up_valid(u_r_valid),
+        .up_ready(u_r_ready),
+        .up_data (ep_r),
+        .valid   (m_r_valid),
+        .ready   (m_r_ready),
+        .data    (m_r),
+        .stale   (r_stale)
+      );
+    end else begin : g_r_direct
+      assign r_stale   = 1'b0;
+      assign m_r_valid = u_r_valid;
+      assign m_r       = ep_r;
+      assign u_r_ready = m_r_ready;
+    end
+  end
+
+  // Port side through a mesh reset
+  typedef type (port_req.aw) port_ax_t;
+
+  port_ax_t       aw_fields;
+  logic     [7:0] aw_len;
+  logic           unused_aw_fields;
+
+  assign aw_fields        = port_ax_t'(u_aw);
+  assign aw_len           = aw_fields.len;
+  assign unused_aw_fields = ^aw_fields;
+
+  // A W burst at an asynchronous port waits for eight beats in the crossing
+  // (or all of a shorter one) before it starts
+  gx_conv_tgt_owe #(
+    .AxWidth    (AxWidth),
+    .DataWidth  (PortBits),
+    .Capture    (!Async),
+    .WStartLevel(Async ? 8 : 0)
+  ) u_owe (
+    .clk        (port_clk),
+    .rst_n      (ep_rst),
+    .mesh_down  (mesh_down),
+    .up_aw_valid(u_aw_valid),
+    .up_aw_ready(u_aw_ready),
+    .up_aw      (u_aw),
+    .up_aw_len  (aw_len),
+    .up_w_valid (u_w_valid),
+    .up_w_ready (u_w_ready),
+    .up_w_data  (u_w.data),
+    .up_w_strb  (u_w.strb),
+    .up_w_last  (u_w.last),
+    .up_w_level (u_w_level),
+    .up_ar_valid(u_ar_valid),
+    .up_ar_ready(u_ar_ready),
+    .up_ar      (u_ar),
+    .up_r_valid (u_r_valid),
+    .up_r_ready (u_r_ready),
+    .up_b_valid (u_b_valid),
+    .up_b_ready (u_b_ready),
+    .aw_valid   (ep_aw_valid),
+    .aw_ready   (port_rsp.aw_ready),
+    .aw         (ep_aw),
+    .w_valid    (ep_w_valid),
+    .w_ready    (port_rsp.w_ready),
+    .w_data     (ep_w.data),
+    .w_strb     (ep_w.strb),
+    .w_last     (ep_w.last),
+    .ar_valid   (ep_ar_valid),
+    .ar_ready   (port_rsp.ar_ready),
+    .ar         (ep_ar),
+    .r_valid    (port_rsp.r_valid),
+    .r_ready    (ep_r_ready),
+    .r_last     (port_rsp.r.last),
+    .b_valid    (port_rsp.b_valid),
+    .b_ready    (ep_b_ready)
+  );
+
+  // Width conversion on the mesh clock
+  logic                     nif_aw_ready;
+  logic                     nif_w_ready;
+  logic                     nif_ar_ready;
+  logic                     nif_r_valid;
+  logic [      IdWidth-1:0] nif_r_id;
+  logic [Cfg.FlitWidth-1:0] nif_r_data;
+  logic [              1:0] nif_r_resp;
+  logic                     nif_r_last;
+
+  always_comb begin
+    axi_rsp          = '0;
+    axi_rsp.aw_ready = nif_aw_ready;
+    axi_rsp.w_ready  = nif_w_ready;
+    axi_rsp.ar_ready = nif_ar_ready;
+    axi_rsp.b_valid  = m_b_valid;
+    axi_rsp.b        = m_b;
+    axi_rsp.r_valid  = nif_r_valid;
+    axi_rsp.r.id     = nif_r_id;
+    axi_rsp.r.data   = nif_r_data;
+    axi_rsp.r.resp   = nif_r_resp;
+    axi_rsp.r.last   = nif_r_last;
+  end
+
+  assign m_b_ready = axi_req.b_ready;
+
+  if (PortLog == FlitLog) begin : g_flit_width
+    logic unused_flush;
+    assign unused_flush = r_flush;
+
+    assign m_aw_valid   = axi_req.aw_valid;
+    assign m_aw         = axi_req.aw;
+    assign m_w_valid    = axi_req.w_valid;
+    assign m_w          = '{data: axi_req.w.data, strb: axi_req.w.strb, last: axi_req.w.last};
+    assign m_ar_valid   = axi_req.ar_valid;
+    assign m_ar         = axi_req.ar;
+    assign m_r_ready    = axi_req.r_ready;
+
+    assign nif_aw_ready = m_aw_ready;
+    assign nif_w_ready  = m_w_ready;
+    assign nif_ar_ready = m_ar_ready;
+    assign nif_r_valid  = m_r_valid;
+    assign nif_r_id     = m_r.id;
+    assign nif_r_data   = m_r.data;
+    assign nif_r_resp   = m_r.resp;
+    assign nif_r_last   = m_r.last;
+  end else begin : g_convert
+    logic aw_pushed_q;
+    logic info_ready;
+    logic aw_room;
+    logic track_ready;
+    logic unused_w_last;
+
+    // A network beat wider than the port becomes several port beats
+    typedef type (axi_req.aw) ax_t;
+
+    function automatic ax_t to_port(ax_t ax);
+      ax_t         result;
+      logic [ 2:0] port_size;
+      logic [11:0] beats;
+      logic [11:0] lead;
+      result    = ax;
+      port_size = 3'(PortLog);
+      beats     = (12'(ax.len) + 1'b1) << (ax.size - port_size);
+      lead      = (ax.addr[11:0] & ((12'd1 << ax.size) - 1'b1)) >> port_size;
+      if (ax.size > port_size && ax.burst != 2'b00) begin
+        result.len  = 8'(beats - lead - 1'b1);
+        result.size = port_size;
+      end
+      return result;
+    endfunction
+
+    // AW goes out with its W walk queued, which the port never waits for
+    assign aw_room       = aw_pushed_q || info_ready;
+    assign m_aw_valid    = axi_req.aw_valid && aw_room && mesh_open;
+    assign m_aw          = to_port(axi_req.aw);
+    assign m_ar_valid    = axi_req.ar_valid && track_ready && mesh_open;
+    assign m_ar          = to_port(axi_req.ar);
+    assign unused_w_last = axi_req.w.last;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) aw_pushed_q <= 1'b0;
+      else aw_pushed_q <= m_aw_valid && !m_aw_ready;
+    end
+
+    assign nif_aw_ready = (m_aw_ready && aw_room) || !mesh_open;
+    assign nif_ar_ready = (m_ar_ready && track_ready) || !mesh_open;
+
+    gx_conv_wconv #(
+      .InBytesLog (FlitLog),
+      .OutBytesLog(PortLog),
+      .Depth      (4)
+    ) u_wconv (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (!mesh_open),
+      .info_valid(m_aw_valid && !aw_pushed_q),
+      .info_ready(info_ready),
+      .info_addr (axi_req.aw.addr[11:0]),
+      .info_len  (axi_req.aw.len),
+      .info_size (axi_req.aw.size),
+      .info_burst(axi_req.aw.burst),
+      .in_valid  (axi_req.w_valid),
+      .in_ready  (nif_w_ready),
+      .in_data   (axi_req.w.data),
+      .in_strb   (axi_req.w.strb),
+      .out_valid (m_w_valid),
+      .out_ready (m_w_ready),
+      .out_data  (m_w.data),
+      .out_strb  (m_w.strb),
+      .out_last  (m_w.last)
+    );
+
+    gx_conv_rconv #(
+      .InBytesLog (PortLog),
+      .OutBytesLog(FlitLog),
+      .KeyWidth   (IdWidth),
+      .NumSlots   (NumPortIds),
+      .Cam        (1'b0),
+      .Depth      (TrackDepth),
+      .PerSlot    (1'b1)
+    ) u_rconv (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (r_flush),
+      .burst_valid(m_ar_valid && m_ar_ready && mesh_open),
+      .burst_ready(track_ready),
+      .burst_key  (axi_req.ar.id),
+      .burst_addr (axi_req.ar.addr[11:0]),
+      .burst_len  (axi_req.ar.len),
+      .burst_size (axi_req.ar.size),
+      .burst_type (axi_req.ar.burst),
+      .in_valid   (m_r_valid),
+      .in_ready   (m_r_ready),
+      .in_id      (m_r.id),
+      .in_data    (m_r.data),
+      .in_resp    (m_r.resp),
+      .in_last    (m_r.last),
+      .out_valid  (nif_r_valid),
+      .out_ready  (axi_req.r_ready),
+      .out_id     (nif_r_id),
+      .out_data   (nif_r_data),
+      .out_resp   (nif_r_resp),
+      .out_last   (nif_r_last)
+    );
+  end
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  // Port side, on the port clock
+  port_aw_held : assert property (@(posedge port_clk) disable iff (!ep_rst)
+      port_req.aw_valid && !port_rsp.aw_ready |=> port_req.aw_valid && $stable(port_req.aw));
+
+  port_w_held : assert property (@(posedge port_clk) disable iff (!ep_rst)
+      port_req.w_valid && !port_rsp.w_ready |=> port_req.w_valid && $stable(port_req.w));
+
+  port_ar_held : assert property (@(posedge port_clk) disable iff (!ep_rst)
+      port_req.ar_valid && !port_rsp.ar_ready |=> port_req.ar_valid && $stable(port_req.ar));
+
+  // From the second edge of a reset, so that a start with the reset already
+  // low (no falling edge) is not flagged
+  port_quiet_in_reset : assert property (@(posedge port_clk)
+      !ep_rst ##1 !ep_rst |-> !port_req.aw_valid && !port_req.w_valid && !port_req.ar_valid &&
+                    !port_req.r_ready && !port_req.b_ready);
+
+  // Interface side
+  nif_r_held : assert property (@(posedge clk) disable iff (!rst_n)
+      axi_rsp.r_valid && !axi_req.r_ready |=>
+      axi_rsp.r_valid && $stable(axi_rsp.r));
+
+  nif_b_held : assert property (@(posedge clk) disable iff (!rst_n)
+      axi_rsp.b_valid && !axi_req.b_ready |=>
+      axi_rsp.b_valid && $stable(axi_rsp.b));
+  // verilog_format: on
+`endif
+
+endmodule

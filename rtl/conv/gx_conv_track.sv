@@ -1,0 +1,187 @@
+// Per-ID queues of burst state for the read converters
+//
+// Every accepted read burst is appended to the queue of its ID, kept as a
+// linked list in a small pool of entries. A response beat looks up its ID and
+// gets the head entry of that queue, which it updates in place or pops at the
+// end of the burst. With Cam set, IDs of KeyWidth bits are mapped to NumSlots
+// queues by comparison. Otherwise the low ID bits select the queue directly,
+// and a higher ID has no queue. A flush empties every queue.
+module gx_conv_track #(
+  parameter int unsigned KeyWidth = 8,
+  parameter int unsigned NumSlots = 16,
+  parameter bit Cam = 1'b1,
+  parameter int unsigned Depth = 32,
+  parameter int unsigned InfoWidth = 41,
+  localparam int unsigned SlotWidth = (NumSlots > 1) ? $clog2(NumSlots) : 1,
+  localparam int unsigned EntryWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+  input  logic                 clk,
+  input  logic                 rst_n,
+  input  logic                 flush,
+  // new burst
+  input  logic                 push_valid,
+  output logic                 push_ready,
+  input  logic [ KeyWidth-1:0] push_key,
+  input  logic [InfoWidth-1:0] push_info,
+  // response lookup
+  input  logic [ KeyWidth-1:0] look_key,
+  output logic                 look_hit,
+  output logic [SlotWidth-1:0] look_slot,
+  output logic [InfoWidth-1:0] look_info,
+  // head update or pop of the looked-up queue
+  input  logic                 update,
+  input  logic                 pop,
+  input  logic [InfoWidth-1:0] update_info,
+  // the lowest queue that holds a burst
+  output logic                 first_valid,
+  output logic [ KeyWidth-1:0] first_key
+);
+
+  // Entry pool
+  logic [     Depth-1:0]                 entry_used_q;
+  logic [     Depth-1:0][ InfoWidth-1:0] entry_info_q;
+  logic [     Depth-1:0][EntryWidth-1:0] entry_next_q;
+
+  // Queues
+  logic [  NumSlots-1:0]                 slot_used_q;
+  logic [  NumSlots-1:0][  KeyWidth-1:0] slot_key_q;
+  logic [  NumSlots-1:0][EntryWidth-1:0] slot_head_q;
+  logic [  NumSlots-1:0][EntryWidth-1:0] slot_tail_q;
+
+  logic                                  alloc_ok;
+  logic [EntryWidth-1:0]                 alloc_entry;
+  logic                                  push_hit;
+  logic [ SlotWidth-1:0]                 push_slot;
+  logic                                  push_new_ok;
+  logic [ SlotWidth-1:0]                 push_new_slot;
+  logic [ SlotWidth-1:0]                 push_target;
+  logic                                  push_fire;
+  logic                                  pop_fire;
+  logic                                  update_fire;
+  logic [EntryWidth-1:0]                 head;
+  logic                                  single;
+  logic                                  push_same;
+
+  // Lowest free entry
+  always_comb begin
+    alloc_ok    = 1'b0;
+    alloc_entry = '0;
+    for (int e = Depth - 1; e >= 0; e--) begin
+      if (!entry_used_q[e]) begin
+        alloc_ok    = 1'b1;
+        alloc_entry = EntryWidth'(e);
+      end
+    end
+  end
+
+  // Slot selection
+  if (Cam) begin : g_cam
+    always_comb begin
+      look_hit      = 1'b0;
+      look_slot     = '0;
+      push_hit      = 1'b0;
+      push_slot     = '0;
+      push_new_ok   = 1'b0;
+      push_new_slot = '0;
+      for (int s = NumSlots - 1; s >= 0; s--) begin
+        if (slot_used_q[s] && slot_key_q[s] == look_key) begin
+          look_hit  = 1'b1;
+          look_slot = SlotWidth'(s);
+        end
+        if (slot_used_q[s] && slot_key_q[s] == push_key) begin
+          push_hit  = 1'b1;
+          push_slot = SlotWidth'(s);
+        end
+        if (!slot_used_q[s]) begin
+          push_new_ok   = 1'b1;
+          push_new_slot = SlotWidth'(s);
+        end
+      end
+    end
+  end else begin : g_direct
+    // An ID beyond the slots has nothing queued
+    assign look_slot     = SlotWidth'(look_key);
+    assign look_hit      = slot_used_q[look_slot] && (look_key >> SlotWidth) == '0;
+    assign push_slot     = SlotWidth'(push_key);
+    assign push_hit      = slot_used_q[push_slot];
+    assign push_new_ok   = 1'b1;
+    assign push_new_slot = push_slot;
+
+    logic unused_keys;
+    assign unused_keys = ^slot_key_q;
+  end
+
+  // Lowest queue in use
+  always_comb begin
+    first_valid = 1'b0;
+    first_key   = '0;
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      if (slot_used_q[s]) begin
+        first_valid = 1'b1;
+        first_key   = Cam ? slot_key_q[s] : KeyWidth'(s);
+      end
+    end
+  end
+
+  assign push_target = push_hit ? push_slot : push_new_slot;
+  assign push_ready  = alloc_ok && (push_hit || push_new_ok);
+  assign push_fire   = push_valid && push_ready && !flush;
+  assign pop_fire    = look_hit && pop && !flush;
+  assign update_fire = look_hit && update && !pop && !flush;
+
+  assign head        = slot_head_q[look_slot];
+  assign look_info   = entry_info_q[head];
+  assign single      = head == slot_tail_q[look_slot];
+  assign push_same   = push_fire && push_hit && push_slot == look_slot;
+
+  // Queue state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_used_q <= '0;
+      slot_used_q  <= '0;
+      slot_key_q   <= '0;
+      slot_head_q  <= '0;
+      slot_tail_q  <= '0;
+    end else if (flush) begin
+      entry_used_q <= '0;
+      slot_used_q  <= '0;
+    end else begin
+      if (pop_fire) begin
+        entry_used_q[head] <= 1'b0;
+        if (single && !push_same) slot_used_q[look_slot] <= 1'b0;
+        else if (single) slot_head_q[look_slot] <= alloc_entry;
+        else slot_head_q[look_slot] <= entry_next_q[head];
+      end
+      if (push_fire) begin
+        entry_used_q[alloc_entry] <= 1'b1;
+        slot_tail_q[push_target]  <= alloc_entry;
+        if (!push_hit) begin
+          slot_used_q[push_target] <= 1'b1;
+          slot_key_q[push_target]  <= push_key;
+          slot_head_q[push_target] <= alloc_entry;
+        end
+      end
+    end
+  end
+
+  // Entry contents
+  always_ff @(posedge clk) begin
+    if (update_fire) entry_info_q[head] <= update_info;
+    if (push_fire) begin
+      entry_info_q[alloc_entry] <= push_info;
+      if (push_hit) entry_next_q[slot_tail_q[push_target]] <= alloc_entry;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  head_entry_used : assert property (@(posedge clk) disable iff (!rst_n)
+      look_hit |-> entry_used_q[head]);
+
+  push_never_full : assert property (@(posedge clk) disable iff (!rst_n)
+      push_fire |-> !entry_used_q[alloc_entry]);
+
+  // verilog_format: on
+`endif
+
+endmodule
