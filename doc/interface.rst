@@ -625,7 +625,9 @@ in that FIFO. Every write burst whose AW has reached the initiator is
 completed: missing W beats are filled with zero WSTRB, so every piece reaches
 its target and completes there. Bytes of W beats that had not reached the
 initiator are not written. Reads in flight are performed and their data is
-discarded. Responses for the port are discarded until nothing of it is
+discarded. Of a read burst that was partly issued when the reset came, the
+pieces not yet issued may or may not still reach the target, and either
+outcome is correct. Responses for the port are discarded until nothing of it is
 outstanding.
 
 The port accepts new requests once its reset has been released and every
@@ -800,7 +802,8 @@ kind    event                                   address logged
 ======  ======================================  =================================
 
 For kind 4, WRITE tells a B response from an R response, and CRIT is
-zero. A piece counts once however many of its beats failed. The log holds the
+zero. A piece counts once however many of its beats failed, as the most severe
+kind among its beats: DECERR (3) over SLVERR (2) over EXOKAY (5). The log holds the
 first event since it was last cleared, and every event is counted and sets
 its IRQ_STATUS bit. ``irq`` is high while any bit of ``IRQ_STATUS &
 IRQ_ENABLE`` is set. Responses made up by a reset are neither logged nor
