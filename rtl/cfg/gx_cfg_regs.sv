@@ -1,0 +1,497 @@
+// APB4 register block of the configuration unit
+//
+// The address is decoded in the setup phase into a registered select, so a read
+// completes in the first access cycle with no path from PADDR to PRDATA. A write
+// holds PREADY low for two access cycles and commits in the cycle of its
+// handshake, and the settings leave straight from the registers, so every tile
+// sees a new value from the cycle after the access. The error log lives in
+// gx_cfg_err.
+module gx_cfg_regs
+  import gx_pkg::*;
+#(
+  parameter gx_cfg_t Cfg = GxCfgSmall,
+  localparam int unsigned NumNodes = gx_num_nodes(Cfg),
+  localparam int unsigned NumRegions = Cfg.NumRegions,
+  localparam int unsigned NumErrSources = 2 * NumNodes
+) (
+  input  logic                                                    clk,
+  input  logic                                                    rst_n,
+  // APB4 slave
+  input  logic                                                    apb_psel,
+  input  logic                                                    apb_penable,
+  input  logic                                                    apb_pwrite,
+  input  logic       [                  11:0]                     apb_paddr,
+  input  logic       [                  31:0]                     apb_pwdata,
+  input  logic       [                   3:0]                     apb_pstrb,
+  output logic       [                  31:0]                     apb_prdata,
+  output logic                                                    apb_pready,
+  output logic                                                    apb_pslverr,
+  output logic                                                    irq,
+  // settings
+  output gx_region_t [        NumRegions-1:0]                     regions,
+  output logic       [          NumNodes-1:0][      NumPorts-1:0] anchor_en,
+  output logic       [AnchorTimeoutWidth-1:0]                     anchor_timeout,
+  // error events, initiators then targets by node
+  input  gx_err_t    [     NumErrSources-1:0]                     err_events,
+  // latency samples at ejection, one per node and cycle
+  input  logic       [          NumNodes-1:0]                     lat_valid,
+  input  logic       [          NumNodes-1:0]                     lat_crit,
+  input  logic       [          NumNodes-1:0]                     lat_response,
+  input  logic       [          NumNodes-1:0][     NodeWidth-1:0] lat_source,
+  input  logic       [          NumNodes-1:0][TimestampWidth-1:0] lat_cycles
+);
+
+  // Register map
+  localparam logic [31:0] BuildIdValue = 32'h4758_4E43;
+  localparam logic [31:0] BuildVersionValue = 32'h0000_0100;
+  localparam int unsigned WriteWaits = 2;
+  localparam int unsigned NumCauses = 3;
+  localparam int unsigned CountWidth = 16;
+  localparam int unsigned TargetWidth = (NumNodes > 1) ? $clog2(NumNodes) : 1;
+  localparam logic [NodeWidth-1:0] TargetMask = NodeWidth'((1 << TargetWidth) - 1);
+  localparam int unsigned RegionIndexWidth = (NumRegions > 1) ? $clog2(NumRegions) : 1;
+  localparam int unsigned NodeIndexWidth = (NumNodes > 1) ? $clog2(NumNodes) : 1;
+  localparam int unsigned IndexWidth = (RegionIndexWidth > NodeIndexWidth) ? RegionIndexWidth :
+                                                                             NodeIndexWidth;
+  localparam int unsigned QosThreshWidth = 4;
+  localparam int unsigned QosRateWidth = 11;
+  localparam int unsigned QosDepthWidth = 10;
+  localparam logic [QosThreshWidth-1:0] QosThreshReset = 4'd15;
+  localparam logic [QosDepthWidth-1:0] QosDepthReset = 10'd18;
+  localparam logic [AnchorTimeoutWidth-1:0] AnchorTimeoutReset = 8'd16;
+  localparam logic [NumPorts-1:0] AnchorEnReset = '1;
+  localparam int unsigned NumClasses = 2;
+  localparam int unsigned ClassCrit = 0;
+  localparam int unsigned ClassBulk = 1;
+
+  if (NumRegions > 16 || NumNodes > 16) begin : g_map_check
+    $error("the register map holds at most 16 regions and 16 nodes");
+  end
+
+  typedef enum logic [4:0] {
+    RegNone,
+    RegBuildId,
+    RegBuildVersion,
+    RegBuildMesh,
+    RegBuildSizes,
+    RegBuildBuffers,
+    RegBuildInitWidth,
+    RegBuildTgtWidth,
+    RegBuildAsync,
+    RegIrqStatus,
+    RegIrqEnable,
+    RegErrInfo,
+    RegErrAddrLo,
+    RegErrAddrHi,
+    RegErrCountDecode,
+    RegErrCountSub,
+    RegErrCountProto,
+    RegErrClear,
+    RegAnchorTimeout,
+    RegRegionBase,
+    RegRegionLimit,
+    RegRegionCtrl,
+    RegAnchorEn,
+    RegQosThresh,
+    RegQosReg,
+    RegLatCrit,
+    RegLatBulk
+  } reg_e;
+
+  // Latency record, one per node and class
+  typedef struct packed {
+    logic                      valid;
+    logic                      response;
+    logic [NodeWidth-1:0]      source;
+    logic [TimestampWidth-1:0] worst;
+  } lat_record_t;
+
+  // Bytes of a write with their strobes applied over the old value
+  function automatic logic [31:0] apply_strobes(logic [31:0] old_value, logic [31:0] data,
+                                                logic [3:0] strb);
+    logic [31:0] result;
+    for (int b = 0; b < 4; b++) begin
+      result[8*b+:8] = strb[b] ? data[8*b+:8] : old_value[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  // Address decode
+  function automatic reg_e decode_reg(logic [11:2] addr);
+    logic [3:0] page;
+    logic [5:0] word;
+    page = addr[11:8];
+    word = addr[7:2];
+    case (page)
+      4'h0: begin
+        case (word)
+          6'h00:   return RegBuildId;
+          6'h01:   return RegBuildVersion;
+          6'h02:   return RegBuildMesh;
+          6'h03:   return RegBuildSizes;
+          6'h04:   return RegBuildBuffers;
+          6'h05:   return RegBuildInitWidth;
+          6'h06:   return RegBuildTgtWidth;
+          6'h07:   return RegBuildAsync;
+          6'h08:   return RegIrqStatus;
+          6'h09:   return RegIrqEnable;
+          6'h0C:   return RegErrInfo;
+          6'h0D:   return RegErrAddrLo;
+          6'h0E:   return RegErrAddrHi;
+          6'h0F:   return RegErrCountDecode;
+          6'h10:   return RegErrCountSub;
+          6'h11:   return RegErrCountProto;
+          6'h12:   return RegErrClear;
+          6'h14:   return RegAnchorTimeout;
+          default: return RegNone;
+        endcase
+      end
+      4'h1: begin
+        if (32'(addr[7:4]) >= NumRegions) return RegNone;
+        case (addr[3:2])
+          2'd0:    return RegRegionBase;
+          2'd1:    return RegRegionLimit;
+          2'd2:    return RegRegionCtrl;
+          default: return RegNone;
+        endcase
+      end
+      4'h2: begin
+        if (addr[7:6] != 2'd0 || 32'(addr[5:2]) >= NumNodes) return RegNone;
+        return RegAnchorEn;
+      end
+      4'h3: begin
+        if (addr[7] || 32'(addr[6:3]) >= NumNodes) return RegNone;
+        return addr[2] ? RegQosReg : RegQosThresh;
+      end
+      4'h4: begin
+        if (addr[7] || 32'(addr[6:3]) >= NumNodes) return RegNone;
+        return addr[2] ? RegLatBulk : RegLatCrit;
+      end
+      default: return RegNone;
+    endcase
+  endfunction
+
+  function automatic logic [IndexWidth-1:0] decode_index(logic [11:2] addr);
+    case (addr[11:8])
+      4'h1:    return IndexWidth'(addr[7:4]);
+      4'h2:    return IndexWidth'(addr[5:2]);
+      4'h3:    return IndexWidth'(addr[6:3]);
+      4'h4:    return IndexWidth'(addr[6:3]);
+      default: return '0;
+    endcase
+  endfunction
+
+  // Register storage
+  logic        [         NumCauses-1:0]                     irq_enable_q;
+  logic        [AnchorTimeoutWidth-1:0]                     anchor_timeout_q;
+  logic        [        NumRegions-1:0][     PageWidth-1:0] region_base_q;
+  logic        [        NumRegions-1:0][     PageWidth-1:0] region_limit_q;
+  logic        [        NumRegions-1:0][     NodeWidth-1:0] region_target_q;
+  logic        [        NumRegions-1:0]                     region_enable_q;
+  logic        [          NumNodes-1:0][      NumPorts-1:0] anchor_en_q;
+  logic        [          NumNodes-1:0][QosThreshWidth-1:0] qos_thresh_q;
+  logic        [          NumNodes-1:0][  QosRateWidth-1:0] qos_rate_q;
+  logic        [          NumNodes-1:0][ QosDepthWidth-1:0] qos_depth_q;
+  lat_record_t [          NumNodes-1:0][    NumClasses-1:0] lat_q;
+
+  // Error log
+  gx_err_t                                                  err_record;
+  logic        [         NumCauses-1:0][    CountWidth-1:0] err_counts;
+  logic        [         NumCauses-1:0]                     irq_status;
+
+  // Access state
+  logic                                                     busy_q;
+  logic        [                   1:0]                     wait_q;
+  reg_e                                                     sel_q;
+  logic        [        IndexWidth-1:0]                     index_q;
+  logic                                                     write_q;
+  logic        [                  31:0]                     wdata_q;
+  logic        [                   3:0]                     strb_q;
+  logic                                                     start;
+  logic                                                     handshake;
+  logic                                                     commit;
+  reg_e                                                     start_sel;
+  logic        [        IndexWidth-1:0]                     start_index;
+  logic        [                  31:0]                     read_value;
+
+  assign start       = apb_psel && !busy_q;
+  assign start_sel   = decode_reg(apb_paddr[11:2]);
+  assign start_index = decode_index(apb_paddr[11:2]);
+  assign apb_pready  = busy_q && (wait_q == '0);
+  assign apb_pslverr = apb_pready && (sel_q == RegNone);
+  assign apb_prdata  = (apb_pready && !write_q) ? read_value : '0;
+  assign handshake   = apb_psel && apb_penable && apb_pready;
+  assign commit      = handshake && write_q && (sel_q != RegNone);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q  <= 1'b0;
+      wait_q  <= '0;
+      sel_q   <= RegNone;
+      index_q <= '0;
+      write_q <= 1'b0;
+      wdata_q <= '0;
+      strb_q  <= '0;
+    end else if (start) begin
+      busy_q  <= 1'b1;
+      wait_q  <= apb_pwrite ? 2'(WriteWaits) : '0;
+      sel_q   <= start_sel;
+      index_q <= start_index;
+      write_q <= apb_pwrite;
+      wdata_q <= apb_pwdata;
+      strb_q  <= apb_pstrb;
+    end else if (handshake || !apb_psel) begin
+      busy_q <= 1'b0;
+      wait_q <= '0;
+    end else if (wait_q != '0) begin
+      wait_q <= wait_q - 1'b1;
+    end
+  end
+
+  // Read data from the registered select
+  logic        [RegionIndexWidth-1:0] sel_region;
+  logic        [  NodeIndexWidth-1:0] sel_node;
+  logic                               read_class;
+  lat_record_t                        read_lat;
+
+  assign sel_region = index_q[RegionIndexWidth-1:0];
+  assign sel_node   = index_q[NodeIndexWidth-1:0];
+  assign read_class = (sel_q == RegLatBulk) ? 1'(ClassBulk) : 1'(ClassCrit);
+  assign read_lat   = lat_q[sel_node][read_class];
+
+  always_comb begin
+    read_value = '0;
+    case (sel_q)
+      RegBuildId:        read_value = BuildIdValue;
+      RegBuildVersion:   read_value = BuildVersionValue;
+      RegBuildMesh: begin
+        read_value[3:0]   = 4'(Cfg.MeshX);
+        read_value[7:4]   = 4'(Cfg.MeshY);
+        read_value[11:8]  = 4'(Cfg.VcDepth);
+        read_value[13:12] = 2'(Cfg.LinkStages);
+        read_value[31:16] = 16'(Cfg.FlitWidth);
+      end
+      RegBuildSizes: begin
+        read_value[7:0]   = 8'(Cfg.NumRegions);
+        read_value[15:8]  = 8'(Cfg.RetIdShare);
+        read_value[23:16] = 8'(Cfg.NumIds);
+        read_value[31:24] = 8'(Cfg.AxiIdWidth);
+      end
+      RegBuildBuffers: begin
+        read_value[15:0]  = 16'(Cfg.RobSlots);
+        read_value[31:16] = 16'(Cfg.RespStageSlots);
+      end
+      RegBuildInitWidth: read_value = Cfg.InitWidth;
+      RegBuildTgtWidth:  read_value = Cfg.TgtWidth;
+      RegBuildAsync:     read_value = {Cfg.TgtAsync, Cfg.InitAsync};
+      RegIrqStatus:      read_value[NumCauses-1:0] = irq_status;
+      RegIrqEnable:      read_value[NumCauses-1:0] = irq_enable_q;
+      RegErrInfo: begin
+        read_value[3:0]  = err_record.node;
+        read_value[4]    = err_record.write;
+        read_value[5]    = err_record.crit;
+        read_value[10:8] = err_record.kind;
+        read_value[31]   = err_record.valid;
+      end
+      RegErrAddrLo:      read_value = err_record.addr[31:0];
+      RegErrAddrHi:      read_value[7:0] = err_record.addr[AddrWidth-1:32];
+      RegErrCountDecode: read_value[CountWidth-1:0] = err_counts[0];
+      RegErrCountSub:    read_value[CountWidth-1:0] = err_counts[1];
+      RegErrCountProto:  read_value[CountWidth-1:0] = err_counts[2];
+      RegAnchorTimeout:  read_value[AnchorTimeoutWidth-1:0] = anchor_timeout_q;
+      RegRegionBase:     read_value[PageWidth-1:0] = region_base_q[sel_region];
+      RegRegionLimit:    read_value[PageWidth-1:0] = region_limit_q[sel_region];
+      RegRegionCtrl: begin
+        read_value[NodeWidth-1:0] = region_target_q[sel_region];
+        read_value[31]            = region_enable_q[sel_region];
+      end
+      RegAnchorEn:       read_value[NumPorts-1:0] = anchor_en_q[sel_node];
+      RegQosThresh:      read_value[QosThreshWidth-1:0] = qos_thresh_q[sel_node];
+      RegQosReg: begin
+        read_value[QosRateWidth-1:0]  = qos_rate_q[sel_node];
+        read_value[16+:QosDepthWidth] = qos_depth_q[sel_node];
+      end
+      RegLatCrit, RegLatBulk: begin
+        read_value[TimestampWidth-1:0] = read_lat.worst;
+        read_value[16+:NodeWidth]      = read_lat.source;
+        read_value[20]                 = read_lat.response;
+        read_value[31]                 = read_lat.valid;
+      end
+      default:           read_value = '0;
+    endcase
+  end
+
+  // Write data over the current value, which is the read value of every RW register
+  logic [31:0] write_value;
+
+  assign write_value = apply_strobes(read_value, wdata_q, strb_q);
+
+  // Byte lanes are ignored, and no register has fields in bits 30:28
+  logic unused_bits;
+  assign unused_bits = ^{apb_paddr[1:0], write_value[30:28]};
+
+  // Global settings
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable_q     <= '0;
+      anchor_timeout_q <= AnchorTimeoutReset;
+    end else if (commit) begin
+      if (sel_q == RegIrqEnable) irq_enable_q <= write_value[NumCauses-1:0];
+      if (sel_q == RegAnchorTimeout) anchor_timeout_q <= write_value[AnchorTimeoutWidth-1:0];
+    end
+  end
+
+  // Region table
+  for (genvar k = 0; k < NumRegions; k++) begin : g_region
+    logic write_this;
+
+    assign write_this = commit && (sel_region == RegionIndexWidth'(k));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        region_base_q[k]   <= '0;
+        region_limit_q[k]  <= '0;
+        region_target_q[k] <= '0;
+        region_enable_q[k] <= 1'b0;
+      end else if (write_this) begin
+        if (sel_q == RegRegionBase) region_base_q[k] <= write_value[PageWidth-1:0];
+        if (sel_q == RegRegionLimit) region_limit_q[k] <= write_value[PageWidth-1:0];
+        if (sel_q == RegRegionCtrl) begin
+          region_target_q[k] <= write_value[NodeWidth-1:0] & TargetMask;
+          region_enable_q[k] <= write_value[31];
+        end
+      end
+    end
+
+    assign regions[k].enable = region_enable_q[k];
+    assign regions[k].target = region_target_q[k];
+    assign regions[k].base   = region_base_q[k];
+    assign regions[k].limit  = region_limit_q[k];
+  end
+
+  // Per-node settings and latency records
+  for (genvar n = 0; n < NumNodes; n++) begin : g_node
+    logic        write_this;
+    logic        clear_crit;
+    logic        clear_bulk;
+    lat_record_t sample;
+
+    assign write_this = commit && (sel_node == NodeIndexWidth'(n));
+    // Any write clears a latency record, whatever its data and strobes.
+    assign clear_crit = write_this && (sel_q == RegLatCrit);
+    assign clear_bulk = write_this && (sel_q == RegLatBulk);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        anchor_en_q[n]  <= AnchorEnReset;
+        qos_thresh_q[n] <= QosThreshReset;
+        qos_rate_q[n]   <= '0;
+        qos_depth_q[n]  <= QosDepthReset;
+      end else if (write_this) begin
+        if (sel_q == RegAnchorEn) anchor_en_q[n] <= write_value[NumPorts-1:0];
+        if (sel_q == RegQosThresh) qos_thresh_q[n] <= write_value[QosThreshWidth-1:0];
+        if (sel_q == RegQosReg) begin
+          qos_rate_q[n]  <= write_value[QosRateWidth-1:0];
+          qos_depth_q[n] <= write_value[16+:QosDepthWidth];
+        end
+      end
+    end
+
+    assign sample.valid    = 1'b1;
+    assign sample.response = lat_response[n];
+    assign sample.source   = lat_source[n];
+    assign sample.worst    = lat_cycles[n];
+
+    // Samples arrive a cycle after ejection, so the clear goes first and a packet
+    // ejected in the cycle of the clearing write is captured after it.
+    for (genvar c = 0; c < NumClasses; c++) begin : g_class
+      logic clear;
+      logic take;
+
+      assign clear = (c == ClassCrit) ? clear_crit : clear_bulk;
+      assign take  = lat_valid[n] && (lat_crit[n] == (c == ClassCrit))
+                     && (!lat_q[n][c].valid || lat_cycles[n] > lat_q[n][c].worst);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          lat_q[n][c] <= '0;
+        end else if (clear) begin
+          lat_q[n][c] <= '0;
+        end else if (take) begin
+          lat_q[n][c] <= sample;
+        end
+      end
+    end
+  end
+
+  assign anchor_en      = anchor_en_q;
+  assign anchor_timeout = anchor_timeout_q;
+
+  // Error log and interrupt
+  logic                 clear_record;
+  logic                 clear_counts;
+  logic [NumCauses-1:0] clear_status;
+
+  assign clear_record = commit && (sel_q == RegErrClear) && strb_q[0] && wdata_q[0];
+  assign clear_counts = commit && (sel_q == RegErrClear) && strb_q[0] && wdata_q[1];
+  assign clear_status = (commit && (sel_q == RegIrqStatus) && strb_q[0]) ?
+      wdata_q[NumCauses-1:0] : '0;
+
+  gx_cfg_err #(
+    .NumSources(NumErrSources)
+  ) u_err (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .events      (err_events),
+    .clear_record(clear_record),
+    .clear_counts(clear_counts),
+    .clear_status(clear_status),
+    .record      (err_record),
+    .counts      (err_counts),
+    .status      (irq_status)
+  );
+
+  assign irq = |(irq_status & irq_enable_q);
+
+`ifndef SYNTHESIS
+  // APB4 protocol at the slave
+  apb_enable_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && !apb_penable |=> apb_psel && apb_penable);
+
+  apb_enable_only_selected :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_penable |-> apb_psel);
+
+  // verilog_format: off
+  apb_stable_in_access : assert property (@(posedge clk) disable iff (!rst_n)
+    apb_psel && !(apb_penable && apb_pready)
+    |=> $stable(apb_paddr) && $stable(apb_pwrite) && $stable(apb_pwdata) && $stable(apb_pstrb));
+  // verilog_format: on
+
+  apb_held_until_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && apb_penable && !apb_pready |=> apb_psel && apb_penable);
+
+  apb_enable_drops_after_transfer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && apb_penable && apb_pready |=> !apb_penable);
+
+  // Wait states as specified
+  read_without_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && !apb_penable && !apb_pwrite && !busy_q |=> apb_pready);
+
+  write_waits_two :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && !apb_penable && apb_pwrite && !busy_q |=> !apb_pready ##1 !apb_pready
+      ##1 apb_pready);
+
+  error_only_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready);
+
+  // Interrupt
+  irq_is_enabled_status :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable_q));
+`endif
+
+endmodule
