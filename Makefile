@@ -4,7 +4,7 @@ SHELL := bash
 .DEFAULT_GOAL := all
 
 # Lint and elaboration tops: mesh_large is dv/lint/gx_lint_mesh.f with top gx_lint_mesh
-LINT_TOPS := mesh_large mesh_small common
+LINT_TOPS := noc_large noc_small mesh_large mesh_small common
 lint_name = $(firstword $(subst _, ,$(1)))
 lint_list = dv/lint/gx_lint_$(call lint_name,$(1)).f
 lint_top = gx_lint_$(call lint_name,$(1))

@@ -11,3 +11,11 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/gx_pkg.sv"
 // Package helpers take the whole configuration struct or VC number and read only
 // the fields they need.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/gx_pkg.sv" -match "*Bits of function variable are not used*"
+
+// A reset synchronizer's output is an asynchronous reset downstream and is also
+// sampled by the assertions of the logic it resets, in their disable clause.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/gx_sync.sv" -match "*Signal flopped as both synchronous and async: '*stage_q'*"
+
+// The converters' assertions sample the raw port resets in their disable clause.
+// No RTL samples them in a clocked process.
+lint_off -rule SYNCASYNCNET -file "*" -match "*Signal flopped as both synchronous and async: '*_rst_n'*"
