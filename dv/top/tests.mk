@@ -1,0 +1,74 @@
+# Top-level tests of gx_noc against the reference model
+
+# $(call top_sim,NAME,SEED,BUILD,ARGS)
+top_sim = $(call gx_sim,$(1),dv/top/top_tb.f,gx_noc_tb,$(2),dv/top/gx_model.c $(3) +target=$(1) $(4))
+
+TOP_SMALL := +define+GX_SMALL
+TOP_LARGE := +define+GX_LARGE
+
+TOP_TESTS := \
+  top_small_random \
+  top_large_random \
+  top_split_writes_small \
+  top_split_writes_large \
+  top_split_writes_crit_small \
+  top_same_id_small \
+  top_same_id_large \
+  top_errors_small \
+  top_errors_large \
+  top_rob_fill_small \
+  top_rob_fill_large \
+  top_zero_load_small \
+  top_zero_load_large \
+  top_reset_mesh \
+  top_reset_init \
+  top_reset_tgt
+
+TESTS += $(TOP_TESTS)
+.PHONY: $(addprefix test-,$(TOP_TESTS))
+
+# Random traffic with backpressure, subordinate errors and two address maps
+test-top_small_random:
+	$(call top_sim,top_small_random,201,$(TOP_SMALL),+test=random +txns=60)
+test-top_large_random:
+	$(call top_sim,top_large_random,202,$(TOP_LARGE),+test=random +txns=16)
+
+# Every node writes multi-piece bursts to one slow target (the design review, R1)
+test-top_split_writes_small:
+	$(call top_sim,top_split_writes_small,203,$(TOP_SMALL),+test=split_writes)
+test-top_split_writes_large:
+	$(call top_sim,top_split_writes_large,204,$(TOP_LARGE),+test=split_writes +rounds=1 +ids=2)
+test-top_split_writes_crit_small:
+	$(call top_sim,top_split_writes_crit_small,205,$(TOP_SMALL),+test=split_writes +crit=1)
+
+# Same-ID writes then a read of one address, subordinates reordering IDs (R3)
+test-top_same_id_small:
+	$(call top_sim,top_same_id_small,206,$(TOP_SMALL),+test=same_id +rounds=6)
+test-top_same_id_large:
+	$(call top_sim,top_same_id_large,207,$(TOP_LARGE),+test=same_id +rounds=2)
+
+# Random byte strobes, per-beat error responses and the error log (R4)
+test-top_errors_small:
+	$(call top_sim,top_errors_small,208,$(TOP_SMALL),+test=errors +txns=40)
+test-top_errors_large:
+	$(call top_sim,top_errors_large,209,$(TOP_LARGE),+test=errors +txns=8 +rounds=1)
+
+# Reorder buffer nearly full, then a long or wrapping burst (R6)
+test-top_rob_fill_small:
+	$(call top_sim,top_rob_fill_small,210,$(TOP_SMALL),+test=rob_fill +rounds=4)
+test-top_rob_fill_large:
+	$(call top_sim,top_rob_fill_large,211,$(TOP_LARGE),+test=rob_fill +rounds=1)
+
+# Zero-load AR latency over every pair of the same-clock builds (R9)
+test-top_zero_load_small:
+	$(call top_sim,top_zero_load_small,212,$(TOP_SMALL) +define+GX_SAME_CLK,+test=zero_load)
+test-top_zero_load_large:
+	$(call top_sim,top_zero_load_large,213,$(TOP_LARGE) +define+GX_SAME_CLK,+test=zero_load)
+
+# Reset of one domain in mid-traffic, then an access right after the release (R8)
+test-top_reset_mesh:
+	$(call top_sim,top_reset_mesh,214,$(TOP_SMALL),+test=reset_mesh +txns=40 +rounds=2)
+test-top_reset_init:
+	$(call top_sim,top_reset_init,215,$(TOP_SMALL),+test=reset_initiator +txns=40 +rounds=3)
+test-top_reset_tgt:
+	$(call top_sim,top_reset_tgt,216,$(TOP_SMALL),+test=reset_target +txns=40 +rounds=3)
