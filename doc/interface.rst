@@ -590,7 +590,11 @@ Mesh reset alone
 All traffic inside the mesh is lost, and all registers return to their
 reset values, so every region is disabled afterwards.
 
-* Each initiator port holds ARREADY and AWREADY low. WREADY is high only for
+* Each initiator port holds ARREADY and AWREADY low. On a port with its own
+  clock, the reset reaches the port side through a synchronizer, so up to
+  three port cycles after ``rst_n`` falls a request can still be accepted.
+  It is then answered with SLVERR like every other outstanding transaction.
+  WREADY is high only for
   W beats owed by AWs accepted before the reset, which are taken and
   dropped. Every transaction outstanding at the reset is completed at the
   port: each R beat not yet presented carries zero data and SLVERR (RLAST
