@@ -31,7 +31,10 @@ First review
      - Each class share of each table has at least ``MeshX * MeshY``
        entries, because a source has at most one partly delivered burst
        per class at a target.
-     - not yet covered
+     - ``top_split_writes_small`` and ``top_split_writes_large`` (bulk
+       class), ``target_retid_full`` and ``target_retid_full_large``.
+       The critical class waits for the regulator
+       (``top_split_writes_crit_small`` fails, see the known issues).
    * - R2
      - critical
      - A target streaming W for a bulk write whose flits are still crawling
@@ -39,7 +42,10 @@ First review
        which no per-hop term of the bound accounts for.
      - Every write packet is staged whole at the target before its AW, in
        a write staging RAM with a critical share.
-     - not yet covered
+     - Partly. The target unit tests (``target_small_random``,
+       ``target_large_random``) check that no AW is presented before
+       its piece is staged whole. The latency-bound run and the
+       directed critical-write case are not yet written.
    * - R3
      - major
      - The request head had no local ID, so two writes of one manager ID
@@ -47,13 +53,14 @@ First review
        could be reordered.
      - Every request head carries the local ID and the message type, which
        gives the direction.
-     - not yet covered
+     - ``top_same_id_small`` and ``top_same_id_large``.
    * - R4
      - major
      - The RAMs stored only data, so a partial-strobe write lost its
        strobes in staging and an SLVERR beat came back as OKAY.
      - Every RAM stores WSTRB or the per-beat RRESP beside the data.
-     - not yet covered
+     - ``top_errors_small``, ``top_errors_large``, ``rob_beat_err`` and the
+       random strobes of ``top_small_random``.
    * - R5
      - minor
      - The paper's pseudocode sends nothing in the round that sets the
@@ -61,8 +68,9 @@ First review
      - The anchoring round also forwards a flit, and the architecture
        states this departure from "A link scheduler for network on chip",
        section 2.2.
-     - not yet covered (the link scheduler carries a work-conservation
-       assertion, but no landed test runs it)
+     - The work-conservation assertion of the link scheduler, active in every
+       mesh, allocator, anchor and top test, and the work-conservation
+       check of ``alloc_anchor``.
    * - R6
      - critical
      - In the small build a wrapping burst from a 512-bit port splits into
@@ -71,7 +79,8 @@ First review
        slots because other IDs' data cannot leave while R is committed.
      - A split burst holds a floor of 16 slots from its first packet to its
        last, and its later packets reuse the slots its own beats free.
-     - not yet covered
+     - ``rob_r6``, ``rob_r6_large``, ``top_rob_fill_small`` and
+       ``top_rob_fill_large``.
    * - R7
      - critical
      - Writing a zero rate left a critical packet that was already waiting
@@ -79,7 +88,7 @@ First review
        below one packet's charge did the same.
      - A zero rate releases the waiting packets without metering, and the
        depth acts as at least 18 flits.
-     - not yet covered
+     - not yet covered (the regulator is not built)
    * - R8
      - critical
      - Flushing a converter FIFO on the other side's reset withdrew an
@@ -88,7 +97,10 @@ First review
      - A presented transfer stays until its handshake. A flush drops only
        entries not yet presented, and a presented AW or AR counts as
        issued.
-     - not yet covered
+     - ``top_reset_mesh``, ``top_reset_init`` and ``top_reset_tgt``, each a
+       reset in mid-traffic with the protocol checks of every port on.
+       A directed case that holds every VALID against a low READY
+       across the reset is not yet written.
    * - R9
      - major
      - Counting hops as links, the zero-load AR limit is ``2H + 5 = 2R +
@@ -98,7 +110,8 @@ First review
      - The head is written into the router's local buffer at the end of
        the NI stage. The same-clock build keeps the port widths, and the
        converter adds no register on AR or AW for a same-clock port.
-     - not yet covered
+     - ``top_zero_load_small`` and ``top_zero_load_large``: every pair
+       measures exactly ``2H + 5``.
    * - R10
      - major
      - An initiator's write and the local target's response started on the
@@ -107,7 +120,9 @@ First review
        than 19 cycles.
      - Two bulk packets do not share the injection link flit by flit (as
        amended by S1).
-     - not yet covered
+     - ``anchor_target_on`` at mesh level, which misses the target (see the
+       known issues). The top-level run with AXI traffic is not yet
+       written.
    * - R11
      - major
      - With 64 response staging slots, bulk reads at one target were capped
@@ -116,7 +131,8 @@ First review
        rate.
      - 128 response staging slots in the large build, and the architecture
        states the subordinate latency this covers (about 100 cycles).
-     - not yet covered
+     - not yet covered (the read-saturation run with 100 cycles of
+       subordinate latency is not written)
 
 Second review
 -------------
@@ -139,7 +155,7 @@ Second review
      - A VC 3 head may start when the VC 1 packet in progress has no
        credit, and VC 3 goes first while both are in progress. Only VC 1
        waits for VC 3 to finish.
-     - not yet covered
+     - ``local_link_deadlock`` and ``local_link_deadlock_large``.
    * - S2
      - critical
      - With one return-ID table per class for both directions, partly
@@ -147,7 +163,8 @@ Second review
        later pieces of those writes queue behind it on VC 1.
      - Separate read and write tables, each with at least ``MeshX *
        MeshY`` entries per class.
-     - not yet covered
+     - ``target_retid_full`` and ``target_retid_full_large``, with both
+       tables of both classes full.
    * - S3
      - critical
      - A W beat accepted or presented before its AW can be left behind by
@@ -155,7 +172,9 @@ Second review
        and pairs it with the next write.
      - The initiator accepts a W beat only after its AW, and the target
        presents a W beat only after presenting its AW.
-     - not yet covered
+     - Partly. The target unit tests check that W follows its AW at the
+       target port. No directed test drives W ahead of AW at an
+       initiator port across a mesh reset.
    * - S4
      - major
      - The bound counted only flows that share a link with the packet
@@ -164,7 +183,7 @@ Second review
        reallocated was missing.
      - The bound takes the transitive set of flows that share links, and
        adds the credit loop for every VC reallocation.
-     - not yet covered
+     - not yet covered (the bound is not yet in the reference model)
    * - S5
      - major
      - A critical write can wait behind any number of bulk W bursts at the
@@ -172,7 +191,8 @@ Second review
      - The target presents a bulk AW only when no earlier W burst is
        unfinished, and the bound adds one complete bulk W burst, with its
        WREADY stalls, to every critical write.
-     - not yet covered
+     - Partly. The target unit tests check the bulk AW rule. The bound term
+       is not yet in the reference model.
    * - S6
      - critical
      - During an asynchronous FIFO flush, a write pointer that jumps to
@@ -181,4 +201,7 @@ Second review
      - The reset indication is synchronized into the live domain, where it
        gates empty and full, and the pointers cross through at least one
        synchronizer stage more, so the gate always closes first.
-     - not yet covered
+     - Partly. ``top_reset_mesh``, ``top_reset_init`` and ``top_reset_tgt``
+       flush the FIFOs of asynchronous ports. Simulation gives every
+       synchronizer the same delay, so no test separates the pointer
+       from the reset indication.
