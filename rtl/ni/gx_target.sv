@@ -41,7 +41,8 @@ module gx_target
   localparam int unsigned RespSlotWidth = $clog2(Cfg.RespStageSlots);
   localparam int unsigned RoomWidth = $clog2(Cfg.RespStageSlots + 1);
   localparam int unsigned WrTrackers = 16;
-  localparam int unsigned WrTrackerWidth = $clog2(WrTrackers);
+  localparam int unsigned WrSlots = WrTrackers + 4;
+  localparam int unsigned WrSlotWidth = $clog2(WrSlots);
   localparam int unsigned SourceWidth = 2 * CoordWidth;
   localparam int unsigned CritSlots = MaxPacketBeats;
   localparam int unsigned Crit = 1;
@@ -86,10 +87,10 @@ module gx_target
   logic                   [                1:0]                     rd_retire;
   logic                   [                1:0]                     wr_append;
   logic                   [     EntryWidth-1:0]                     wr_append_entry;
-  logic                   [ WrTrackerWidth-1:0]                     wr_append_tracker;
+  logic                   [    WrSlotWidth-1:0]                     wr_append_tracker;
   logic                   [     EntryWidth-1:0]                     wr_front_entry;
   logic                   [                1:0]                     wr_front_valid;
-  logic                   [                1:0][WrTrackerWidth-1:0] wr_front_tracker;
+  logic                   [                1:0][   WrSlotWidth-1:0] wr_front_tracker;
   logic                   [                1:0]                     wr_retire;
   logic                   [                1:0]                     wr_retire_resp;
   logic                                                             wr_retire_last;
@@ -181,8 +182,8 @@ module gx_target
 
     gx_tgt_idtable #(
       .Entries     (Entries),
-      .Trackers    (WrTrackers),
-      .TrackerWidth(WrTrackerWidth),
+      .Trackers    (1 << WrSlotWidth),
+      .TrackerWidth(WrSlotWidth),
       .MaxCount    (2 * WrTrackers + Cfg.WrStageBulk),
       .Write       (1'b1)
     ) u_wr (

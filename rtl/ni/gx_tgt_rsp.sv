@@ -17,7 +17,8 @@ module gx_tgt_rsp
   localparam int unsigned RespSlotWidth = $clog2(Cfg.RespStageSlots),
   localparam int unsigned RoomWidth = $clog2(Cfg.RespStageSlots + 1),
   localparam int unsigned WrTrackers = 16,
-  localparam int unsigned WrTrackerWidth = $clog2(WrTrackers)
+  localparam int unsigned WrSlots = WrTrackers + 4,
+  localparam int unsigned WrSlotWidth = $clog2(WrSlots)
 ) (
   input  logic                                                  clk,
   input  logic                                                  rst_n,
@@ -54,10 +55,10 @@ module gx_tgt_rsp
   // write tables
   output logic         [               1:0]                     wr_append,
   output logic         [    EntryWidth-1:0]                     wr_append_entry,
-  output logic         [WrTrackerWidth-1:0]                     wr_append_tracker,
+  output logic         [   WrSlotWidth-1:0]                     wr_append_tracker,
   output logic         [    EntryWidth-1:0]                     wr_front_entry,
   input  logic         [               1:0]                     wr_front_valid,
-  input  logic         [               1:0][WrTrackerWidth-1:0] wr_front_tracker,
+  input  logic         [               1:0][   WrSlotWidth-1:0] wr_front_tracker,
   output logic         [               1:0]                     wr_retire,
   output logic         [               1:0]                     wr_retire_resp,
   output logic                                                  wr_retire_last,
@@ -76,6 +77,7 @@ module gx_tgt_rsp
   localparam int unsigned RespSlots = Cfg.RespStageSlots;
   localparam int unsigned CritSlots = MaxPacketBeats;
   localparam int unsigned BulkSlots = RespSlots - CritSlots;
+  localparam int unsigned WrSlotNumbers = 1 << WrSlotWidth;
   localparam int unsigned WordWidth = Cfg.FlitWidth + 2;
   localparam int unsigned BeatsWidth = $clog2(MaxPacketBeats + 1);
   localparam int unsigned CritSlotWidth = $clog2(CritSlots);
@@ -96,7 +98,7 @@ module gx_tgt_rsp
   end
 
   typedef logic [RespSlotWidth-1:0] slot_t;
-  typedef logic [WrTrackerWidth-1:0] wr_tracker_t;
+  typedef logic [WrSlotWidth-1:0] wr_slot_t;
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [BeatsWidth-1:0] beats_t;
 
@@ -122,11 +124,11 @@ module gx_tgt_rsp
   } rd_done_t;
 
   typedef struct packed {
-    wr_tracker_t tracker;
-    logic [1:0]  piece_resp;
-    logic [1:0]  merged_resp;
-    logic        exokay;
-    logic        last;
+    wr_slot_t   tracker;
+    logic [1:0] piece_resp;
+    logic [1:0] merged_resp;
+    logic       exokay;
+    logic       last;
   } wr_done_t;
 
   function automatic logic [1:0] worst(logic [1:0] a, logic [1:0] b);
@@ -267,21 +269,23 @@ module gx_tgt_rsp
   assign rd_append_entry   = rd_alloc_entry;
   assign rd_append_tracker = rd_tracker_new;
 
-  // Write trackers, a pool per class
-  logic        [1:0][WrTrackers-1:0] wr_busy_q;
-  logic        [1:0][WrTrackers-1:0] wr_last_q;
-  wr_tracker_t [1:0]                 wr_free_index;
-  logic        [1:0]                 wr_free_release;
-  wr_tracker_t                       wr_release_tracker;
+  // Write slots, a pool per class. What is read by slot number spans all 32
+  // numbers so that no read can pass its end, though only 20 are handed out.
+  logic     [1:0][     WrSlots-1:0] wr_busy_q;
+  logic     [1:0][WrSlotNumbers-1:0] wr_last_q;
+  wr_slot_t [1:0]                   wr_free_index;
+  logic     [1:0]                   wr_slot_free;
+  logic     [1:0]                   wr_free_release;
+  wr_slot_t                         wr_release_tracker;
 
   always_comb begin
-    wr_free_index   = '0;
-    wr_tracker_free = '0;
+    wr_free_index = '0;
+    wr_slot_free  = '0;
     for (int cls = 0; cls < 2; cls++) begin
-      for (int index = WrTrackers - 1; index >= 0; index--) begin
+      for (int index = WrSlots - 1; index >= 0; index--) begin
         if (!wr_busy_q[cls][index]) begin
-          wr_tracker_free[cls] = 1'b1;
-          wr_free_index[cls]   = wr_tracker_t'(index);
+          wr_slot_free[cls]  = 1'b1;
+          wr_free_index[cls] = wr_slot_t'(index);
         end
       end
     end
@@ -311,7 +315,7 @@ module gx_tgt_rsp
   slot_t info_rd_slot;
   info_t rd_info;
   logic info_wr_req;
-  logic [WrTrackerWidth:0] info_wr_index;
+  logic [WrSlotWidth:0] info_wr_index;
   info_t wr_info;
 
   gx_ram_1r1w #(
@@ -329,7 +333,7 @@ module gx_tgt_rsp
   );
 
   gx_ram_1r1w #(
-    .Depth(2 * WrTrackers),
+    .Depth(2 * WrSlotNumbers),
     .Width(InfoWidth)
   ) u_wr_info (
     .clk    (clk),
@@ -415,10 +419,10 @@ module gx_tgt_rsp
   end
 
   // B responses
-  wr_tracker_t       b_tracker;
-  logic              b_last;
-  logic        [1:0] b_resp_fixed;
-  logic              b_done;
+  wr_slot_t       b_tracker;
+  logic           b_last;
+  logic     [1:0] b_resp_fixed;
+  logic           b_done;
 
   assign b_tracker      = wr_front_tracker[b_crit];
   assign b_last         = wr_last_q[b_crit][b_tracker];
@@ -427,6 +431,29 @@ module gx_tgt_rsp
   assign wr_retire      = {b_done && b_crit, b_done && !b_crit};
   assign wr_retire_resp = b_resp_fixed;
   assign wr_retire_last = b_last;
+
+  // Writes outstanding at the subordinate, [class]
+  typedef logic [$clog2(WrTrackers + 1)-1:0] wr_count_t;
+
+  wr_count_t [1:0] wr_out_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_out_q <= '0;
+    end else begin
+      for (int cls = 0; cls < 2; cls++) begin
+        wr_out_q[cls] <= wr_out_q[cls] + wr_count_t'(wr_append[cls]) - wr_count_t'(wr_retire[cls]);
+      end
+    end
+  end
+
+  // The registered BRESP of this cycle frees its tracker for the AW decision of
+  // the same cycle. Its piece holds the write slot for three cycles or more,
+  // until the response head is built, which the four spare slots per class cover.
+  for (genvar cls = 0; cls < 2; cls++) begin : g_tracker_free
+    assign wr_tracker_free[cls] = wr_slot_free[cls] &&
+        (wr_out_q[cls] != wr_count_t'(WrTrackers) || wr_retire[cls]);
+  end
 
   // Finished responses per class
   logic     [1:0] rd_done_pop;
@@ -451,7 +478,7 @@ module gx_tgt_rsp
 
   for (genvar cls = 0; cls < 2; cls++) begin : g_done
     logic [$clog2(((cls == Crit) ? CritSlots : BulkSlots) + 1)-1:0] rd_done_count;
-    logic [$clog2(WrTrackers + 1)-1:0] wr_done_count;
+    logic [$clog2(WrSlots + 1)-1:0] wr_done_count;
     logic unused_counts;
 
     assign unused_counts = ^{rd_done_count, wr_done_count};
@@ -472,7 +499,7 @@ module gx_tgt_rsp
     );
 
     gx_fifo #(
-      .Depth(WrTrackers),
+      .Depth(WrSlots),
       .Width($bits(wr_done_t))
     ) u_wr_done (
       .clk      (clk),
@@ -611,7 +638,7 @@ module gx_tgt_rsp
   assign wr_free_release = {
     build_valid_q && build_write_q && build_crit_q, build_valid_q && build_write_q && !build_crit_q
   };
-  assign wr_release_tracker = wr_tracker_t'(build_tracker_q);
+  assign wr_release_tracker = wr_slot_t'(build_tracker_q);
 
   // Staging RAM and the streams that read it
   logic                  ram_rd_en;
@@ -713,6 +740,19 @@ module gx_tgt_rsp
       r_valid_q && r_known |-> r_last_q == (r_beat == beats_t'(rd_beats_m1_q[r_tracker])));
   a_wr_alloc_tracker :
   assert property (@(posedge clk) disable iff (!rst_n) wr_alloc_valid |-> wr_tracker_free[wr_alloc_crit]);
+  a_wr_alloc_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_alloc_valid |-> !wr_busy_q[wr_alloc_crit][wr_free_index[wr_alloc_crit]]);
+  a_wr_out_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(wr_out_q[0]) <= WrTrackers && 32'(wr_out_q[1]) <= WrTrackers);
+  a_wr_out_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(wr_retire[0] && wr_out_q[0] == '0) && !(wr_retire[1] && wr_out_q[1] == '0));
+  // An AW at the tracker limit goes only beside a BRESP of its class
+  a_wr_wake_on_bresp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_alloc_valid && 32'(wr_out_q[wr_alloc_crit]) == WrTrackers |-> wr_retire[wr_alloc_crit]);
   a_wr_release_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
       |wr_free_release |-> wr_busy_q[build_crit_q][wr_release_tracker]);
