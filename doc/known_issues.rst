@@ -58,10 +58,6 @@ Tests that fail
    * - ``top_split_writes_crit_small``
      - The regulator is not built, so no write is critical and the test
        sees critical writes under bulk IDs at the target.
-   * - ``target_retid_hold``, ``target_retid_hold_large``
-     - A write piece held by the write tracker limit is presented 5 cycles
-       after the BRESP that frees a tracker. The test allows 2 cycles, the
-       target's one-cycle stage of the zero-load budget.
 
 Checks not run
 --------------
