@@ -334,7 +334,9 @@ A write piece also waits while 16 write pieces of its class are outstanding
 at the subordinate (issued AW, BRESP not yet received), whatever the table
 holds. The target keeps 16 write trackers per class in both builds, and a
 subordinate that answers every issued write frees them, so this wait always
-ends. Reads are limited by the response staging instead.
+ends. A piece can also wait while four earlier write pieces of its class have
+their BRESP but their response packets have not yet been built, which only
+happens when the response VC of the local link is stalled. Reads are limited by the response staging instead.
 
 Request order and priority
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
