@@ -334,9 +334,11 @@ A write piece also waits while 16 write pieces of its class are outstanding
 at the subordinate (issued AW, BRESP not yet received), whatever the table
 holds. The target keeps 16 write trackers per class in both builds, and a
 subordinate that answers every issued write frees them, so this wait always
-ends. A piece can also wait while four earlier write pieces of its class have
-their BRESP but their response packets have not yet been built, which only
-happens when the response VC of the local link is stalled. Reads are limited by the response staging instead.
+ends. A piece can also wait while all 20 write slots of its class are taken. A
+slot is held from the AW until the response packet of the piece is built,
+so with fewer than 16 pieces outstanding this needs at least five pieces
+whose BRESP has arrived and whose response packet has not been built, which
+happens only while the response VC of the local link is stalled. Reads are limited by the response staging instead.
 
 Request order and priority
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
