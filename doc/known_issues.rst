@@ -59,6 +59,17 @@ Tests that fail
      - The regulator is not built, so no write is critical and the test
        sees critical writes under bulk IDs at the target.
 
+   * - ``top_reset_tgt_s301``, ``top_reset_tgt_s304``
+     - A target port reset in mid-traffic can stop the network (seed 301:
+       no handshake at any port for 20,000 mesh cycles) or answer a write
+       caught by the reset with OKAY instead of SLVERR (seed 304). The
+       committed seed of ``top_reset_tgt`` passes. This is a hang and
+       blocks a release.
+   * - ``top_reset_init_s302``
+     - After an initiator port reset, a piece of a write from before the
+       reset reaches its target after the port has taken new requests,
+       which the initiator port reset rules forbid.
+
 Checks not run
 --------------
 

@@ -69,6 +69,22 @@ module gx_noc_tb;
   longint page_prefix;
   int     region_targets[16];
 
+  // Anchoring settings expected at the mesh ports, sampled at the falling clock edge
+  bit                                  watch_settings;
+  longint                              settings_edge;
+  logic [AnchorTimeoutWidth-1:0]       expected_timeout;
+  logic [Nodes-1:0][NumPorts-1:0]      expected_en;
+  longint                              pending_edge[$];
+  int                                  pending_offset[$];
+  int                                  pending_value[$];
+  longint                              settings_checked;
+  int                                  settings_taken;
+  int                                  settings_ignored;
+  int                                  settings_in_traffic;
+  int                                  probe_tags;
+  int                                  edge_writes;
+  int                                  missing_writes;
+
   function automatic int port_bytes(logic [1:0] code);
     return 8 << code;
   endfunction
@@ -223,6 +239,92 @@ module gx_noc_tb;
     end
   endfunction
 
+  // Anchoring settings at the mesh
+
+  function automatic void reset_settings();
+    expected_timeout = AnchorTimeoutWidth'(16);
+    for (int node = 0; node < Nodes; node++) expected_en[node] = 5'h1F;
+    pending_edge.delete();
+    pending_offset.delete();
+    pending_value.delete();
+  endfunction
+
+  function automatic void check_settings(string when);
+    if (dut.u_mesh.anchor_timeout !== expected_timeout) begin
+      fail($sformatf("%s: mesh anchor_timeout %0d, expected %0d", when, dut.u_mesh.anchor_timeout,
+                     expected_timeout));
+    end
+    for (int node = 0; node < Nodes; node++) begin
+      if (dut.u_mesh.anchor_en[node] !== expected_en[node]) begin
+        fail($sformatf("%s: mesh anchor_en[%0d] 0x%02x, expected 0x%02x", when, node,
+                       dut.u_mesh.anchor_en[node], expected_en[node]));
+      end
+    end
+    settings_checked++;
+  endfunction
+
+  // The fields sit in byte 0, so only PSTRB[0] matters. A write is due at the mesh in the cycle
+  // after its access phase ends, which is the next falling edge from here.
+  function automatic void expect_setting(int addr, int data, int strb);
+    int offset;
+    int value;
+    int model_value;
+    int mask;
+    offset = addr & 'hFFC;
+    if (offset != 'h050 && !(offset >= 'h200 && offset < 'h200 + 4 * Nodes)) return;
+    if (!strb[0]) begin
+      settings_ignored++;
+      return;
+    end
+    value = offset == 'h050 ? data & 'hFF : data & 'h1F;
+    void'(gx_model_apb_read(offset, model_value, mask));
+    if ((model_value & mask) != value) begin
+      fail($sformatf("testbench and model disagree on register 0x%03x: 0x%0x and 0x%0x", offset, value,
+                     model_value & mask));
+    end
+    pending_edge.push_back(settings_edge + 1);
+    pending_offset.push_back(offset);
+    pending_value.push_back(value);
+    settings_taken++;
+  endfunction
+
+  // Only the settings test forks this. A static process would shift the random streams of the
+  // managers and subordinates in every other test.
+  task automatic watch_settings_at_mesh();
+    settings_edge = 0;
+    settings_checked = 0;
+    settings_taken = 0;
+    settings_ignored = 0;
+    settings_in_traffic = 0;
+    probe_tags = 0;
+    edge_writes = 0;
+    missing_writes = 0;
+    reset_settings();
+    fork
+      forever begin
+        @(negedge rst_n);
+        reset_settings();
+      end
+      begin
+        @(negedge rst_n);
+        #0.1;
+        check_settings("right after rst_n falls");
+        forever begin
+          @(negedge clk);
+          settings_edge++;
+          while (pending_edge.size() != 0 && pending_edge[0] <= settings_edge) begin
+            if (pending_offset[0] == 'h050) expected_timeout = AnchorTimeoutWidth'(pending_value[0]);
+            else expected_en[(pending_offset[0] - 'h200) / 4] = NumPorts'(pending_value[0]);
+            void'(pending_edge.pop_front());
+            void'(pending_offset.pop_front());
+            void'(pending_value.pop_front());
+          end
+          check_settings($sformatf("%s cycle %0d", rst_n ? "mesh" : "reset", settings_edge));
+        end
+      end
+    join_none
+  endtask
+
   // APB master
 
   task automatic apb_access(bit write, int addr, int data, int strb, output int rdata,
@@ -260,6 +362,7 @@ module gx_noc_tb;
     if (slverr != expected[0]) begin
       fail($sformatf("APB write 0x%03x: PSLVERR %0b, expected %0b", addr, slverr, expected[0]));
     end
+    if (watch_settings) expect_setting(addr, data, strb);
     if (!apb_after_reset && !expected[0] && waits != ApbWriteWaits) begin
       late_fail("APB write wait", $sformatf("APB write 0x%03x: PREADY low for %0d access cycles, expected %0d",
                                             addr, waits, ApbWriteWaits));
@@ -1102,6 +1205,199 @@ module gx_noc_tb;
     wait_idle("after the mesh resets");
   endtask
 
+  // Anchoring and region settings changed under traffic
+
+  // Background regions of eight pages, one per target, and the last region left for the probes
+  task automatic program_settings_map();
+    int probe;
+    page_prefix = longint'($urandom_range(32'hFFFFF)) & 64'hFFFFF;
+    clear_pages();
+    probe = Cfg.NumRegions - 1;
+    for (int k = 0; k < Cfg.NumRegions; k++) begin
+      if (k < Nodes && k != probe) begin
+        program_region(k, window_page(k, 0), window_page(k, 7), k, 1);
+        for (int page = 0; page < 8; page++) mapped_pages[k].push_back(window_page(k, page));
+      end else begin
+        program_region(k, 0, 0, 0, 0);
+      end
+    end
+    unmapped_pages.push_back(window_page(0, 12));
+    unmapped_pages.push_back(window_page(1, 9));
+    report_map();
+  endtask
+
+  function automatic int new_value(int current, int mask);
+    int value;
+    do value = $urandom(); while ((value & mask) == current);
+    return value;
+  endfunction
+
+  // Low five bits unlike every ANCHOR_EN and low byte unlike ANCHOR_TIMEOUT, so that a write
+  // landing on any of them shows at the mesh
+  function automatic int stray_value();
+    int value;
+    bit clash;
+    do begin
+      value = $urandom();
+      clash = (value & 'hFF) == int'(expected_timeout);
+      for (int node = 0; node < Nodes; node++) clash |= (value & 'h1F) == int'(expected_en[node]);
+    end while (clash);
+    return value;
+  endfunction
+
+  task automatic anchoring_write(int kind);
+    int node;
+    int offset;
+    int data;
+    int strb;
+    int taken;
+    int ignored;
+    node = $urandom_range(Nodes - 1);
+    offset = kind < 3 ? 'h050 : 'h200 + 4 * node;
+    strb = 15;
+    case (kind)
+      0, 1, 2: data = new_value(int'(expected_timeout), 'hFF);
+      3, 4, 5: data = new_value(int'(expected_en[node]), 'h1F);
+      6: begin
+        // Offsets the build lacks, around the anchoring registers, in turn
+        missing_writes++;
+        case (missing_writes % 3)
+          1: offset = 'h200 + 4 * $urandom_range(63, Nodes);
+          2: offset = 'h054;
+          default: offset = 'h04C;
+        endcase
+        data = stray_value();
+        strb = $urandom_range(15) | 1;
+      end
+      default: begin
+        // Edge values in turn: a zero timeout, the largest one, and every port off or on
+        edge_writes++;
+        case (edge_writes % 4)
+          1: begin
+            offset = 'h050;
+            data = expected_timeout == 0 ? 255 : 0;
+            strb = 1;
+          end
+          2: begin
+            offset = 'h050;
+            data = expected_timeout == 255 ? 0 : 255;
+          end
+          3: data = expected_en[node] == 0 ? 'h1F : 0;
+          default: begin
+            data = expected_en[node] == 'h1F ? 0 : 'h1F;
+            strb = 1;
+          end
+        endcase
+      end
+    endcase
+    if (kind == 1 || kind == 4) strb = 1 | 2 * $urandom_range(6);
+    if (kind == 2 || kind == 5) strb = 2 * $urandom_range(7);
+
+    taken = settings_taken;
+    ignored = settings_ignored;
+    apb_write(offset, data, strb);
+    if (kind == 6) settings_ignored++;
+    $display("anchoring write 0x%03x = 0x%08x, strobes 0x%0x, at mesh cycle %0d: %s", offset, data,
+             strb, mesh_cycle, settings_taken > taken ? "due at the mesh in the next cycle"
+             : settings_ignored > ignored ? "no effect" : "unexpected");
+    if (percent(40)) apb_check(offset);
+  endtask
+
+  // Requests from a mesh-clock and an asynchronous initiator where the build has both, presented
+  // after the write returned; the scoreboard catches a piece at any other target
+  task automatic region_probe(string step, int first_page, int last_page, int target);
+    int mesh_nodes[$];
+    int async_nodes[$];
+    int sources[$];
+    int tags[$];
+    longint page;
+    for (int node = 0; node < Nodes; node++) begin
+      if (Cfg.InitAsync[node]) async_nodes.push_back(node);
+      else mesh_nodes.push_back(node);
+    end
+    if (mesh_nodes.size() != 0) sources.push_back(mesh_nodes[$urandom_range(mesh_nodes.size() - 1)]);
+    if (async_nodes.size() != 0) sources.push_back(async_nodes[$urandom_range(async_nodes.size() - 1)]);
+    foreach (sources[i]) begin
+      for (int write = 0; write < 2; write++) begin
+        gx_txn_t txn;
+        int source;
+        source = sources[i];
+        page = window_page(Cfg.NumRegions - 1, $urandom_range(last_page, first_page));
+        if (gx_model_decode(page << 12) != target) begin
+          fail($sformatf("%s: the model decodes page 0x%0x to %0d, the test meant %0d", step, page,
+                         gx_model_decode(page << 12), target));
+        end
+        txn = make_burst(source, Nodes, bit'(write), page, port_bytes(Cfg.InitWidth[source]),
+                         pick_id(source));
+        txn.lock = 0;
+        txn.tag = 200000 + probe_tags;
+        probe_tags++;
+        tags.push_back(txn.tag);
+        if (write) write_queue[source].push_front(txn);
+        else read_queue[source].push_front(txn);
+      end
+    end
+    foreach (tags[i]) begin
+      while (!(handle_of_tag.exists(tags[i]) && gx_model_txn_done(handle_of_tag[tags[i]]))) begin
+        @(posedge clk);
+      end
+    end
+    $display("%s: %0d probes %s", step, tags.size(),
+             target < 0 ? "unmapped" : $sformatf("at target %0d", target));
+  endtask
+
+  task automatic run_settings();
+    int kinds[$];
+    int probe;
+    int first;
+    int second;
+    program_settings_map();
+
+    // Every kind of anchoring write once per eight, spread over the traffic
+    for (int round = 0; round < rounds; round++) begin
+      start_random(txns_per_node);
+      repeat (200) @(posedge clk);
+      for (int step = 0; step < 16; step++) begin
+        if (kinds.size() == 0) begin
+          for (int kind = 0; kind < 8; kind++) kinds.push_back(kind);
+          kinds.shuffle();
+        end
+        repeat ($urandom_range(120, 10)) @(posedge clk);
+        if (!all_idle()) settings_in_traffic++;
+        anchoring_write(kinds.pop_front());
+      end
+      wait_idle($sformatf("anchoring round %0d", round));
+    end
+    apb_check('h050);
+    for (int node = 0; node < Nodes; node++) apb_check('h200 + 4 * node);
+
+    // Region table rewrites with the background traffic elsewhere
+    probe = Cfg.NumRegions - 1;
+    first = $urandom_range(Nodes - 1);
+    second = (first + $urandom_range(Nodes - 1, 1)) % Nodes;
+    start_random(txns_per_node / 2);
+    apb_write('h100 + 16 * probe, int'(window_page(probe, 0)));
+    apb_write('h104 + 16 * probe, int'(window_page(probe, 3)));
+    apb_write('h108 + 16 * probe, 32'h8000_0000 | first);
+    region_probe("region enabled", 0, 3, first);
+    apb_write('h108 + 16 * probe, 32'h8000_0000 | second);
+    region_probe("region retargeted", 0, 3, second);
+    apb_write('h104 + 16 * probe, int'(window_page(probe, 1)));
+    region_probe("region cut, pages left", 0, 1, second);
+    region_probe("region cut, pages dropped", 2, 3, -1);
+    apb_write('h108 + 16 * probe, second);
+    region_probe("region disabled", 0, 1, -1);
+    wait_idle("region rewrites");
+    check_error_log("region rewrites");
+
+    $display("anchoring: %0d writes reached the mesh in the cycle after their access, %0d had no effect, %0d were made with traffic in flight; ports compared in %0d cycles",
+             settings_taken, settings_ignored, settings_in_traffic, settings_checked);
+    if (settings_taken < 8 || settings_ignored < 4 || settings_in_traffic < 8 * rounds) begin
+      fail($sformatf("anchoring: too few writes checked (%0d taken, %0d without effect, %0d in traffic)",
+                     settings_taken, settings_ignored, settings_in_traffic));
+    end
+  endtask
+
   // Main
   // Every reset is asserted by an edge just after time zero, as at power-on
   initial begin
@@ -1144,6 +1440,13 @@ module gx_noc_tb;
     end
     $display("gx_noc test %s (%s build, %0dx%0d mesh)", target_name, BuildName, Cfg.MeshX,
              Cfg.MeshY);
+    watch_settings = test_name == "settings";
+    if (watch_settings) begin
+      // A grandchild of this process, so the wait fork of the reset tasks does not wait for it
+      fork
+        watch_settings_at_mesh();
+      join
+    end
 
     power_on_reset();
     register_sweep();
@@ -1158,6 +1461,7 @@ module gx_noc_tb;
       "reset_target": run_target_resets();
       "reset_initiator": run_initiator_resets();
       "reset_mesh": run_mesh_resets();
+      "settings": run_settings();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 

@@ -22,7 +22,12 @@ TOP_TESTS := \
   top_zero_load_large \
   top_reset_mesh \
   top_reset_init \
-  top_reset_tgt
+  top_reset_tgt \
+  top_reset_init_s302 \
+  top_reset_tgt_s301 \
+  top_reset_tgt_s304 \
+  top_settings_small \
+  top_settings_large
 
 TESTS += $(TOP_TESTS)
 .PHONY: $(addprefix test-,$(TOP_TESTS))
@@ -72,3 +77,16 @@ test-top_reset_init:
 	$(call top_sim,top_reset_init,215,$(TOP_SMALL),+test=reset_initiator +txns=40 +rounds=3)
 test-top_reset_tgt:
 	$(call top_sim,top_reset_tgt,216,$(TOP_SMALL),+test=reset_target +txns=40 +rounds=3)
+
+test-top_reset_init_s302:
+	$(call top_sim,top_reset_init_s302,302,$(TOP_SMALL),+test=reset_initiator +txns=40 +rounds=3)
+test-top_reset_tgt_s301:
+	$(call top_sim,top_reset_tgt_s301,301,$(TOP_SMALL),+test=reset_target +txns=40 +rounds=3)
+test-top_reset_tgt_s304:
+	$(call top_sim,top_reset_tgt_s304,304,$(TOP_SMALL),+test=reset_target +txns=40 +rounds=3)
+
+# Anchoring writes at the mesh ports in mid-traffic, then region rewrites with probes
+test-top_settings_small:
+	$(call top_sim,top_settings_small,217,$(TOP_SMALL),+test=settings +txns=40 +rounds=2)
+test-top_settings_large:
+	$(call top_sim,top_settings_large,218,$(TOP_LARGE),+test=settings +txns=12 +rounds=1)
