@@ -65,6 +65,14 @@ Tests that fail
        caught by the reset with OKAY instead of SLVERR (seed 304). The
        committed seed of ``top_reset_tgt`` passes. This is a hang and
        blocks a release.
+   * - ``reset_r8_tgt``
+     - The R8 directed case at a same-clock target port: a write whose AW
+       is held with two W beats taken gets no BRESP at all after a target
+       port reset. This is a lost response and blocks a release.
+   * - ``reset_r8_init``
+     - The R8 directed case at an asynchronous initiator port: a new AR is
+       accepted right after the port reset while the transactions from
+       before it are still outstanding at the target.
    * - ``top_reset_init_s302``
      - After an initiator port reset, a piece of a write from before the
        reset reaches its target after the port has taken new requests,
