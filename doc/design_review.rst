@@ -99,8 +99,10 @@ First review
        issued.
      - ``top_reset_mesh``, ``top_reset_init`` and ``top_reset_tgt``, each a
        reset in mid-traffic with the protocol checks of every port on.
-       A directed case that holds every VALID against a low READY
-       across the reset is not yet written.
+       The directed cases ``reset_r8_mesh``, ``reset_r8_init`` and
+       ``reset_r8_tgt`` hold every VALID against a low READY across each
+       reset. The mesh case passes, and the two port cases fail (see the
+       known issues).
    * - R9
      - major
      - Counting hops as links, the zero-load AR limit is ``2H + 5 = 2R +
