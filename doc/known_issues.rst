@@ -92,8 +92,15 @@ Checks not run
        than 5 minutes to compile (allocator) and did not finish in 25
        minutes (mesh), so line and branch coverage has not been measured.
    * - formal
-     - Not in CI. The SymbiYosys proofs in ``dv/formal`` run with ``make
-       formal`` outside CI.
+     - Not in CI, because the suite takes about 42 minutes in sequence.
+       ``make formal`` proves credit bounds, exclusive ownership, anchor
+       rules, lossless links and bounded forwarding on 2 x 1 and 2 x 2
+       meshes by k-induction. Not proved: that one of two packets in the
+       opposite-order case gets all its anchors within a bound (bounded
+       runs slowed to minutes per step near depth 17), the opposite-order
+       case on 2 x 2, and any bulk forwarding bound with anchoring on. The
+       2 x 2 progress proof injects critical VCs only, and the proofs use
+       16-bit flits, which need slang's out-of-range head select waived.
    * - top-level performance runs
      - The saturation throughput and the anchoring target are measured at
        mesh level with flit injectors only. The runs with AXI traffic at

@@ -1,0 +1,58 @@
+# Mesh proofs, one SymbiYosys run per .sby file in dv/formal
+
+FORMAL_PROOFS := \
+  safety_2x1 \
+  safety_2x2 \
+  safety_stage_2x1 \
+  progress_2x1 \
+  progress_2x2 \
+  progress_rr_2x1 \
+  progress_rr_2x2 \
+  opposite_moves_2x1 \
+  opposite_witness_2x1 \
+  anchor_wait_2x1
+
+FORMAL_DIR := build/formal
+FORMAL_SBY ?= sby
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal: $(addprefix check-formal-,$(FORMAL_PROOFS))
+	@$(call summary,$(addprefix formal-,$(FORMAL_PROOFS)))
+
+# A run counts only with the status its .sby expects, which is PASS except for a witness that
+# must find its trace, so a failed, undecided or crashed run fails the target. TMPDIR points
+# into the build folder because abc stalls on some hosts without a temporary folder set.
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%: dv/formal/%.sby
+	@mkdir -p $(FORMAL_DIR)/tmp
+	TMPDIR=$(abspath $(FORMAL_DIR))/tmp $(FORMAL_SBY) -f -d $(FORMAL_DIR)/$* $<
+	@expected=$$(awk '$$1 == "expect" { print toupper($$2) }' $<); \
+	read -r result rest < $(FORMAL_DIR)/$*/status && test "$$result" = "$${expected:-PASS}"
+
+# The same properties as concurrent assertions, bound into the mesh testbench
+SVA_TESTS := \
+  sva_mesh_small_s0 \
+  sva_mesh_small_s2 \
+  sva_mesh_small_anchor \
+  sva_mesh_small_anchor_toggle \
+  sva_mesh_small_reset \
+  sva_mesh_large_anchor
+
+TESTS += $(SVA_TESTS)
+.PHONY: $(addprefix test-,$(SVA_TESTS))
+
+sva_sim = $(call mesh_sim,$(1),$(2),-f dv/formal/sva.f $(3))
+
+test-sva_mesh_small_s0:
+	$(call sva_sim,sva_mesh_small_s0,121,+define+GX_LINK_STAGES=0 +packets=400)
+test-sva_mesh_small_s2:
+	$(call sva_sim,sva_mesh_small_s2,122,+define+GX_LINK_STAGES=2 +packets=400)
+test-sva_mesh_small_anchor:
+	$(call sva_sim,sva_mesh_small_anchor,123,+anchor=1 +packets=400)
+test-sva_mesh_small_anchor_toggle:
+	$(call sva_sim,sva_mesh_small_anchor_toggle,124,+define+GX_LINK_STAGES=1 +anchor=2 \
+	  +load=500 +packets=400)
+test-sva_mesh_small_reset:
+	$(call sva_sim,sva_mesh_small_reset,125,+reset_in_traffic=1 +anchor=1 +load=500)
+test-sva_mesh_large_anchor:
+	$(call sva_sim,sva_mesh_large_anchor,126,+define+GX_LARGE +anchor=1)
