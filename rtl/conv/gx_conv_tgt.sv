@@ -8,6 +8,8 @@
 // into flit-width beats by the address state of their ID, since the
 // subordinate may interleave IDs. On the port side we finish what was
 // presented when the mesh is reset and drop what the subordinate still owes.
+// Every request taken from the target is tracked per ID on the mesh side, so
+// that a port reset can be answered here with SLVERR for all it left owed.
 module gx_conv_tgt
   import gx_pkg::*;
 #(
@@ -102,6 +104,7 @@ module gx_conv_tgt
 
   // Mesh side at the port width
   logic               mesh_open;
+  logic               open;
   logic               m_aw_valid;
   logic               m_aw_ready;
   logic [AxWidth-1:0] m_aw;
@@ -142,11 +145,11 @@ module gx_conv_tgt
   logic               u_b_ready;
 
   // Requests for a port that is in reset are taken and dropped, and the
-  // target interface answers them itself
-  assign m_aw_ready  = aw_sink_ready || !mesh_open;
-  assign m_w_ready   = w_sink_ready || !mesh_open;
-  assign m_ar_ready  = ar_sink_ready || !mesh_open;
-  assign ep_in_reset = !mesh_open;
+  // answer block below makes up their responses
+  assign m_aw_ready  = aw_sink_ready || !open;
+  assign m_w_ready   = w_sink_ready || !open;
+  assign m_ar_ready  = ar_sink_ready || !open;
+  assign ep_in_reset = !open;
 
   if (Async) begin : g_async
     logic ep_live;
@@ -348,18 +351,39 @@ module gx_conv_tgt
   logic [              1:0] nif_r_resp;
   logic                     nif_r_last;
 
+  // Made-up responses of a port reset
+  localparam logic [1:0] RespSlverr = 2'b10;
+
+  logic               rd_room;
+  logic               wr_room;
+  logic               made_r_valid;
+  logic [IdWidth-1:0] made_r_id;
+  logic               made_r_last;
+  logic               made_b_valid;
+  logic [IdWidth-1:0] made_b_id;
+
   always_comb begin
     axi_rsp          = '0;
     axi_rsp.aw_ready = nif_aw_ready;
     axi_rsp.w_ready  = nif_w_ready;
     axi_rsp.ar_ready = nif_ar_ready;
-    axi_rsp.b_valid  = m_b_valid;
+    axi_rsp.b_valid  = m_b_valid || made_b_valid;
     axi_rsp.b        = m_b;
-    axi_rsp.r_valid  = nif_r_valid;
+    axi_rsp.r_valid  = nif_r_valid || made_r_valid;
     axi_rsp.r.id     = nif_r_id;
     axi_rsp.r.data   = nif_r_data;
     axi_rsp.r.resp   = nif_r_resp;
     axi_rsp.r.last   = nif_r_last;
+    if (!m_b_valid) begin
+      axi_rsp.b.id   = made_b_id;
+      axi_rsp.b.resp = RespSlverr;
+    end
+    if (!nif_r_valid) begin
+      axi_rsp.r.id   = made_r_id;
+      axi_rsp.r.data = '0;
+      axi_rsp.r.resp = RespSlverr;
+      axi_rsp.r.last = made_r_last;
+    end
   end
 
   assign m_b_ready = axi_req.b_ready;
@@ -368,17 +392,17 @@ module gx_conv_tgt
     logic unused_flush;
     assign unused_flush = r_flush;
 
-    assign m_aw_valid   = axi_req.aw_valid;
+    assign m_aw_valid   = axi_req.aw_valid && wr_room && open;
     assign m_aw         = axi_req.aw;
-    assign m_w_valid    = axi_req.w_valid;
+    assign m_w_valid    = axi_req.w_valid && open;
     assign m_w          = '{data: axi_req.w.data, strb: axi_req.w.strb, last: axi_req.w.last};
-    assign m_ar_valid   = axi_req.ar_valid;
+    assign m_ar_valid   = axi_req.ar_valid && rd_room && open;
     assign m_ar         = axi_req.ar;
     assign m_r_ready    = axi_req.r_ready;
 
-    assign nif_aw_ready = m_aw_ready;
+    assign nif_aw_ready = m_aw_ready && wr_room;
     assign nif_w_ready  = m_w_ready;
-    assign nif_ar_ready = m_ar_ready;
+    assign nif_ar_ready = m_ar_ready && rd_room;
     assign nif_r_valid  = m_r_valid;
     assign nif_r_id     = m_r.id;
     assign nif_r_data   = m_r.data;
@@ -412,9 +436,9 @@ module gx_conv_tgt
 
     // AW goes out with its W walk queued, which the port never waits for
     assign aw_room       = aw_pushed_q || info_ready;
-    assign m_aw_valid    = axi_req.aw_valid && aw_room && mesh_open;
+    assign m_aw_valid    = axi_req.aw_valid && aw_room && wr_room && open;
     assign m_aw          = to_port(axi_req.aw);
-    assign m_ar_valid    = axi_req.ar_valid && track_ready && mesh_open;
+    assign m_ar_valid    = axi_req.ar_valid && track_ready && rd_room && open;
     assign m_ar          = to_port(axi_req.ar);
     assign unused_w_last = axi_req.w.last;
 
@@ -423,8 +447,8 @@ module gx_conv_tgt
       else aw_pushed_q <= m_aw_valid && !m_aw_ready;
     end
 
-    assign nif_aw_ready = (m_aw_ready && aw_room) || !mesh_open;
-    assign nif_ar_ready = (m_ar_ready && track_ready) || !mesh_open;
+    assign nif_aw_ready = wr_room && ((m_aw_ready && aw_room) || !open);
+    assign nif_ar_ready = rd_room && ((m_ar_ready && track_ready) || !open);
 
     gx_conv_wconv #(
       .InBytesLog (FlitLog),
@@ -433,7 +457,7 @@ module gx_conv_tgt
     ) u_wconv (
       .clk       (clk),
       .rst_n     (rst_n),
-      .flush     (!mesh_open),
+      .flush     (!open),
       .info_valid(m_aw_valid && !aw_pushed_q),
       .info_ready(info_ready),
       .info_addr (axi_req.aw.addr[11:0]),
@@ -463,7 +487,7 @@ module gx_conv_tgt
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (r_flush),
-      .burst_valid(m_ar_valid && m_ar_ready && mesh_open),
+      .burst_valid(m_ar_valid && m_ar_ready && open),
       .burst_ready(track_ready),
       .burst_key  (axi_req.ar.id),
       .burst_addr (axi_req.ar.addr[11:0]),
@@ -483,6 +507,143 @@ module gx_conv_tgt
       .out_resp   (nif_r_resp),
       .out_last   (nif_r_last)
     );
+  end
+
+  // Answers for a port reset. Every AR and AW the target hands over is queued
+  // under its ID until its last R beat or its B. While the port is down, and
+  // afterwards until nothing is owed, requests are taken and dropped and each
+  // queue is answered from its head with SLVERR, zero data on R. A made-up B
+  // waits until the target has sent every W beat it owes.
+  localparam int unsigned RdDepth = 32;
+  localparam int unsigned WrDepth = 16;
+  localparam int unsigned SlotWidth = $clog2(NumPortIds);
+
+  logic                 answer_q;
+  logic                 rd_push;
+  logic                 wr_push;
+  logic                 rd_take;
+  logic                 wr_take;
+  logic [  IdWidth-1:0] rd_look_id;
+  logic [  IdWidth-1:0] wr_look_id;
+  logic                 rd_hit;
+  logic                 wr_hit;
+  logic [SlotWidth-1:0] rd_slot;
+  logic [SlotWidth-1:0] wr_slot;
+  logic                 wr_info;
+  logic [          7:0] rd_left;
+  logic                 rd_first_valid;
+  logic [  IdWidth-1:0] rd_first_id;
+  logic                 wr_first_valid;
+  logic [  IdWidth-1:0] wr_first_id;
+  logic [          7:0] w_owed_q;
+  logic                 made_r_shown_q;
+  logic [  IdWidth-1:0] made_r_id_q;
+  logic                 made_b_shown_q;
+  logic [  IdWidth-1:0] made_b_id_q;
+  logic                 unused_track;
+
+  assign open    = mesh_open && !answer_q;
+  assign rd_push = axi_req.ar_valid && nif_ar_ready;
+  assign wr_push = axi_req.aw_valid && nif_aw_ready;
+  assign rd_take = axi_rsp.r_valid && axi_req.r_ready;
+  assign wr_take = axi_rsp.b_valid && axi_req.b_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) answer_q <= 1'b0;
+    else if (!mesh_open) answer_q <= 1'b1;
+    else if (!rd_first_valid && !wr_first_valid && w_owed_q == '0 && !rd_push && !wr_push)
+      answer_q <= 1'b0;
+  end
+
+  // W bursts the target still owes, AW to WLAST
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) w_owed_q <= '0;
+    else
+      w_owed_q <= w_owed_q + 8'(wr_push) -
+          8'(axi_req.w_valid && nif_w_ready && axi_req.w.last);
+  end
+
+  // Reads by ID, with the beats left in the head burst
+  assign rd_look_id = axi_rsp.r.id;
+
+  gx_conv_track #(
+    .KeyWidth (IdWidth),
+    .NumSlots (NumPortIds),
+    .Cam      (1'b0),
+    .Depth    (RdDepth),
+    .InfoWidth(8)
+  ) u_rd_track (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (1'b0),
+    .push_valid (rd_push),
+    .push_ready (rd_room),
+    .push_key   (axi_req.ar.id),
+    .push_info  (axi_req.ar.len),
+    .look_key   (rd_look_id),
+    .look_hit   (rd_hit),
+    .look_slot  (rd_slot),
+    .look_info  (rd_left),
+    .update     (rd_take),
+    .pop        (rd_take && axi_rsp.r.last),
+    .update_info(rd_left - 1'b1),
+    .first_valid(rd_first_valid),
+    .first_key  (rd_first_id)
+  );
+
+  // Writes by ID
+  assign wr_look_id = axi_rsp.b.id;
+
+  gx_conv_track #(
+    .KeyWidth (IdWidth),
+    .NumSlots (NumPortIds),
+    .Cam      (1'b0),
+    .Depth    (WrDepth),
+    .InfoWidth(1)
+  ) u_wr_track (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (1'b0),
+    .push_valid (wr_push),
+    .push_ready (wr_room),
+    .push_key   (axi_req.aw.id),
+    .push_info  (1'b0),
+    .look_key   (wr_look_id),
+    .look_hit   (wr_hit),
+    .look_slot  (wr_slot),
+    .look_info  (wr_info),
+    .update     (1'b0),
+    .pop        (wr_take),
+    .update_info(1'b0),
+    .first_valid(wr_first_valid),
+    .first_key  (wr_first_id)
+  );
+
+  assign unused_track = ^{rd_hit, wr_hit, rd_slot, wr_slot, wr_info};
+
+  // Made-up beats, held until taken. Real responses come only from before the
+  // reset, so once they are gone nothing real shows up until the answers end.
+  assign made_r_valid = answer_q && !nif_r_valid && !m_r_valid &&
+      (made_r_shown_q || rd_first_valid);
+  assign made_r_id    = made_r_shown_q ? made_r_id_q : rd_first_id;
+  assign made_r_last  = rd_left == '0;
+  assign made_b_valid = answer_q && !m_b_valid &&
+      (made_b_shown_q || (wr_first_valid && w_owed_q == '0));
+  assign made_b_id    = made_b_shown_q ? made_b_id_q : wr_first_id;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      made_r_shown_q <= 1'b0;
+      made_b_shown_q <= 1'b0;
+    end else begin
+      made_r_shown_q <= made_r_valid && !axi_req.r_ready;
+      made_b_shown_q <= made_b_valid && !axi_req.b_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    made_r_id_q <= made_r_id;
+    made_b_id_q <= made_b_id;
   end
 
 `ifndef SYNTHESIS
@@ -511,6 +672,12 @@ module gx_conv_tgt
   nif_b_held : assert property (@(posedge clk) disable iff (!rst_n)
       axi_rsp.b_valid && !axi_req.b_ready |=>
       axi_rsp.b_valid && $stable(axi_rsp.b));
+
+  made_r_owed : assert property (@(posedge clk) disable iff (!rst_n)
+      made_r_valid |-> rd_hit);
+
+  made_b_owed : assert property (@(posedge clk) disable iff (!rst_n)
+      made_b_valid |-> wr_hit);
   // verilog_format: on
 `endif
 
