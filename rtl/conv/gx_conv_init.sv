@@ -27,7 +27,8 @@ module gx_conv_init
   output port_rsp_t port_rsp,
   output axi_req_t  axi_req,
   input  axi_rsp_t  axi_rsp,
-  output logic      ep_in_reset
+  output logic      ep_in_reset,
+  input  logic      ep_hold
 );
 
   localparam int unsigned PortLog = 3 + int'(Width);
@@ -150,6 +151,27 @@ module gx_conv_init
 
     assign unused_w_level = ^w_level;
 
+    // The initiator takes nothing until its transactions from before a port
+    // reset have finished, and the crossing must not take new requests at the
+    // port before that either. The hold is up before the gate can reopen,
+    // because it rises one cycle after the mesh side sees the port go down.
+    logic port_hold;
+    logic cross_aw_ready;
+    logic cross_ar_ready;
+
+    gx_sync #(
+      .Stages(2),
+      .Width (1)
+    ) u_hold_sync (
+      .clk  (ep_clk),
+      .rst_n(ep_live),
+      .d    (ep_hold),
+      .q    (port_hold)
+    );
+
+    assign u_aw_ready = cross_aw_ready && !port_hold;
+    assign u_ar_ready = cross_ar_ready && !port_hold;
+
     gx_conv_cross #(
       .ReqToMesh(1'b1),
       .AxWidth  (AxWidth),
@@ -164,14 +186,14 @@ module gx_conv_init
       .ep_live     (ep_live),
       .ep_open     (ep_open),
       .mesh_open   (mesh_open),
-      .in_aw_valid (u_aw_valid),
-      .in_aw_ready (u_aw_ready),
+      .in_aw_valid (u_aw_valid && !port_hold),
+      .in_aw_ready (cross_aw_ready),
       .in_aw       (port_req.aw),
       .in_w_valid  (u_w_valid),
       .in_w_ready  (u_w_ready),
       .in_w        (ep_w),
-      .in_ar_valid (u_ar_valid),
-      .in_ar_ready (u_ar_ready),
+      .in_ar_valid (u_ar_valid && !port_hold),
+      .in_ar_ready (cross_ar_ready),
       .in_ar       (port_req.ar),
       .out_aw_valid(m_aw_valid),
       .out_aw_ready(m_aw_ready),
@@ -212,8 +234,11 @@ module gx_conv_init
       .sync_rst_n(ep_live)
     );
 
+    // The initiator's own hold reaches the port through its ready outputs
     logic unused_ep_clk;
+    logic unused_hold;
     assign unused_ep_clk = ep_clk;
+    assign unused_hold   = ep_hold;
 
     // The port side below keeps the outputs low in reset
     assign port_clk      = clk;

@@ -22,6 +22,7 @@ module gx_initiator
   input  axi_req_t                                            axi_req,
   output axi_rsp_t                                            axi_rsp,
   input  logic                                                ep_in_reset,
+  output logic                                                ep_hold,
   input  logic                                                ar_crit,
   input  logic                                                aw_crit,
   // configuration
@@ -108,6 +109,7 @@ module gx_initiator
   end
 
   assign flush      = ep_in_reset || flush_q;
+  assign ep_hold    = flush_q;
   assign accept_run = run_q && !flush;
 
   // ID maps

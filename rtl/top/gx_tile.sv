@@ -80,6 +80,7 @@ module gx_tile
   axi_req_t init_axi_req;
   axi_rsp_t init_axi_rsp;
   logic     init_in_reset;
+  logic     init_hold;
 
   gx_conv_init #(
     .Cfg       (Cfg),
@@ -98,7 +99,8 @@ module gx_tile
     .port_rsp   (init_rsp),
     .axi_req    (init_axi_req),
     .axi_rsp    (init_axi_rsp),
-    .ep_in_reset(init_in_reset)
+    .ep_in_reset(init_in_reset),
+    .ep_hold    (init_hold)
   );
 
   // Initiator and reorder buffer
@@ -147,6 +149,7 @@ module gx_tile
     .axi_req        (init_axi_req),
     .axi_rsp        (init_axi_rsp),
     .ep_in_reset    (init_in_reset),
+    .ep_hold        (init_hold),
     // no QoS regulator yet, so every transaction is bulk
     .ar_crit        (1'b0),
     .aw_crit        (1'b0),
