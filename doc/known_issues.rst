@@ -29,11 +29,6 @@ Features not built
      - Not built. The derivation is in the architecture document, but the
        C model does not compute it, and the 100,000-packet bound run has
        not been written.
-   * - target port reset events
-     - ``gx_target`` has no port-reset input, so the SLVERR answers that
-       ``gx_conv_tgt`` makes up during a target port reset are logged and
-       counted as kind 2, although the interface specification says such
-       responses are neither logged nor counted.
 
 Tests that fail
 ---------------
@@ -58,25 +53,11 @@ Tests that fail
    * - ``top_split_writes_crit_small``
      - The regulator is not built, so no write is critical and the test
        sees critical writes under bulk IDs at the target.
-
-   * - ``top_reset_tgt_s301``, ``top_reset_tgt_s304``
-     - A target port reset in mid-traffic can stop the network (seed 301:
-       no handshake at any port for 20,000 mesh cycles) or answer a write
-       caught by the reset with OKAY instead of SLVERR (seed 304). The
-       committed seed of ``top_reset_tgt`` passes. This is a hang and
-       blocks a release.
-   * - ``reset_r8_tgt``
-     - The R8 directed case at a same-clock target port: a write whose AW
-       is held with two W beats taken gets no BRESP at all after a target
-       port reset. This is a lost response and blocks a release.
-   * - ``reset_r8_init``
-     - The R8 directed case at an asynchronous initiator port: a new AR is
-       accepted right after the port reset while the transactions from
-       before it are still outstanding at the target.
-   * - ``top_reset_init_s302``
-     - After an initiator port reset, a piece of a write from before the
-       reset reaches its target after the port has taken new requests,
-       which the initiator port reset rules forbid.
+   * - ``top_reset_tgt_s301``, ``top_reset_tgt_s304``, ``reset_r8_tgt``
+     - After a target port reset every transaction completes with the
+       SLVERR answers that ``gx_conv_tgt`` makes up, but ``gx_target``
+       cannot tell them from responses of the subordinate, so it logs and
+       counts them (kind 2), which the interface specification forbids.
 
 Checks not run
 --------------

@@ -97,7 +97,9 @@ packet streams                  ``inj_*[2]`` as above, VC 0 and 1
 error events                    ``err`` (out, ``gx_err_t``), a one-cycle
                                 event per unmapped burst (kind 1)
 port reset                      ``ep_in_reset`` (in, mesh clock), from the
-                                converter
+                                converter, and ``ep_hold`` (out, mesh clock),
+                                high while the initiator still flushes the
+                                transactions of an earlier port reset
 ==============================  ==============================================
 
 While ``ep_in_reset`` is high, and afterwards until nothing is outstanding,
@@ -166,6 +168,9 @@ parameter or port               meaning
 ``axi_req``, ``axi_rsp``        the interface side
 ``ep_in_reset``                 out, on the mesh clock: the port's side is in
                                 reset or not yet released
+``ep_hold``                     in, on the mesh clock, ``gx_conv_init`` only:
+                                the initiator's ``ep_hold``. An asynchronous
+                                port takes no AR or AW while it is high
 ==============================  ==============================================
 
 With ``Async`` low and ``Width`` equal to the flit width a converter is
