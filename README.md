@@ -35,8 +35,8 @@ reverse anchored round-robin link scheduling.
   and interrupt, anchor enables and timeout, latency capture.
 
 Not built yet: the QoS regulator, so every transaction is bulk at the top
-level, and the latency bound in the reference model. The full list is in
-`doc/known_issues.rst`.
+level, and the latency bound in the reference model. The full list is in the
+known-issues document.
 
 ## Measured results
 
@@ -59,8 +59,8 @@ ports, not from AXI traffic at the top level.
 ## Building and testing
 
 The project is SystemVerilog with a C reference model. The simulator,
-synthesis and equivalence tools are named only in `tools/`, whose
-`README.rst` says which tool runs each step.
+synthesis and equivalence tools are named only in `tools/`, whose own
+README says which tool runs each step.
 
 | command | what it does |
 |---|---|
