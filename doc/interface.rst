@@ -198,9 +198,10 @@ A request whose ID has transactions outstanding in the other class (see
 `QoS and the critical class`_) is held until those transactions have
 completed, together with the requests behind it on that channel.
 
-Requests of one channel leave the initiator in the order they were
-accepted. A bulk request accepted after a critical one that waits for
-regulator tokens waits too.
+Requests of one class and channel leave the initiator in the order they
+were accepted. A critical request that waits for regulator tokens does not
+hold back the bulk requests accepted after it, as `Waiting for tokens`_
+describes.
 
 Write data
 ~~~~~~~~~~
@@ -529,21 +530,75 @@ The class of a burst is decided when its AR or AW is accepted. It is
 critical when the regulator rate of that initiator (``QOS_REG(n).RATE``) is
 not zero and AxQOS is at least ``QOS_THRESH(n).THRESH``. Otherwise it is
 bulk. Every piece of a burst has the class of the burst, and AxQOS is
-forwarded unchanged.
+forwarded unchanged. A threshold of 15 with AxQOS below 15, or a zero rate,
+makes every burst of that initiator bulk.
+
+Token bucket
+~~~~~~~~~~~~
 
 Critical traffic is metered at injection by a token bucket per initiator.
-The bucket holds up to ``max(DEPTH, 18)`` flits and gains ``min(RATE,
-1024) / 1024`` flit in every mesh cycle. A critical packet is charged for
-its own flits and for the flits of its response, which is ``beats + 2`` for
-both reads and writes, at most 18. A packet waits until the bucket holds its
-charge and then takes it. Packets of one initiator take tokens in order. A
-waiting packet is never demoted to bulk. The bucket is full after reset. A
-write of ``RATE`` or ``DEPTH`` never raises the level but cuts it to the new
-depth.
+The bucket size is ``S = max(DEPTH, 18)`` flits and the gain is ``g =
+min(RATE, 1024) / 1024`` flit per mesh cycle. The level ``L`` is kept in
+units of 1/1024 flit. A critical packet is charged for its own flits and
+for the flits of its response, which is ``c = beats + 2`` for both reads
+and writes (a read piece of 4 beats costs 6 flits, a write piece of 16
+beats costs 18). The bucket is full after reset (``L = 18``).
 
-When ``RATE`` is written to zero, every new burst of that initiator is bulk,
-and the critical packets already waiting are released at once without
-tokens.
+In every mesh cycle at most one waiting packet takes tokens, and it may do
+so when ``L >= c`` at the start of the cycle. At the end of the cycle the
+level becomes ``min(L - c + g, S)``, where ``c`` is 0 when no packet took
+tokens. A packet is never demoted to bulk while it waits.
+
+Critical reads take tokens in the order they were accepted, and so do
+critical write pieces. When a read and a write both wait, the one of the
+other kind than the packet that last took tokens goes first (a read after
+reset). The packet that goes first waits for its charge, and the other
+waits behind it.
+
+When ``RATE`` is zero nothing is metered. Every critical packet that waits,
+or arrives at the regulator later, leaves without taking tokens, and the
+level does not change.
+
+Waiting for tokens
+~~~~~~~~~~~~~~~~~~
+
+A critical read waits for tokens after it has its read tag and its reorder
+buffer slots, in a critical read queue of 4 packets. A critical write piece
+waits after all its W beats are staged, at the front of the critical
+staged queue. A bulk packet never waits in either place, which gives the
+following order rules for one initiator.
+
+=================================  ==============================================
+pair                               order
+=================================  ==============================================
+bulk read after a waiting          may leave first, unless the AR channel is held
+critical read                      because the critical read queue is full
+bulk write after a waiting         may leave first while its W beats fit in the
+critical write                     write staging and the staged queue of its class
+                                   has room. Staging slots are freed in order,
+                                   so slots after a waiting piece are reused only
+                                   once it has left
+any request after a request of     held at the port until the earlier
+the same ID and the other class    transactions of that ID have completed
+critical after critical, one       in acceptance order, never passing
+channel
+critical read and critical write   the turn rule above
+=================================  ==============================================
+
+Settings and waiting packets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A settings write is in effect from the cycle after its APB access ends
+(see `Configuration changes`_). For a packet that already waits:
+
+* A new threshold changes nothing. The packet keeps its class.
+* A new non-zero rate gives the new gain from that cycle. The packet takes
+  tokens once the level reaches its charge.
+* A new depth cuts the level to the new size in that cycle if it is lower,
+  and never raises it. Because the size is at least 18, a waiting packet can
+  always be served.
+* A zero rate releases the packet without tokens from that cycle on, still
+  in the critical class (the design review, R7).
 
 Latency
 -------
@@ -678,9 +733,7 @@ setting                     traffic in flight
 region table                Requests already decoded keep their target. Every
                             piece of a burst uses the decode of the burst.
 QoS threshold               Bursts already accepted keep their class.
-regulator rate and depth    The bucket is cut to the new depth at once. A new
-                            rate applies from the next cycle. A zero rate
-                            releases the waiting critical packets.
+regulator rate and depth    As in `Settings and waiting packets`_.
 anchor enables              Clearing a port's bit releases its anchor at the
                             end of that cycle. Setting it lets the port anchor
                             from the next cycle. Only timing changes.
