@@ -26,6 +26,7 @@ rtl/ni/gx_init_split.sv
 rtl/ni/gx_init_read.sv
 rtl/ni/gx_init_wseq.sv
 rtl/ni/gx_init_wstage.sv
+rtl/ni/gx_init_qos.sv
 rtl/ni/gx_init_inject.sv
 rtl/ni/gx_initiator.sv
 rtl/ni/gx_tgt_idtable.sv

@@ -31,6 +31,9 @@ module gx_cfg_regs
   output gx_region_t [        NumRegions-1:0]                     regions,
   output logic       [          NumNodes-1:0][      NumPorts-1:0] anchor_en,
   output logic       [AnchorTimeoutWidth-1:0]                     anchor_timeout,
+  output logic       [          NumNodes-1:0][               3:0] qos_thresh,
+  output logic       [          NumNodes-1:0][              10:0] qos_rate,
+  output logic       [          NumNodes-1:0][               9:0] qos_depth,
   // error events, initiators then targets by node
   input  gx_err_t    [     NumErrSources-1:0]                     err_events,
   // latency samples at ejection, one per node and cycle
@@ -426,6 +429,9 @@ module gx_cfg_regs
 
   assign anchor_en      = anchor_en_q;
   assign anchor_timeout = anchor_timeout_q;
+  assign qos_thresh     = qos_thresh_q;
+  assign qos_rate       = qos_rate_q;
+  assign qos_depth      = qos_depth_q;
 
   // Error log and interrupt
   logic                 clear_record;

@@ -1,8 +1,9 @@
 // Packet streams of the initiator, index 0 critical and 1 bulk
 //
-// Each stream presents its flit from an output register. A read head is loaded
-// in the cycle of its grant, a write head once the first two beats of its piece
-// are fetched, and the data flits follow from a three-entry queue behind the
+// Each stream presents its flit from an output register. A bulk read head is
+// loaded in the cycle of its grant and a critical one once the regulator has
+// paid it, a write head once the first two beats of its piece are fetched and
+// it is paid, and the data flits follow from a three-entry queue behind the
 // staging RAM. Both streams share the RAM read port. A stream that is sending
 // a packet and runs low on fetched beats reads first, so neither stream
 // bubbles as long as the local link takes one flit per cycle in total.
@@ -18,12 +19,13 @@ module gx_init_inject
   input  logic                                                rst_n,
   input  logic         [TimestampWidth-1:0]                   timestamp,
   // read heads
-  input  logic                                                read_valid,
-  input  logic                                                read_crit,
-  input  gx_head_t                                            read_head,
-  output logic         [               1:0]                   stream_ok,
-  // staged write pieces
+  input  logic         [               1:0]                   read_valid,
+  input  gx_head_t     [               1:0]                   read_head,
+  output logic         [               1:0]                   read_taken,
+  output logic                                                bulk_free,
+  // staged write pieces and their regulator release
   input  logic         [               1:0]                   staged_valid,
+  input  logic         [               1:0]                   staged_paid,
   input  gx_head_t     [               1:0]                   staged_head,
   input  logic         [               1:0][   SlotWidth-1:0] staged_slot,
   output logic         [               1:0]                   staged_pop,
@@ -80,6 +82,8 @@ module gx_init_inject
   logic     [1:0]      urgent;
   logic                pick;
   gx_head_t [1:0]      write_head;
+  gx_head_t [1:0]      stamped_read;
+  logic     [1:0]      stream_ok;
 
   for (genvar c = 0; c < 2; c++) begin : g_stream
     assign out_free[c]   = !out_valid_q[c] || inj_ready[c];
@@ -109,16 +113,19 @@ module gx_init_inject
     );
 
     // Packet choice at a boundary, alternating between reads and writes
-    assign write_ready[c] = staged_valid[c] && head_fetched_q[c] &&
+    assign write_ready[c] = staged_valid[c] && staged_paid[c] && head_fetched_q[c] &&
         (occupancy[c] >= 3'd2 || fetch_left_q[c] == '0);
     assign stream_ok[c] = boundary[c] && (!write_ready[c] || !last_read_q[c]);
-    assign read_go[c] = read_valid && read_crit == (c == 0);
+    assign read_go[c] = read_valid[c] && stream_ok[c];
+    assign read_taken[c] = read_go[c];
     assign write_go[c] = boundary[c] && write_ready[c] && !read_go[c];
     assign staged_pop[c] = write_go[c];
 
     always_comb begin
-      write_head[c]           = staged_head[c];
-      write_head[c].timestamp = timestamp + 1'b1;
+      write_head[c]             = staged_head[c];
+      write_head[c].timestamp   = timestamp + 1'b1;
+      stamped_read[c]           = read_head[c];
+      stamped_read[c].timestamp = timestamp + 1'b1;
     end
 
     // Fetch requests, the next packet starting with the last read of the one before
@@ -172,7 +179,7 @@ module gx_init_inject
     end
 
     always_ff @(posedge clk) begin
-      if (read_go[c]) out_payload_q[c] <= payload_t'(read_head);
+      if (read_go[c]) out_payload_q[c] <= payload_t'(stamped_read[c]);
       else if (write_go[c]) out_payload_q[c] <= payload_t'(write_head[c]);
       else if (refill[c]) out_payload_q[c] <= data_flit[c];
     end
@@ -184,6 +191,8 @@ module gx_init_inject
     assign inj_ctl[c].tail  = out_tail_q[c];
     assign inj_payload[c]   = out_payload_q[c];
   end
+
+  assign bulk_free = stream_ok[1];
 
   // Shared RAM read, a stream sending its packet first, then the emptier one
   always_comb begin
@@ -233,8 +242,8 @@ module gx_init_inject
     refill_has_data :
     assert property (@(posedge clk) disable iff (!rst_n) refill[c] |-> queue_valid[c] || ram_here[c]);
 
-    read_on_free_stream :
-    assert property (@(posedge clk) disable iff (!rst_n) read_go[c] |-> stream_ok[c]);
+    paid_write_only :
+    assert property (@(posedge clk) disable iff (!rst_n) write_go[c] |-> staged_paid[c]);
 
     occupancy_in_range :
     assert property (@(posedge clk) disable iff (!rst_n) occupancy[c] <= 3'(QueueDepth));

@@ -1,11 +1,12 @@
 // Initiator network interface, request side
 //
 // The AXI slave port at the flit width decodes each burst against the region
-// table, maps its ID to a local ID, splits it into pieces and hands the packets
-// to the two injection streams. Reads reserve their response room in the
-// reorder buffer before their head leaves, and writes are staged whole per
-// piece. R and B come back from the reorder buffer with the local ID, which is
-// mapped back to the AXI ID here.
+// table, classifies it, maps its ID to a local ID, splits it into pieces and
+// hands the packets to the two injection streams. Reads reserve their response
+// room in the reorder buffer before their head leaves, writes are staged whole
+// per piece, and critical packets wait for the regulator's tokens on the way.
+// R and B come back from the reorder buffer with the local ID, which is mapped
+// back to the AXI ID here.
 module gx_initiator
   import gx_pkg::*;
 #(
@@ -23,10 +24,11 @@ module gx_initiator
   output axi_rsp_t                                            axi_rsp,
   input  logic                                                ep_in_reset,
   output logic                                                ep_hold,
-  input  logic                                                ar_crit,
-  input  logic                                                aw_crit,
   // configuration
   input  gx_region_t   [Cfg.NumRegions-1:0]                   regions,
+  input  logic         [               3:0]                   qos_thresh,
+  input  logic         [              10:0]                   qos_rate,
+  input  logic         [               9:0]                   qos_depth,
   input  logic         [TimestampWidth-1:0]                   timestamp,
   // reorder buffer reservations
   output logic                                                rd_req_valid,
@@ -112,15 +114,27 @@ module gx_initiator
   assign ep_hold    = flush_q;
   assign accept_run = run_q && !flush;
 
+  // Class of new bursts and the regulator's releases
+  logic                                     ar_crit;
+  logic                                     aw_crit;
+  logic                                     crit_read_push;
+  logic                                     crit_read_room;
+  logic     [             1:0]              read_valid;
+  gx_head_t [             1:0]              read_head;
+  logic     [             1:0]              read_taken;
+  logic     [             1:0]              staged_paid;
+  logic                                     write_paid;
+
+
   // ID maps
-  logic                                 rd_id_ok;
-  logic [LocalIdWidth-1:0]              rd_id_local;
-  logic                                 rd_id_accept;
-  logic [  Cfg.NumIds-1:0][IdWidth-1:0] rd_id_table;
-  logic                                 wr_id_ok;
-  logic [LocalIdWidth-1:0]              wr_id_local;
-  logic                                 wr_id_accept;
-  logic [  Cfg.NumIds-1:0][IdWidth-1:0] wr_id_table;
+  logic                                     rd_id_ok;
+  logic     [LocalIdWidth-1:0]              rd_id_local;
+  logic                                     rd_id_accept;
+  logic     [  Cfg.NumIds-1:0][IdWidth-1:0] rd_id_table;
+  logic                                     wr_id_ok;
+  logic     [LocalIdWidth-1:0]              wr_id_local;
+  logic                                     wr_id_accept;
+  logic     [  Cfg.NumIds-1:0][IdWidth-1:0] wr_id_table;
 
   gx_init_idmap #(
     .NumIds (Cfg.NumIds),
@@ -158,10 +172,11 @@ module gx_initiator
 
   // Read path
   logic           ar_ready;
-  logic     [1:0] stream_ok;
-  logic           read_valid;
-  logic           read_crit;
-  gx_head_t       read_head;
+  logic           bulk_free;
+  logic     [1:0] read_ok;
+  logic           issue_valid;
+  logic           issue_crit;
+  gx_head_t       issue_head;
   logic     [1:0] err_ready;
   logic     [1:0] err_new;
   event_t   [1:0] err_event;
@@ -189,10 +204,10 @@ module gx_initiator
     .id_ok          (rd_id_ok),
     .id_local       (rd_id_local),
     .id_accept      (rd_id_accept),
-    .stream_ok      (stream_ok),
-    .issue_valid    (read_valid),
-    .issue_crit     (read_crit),
-    .issue_head     (read_head),
+    .stream_ok      (read_ok),
+    .issue_valid    (issue_valid),
+    .issue_crit     (issue_crit),
+    .issue_head     (issue_head),
     .rd_req_valid   (rd_req_valid),
     .rd_req_ready   (rd_req_ready),
     .rd_req_id      (rd_req_id),
@@ -207,6 +222,12 @@ module gx_initiator
     .err_crit       (err_event[0].crit),
     .err_addr       (err_event[0].addr)
   );
+
+  // Critical heads wait in the regulator, bulk ones go straight to their stream
+  assign read_ok        = {bulk_free, crit_read_room};
+  assign crit_read_push = issue_valid && issue_crit;
+  assign read_valid[1]  = issue_valid && !issue_crit;
+  assign read_head[1]   = issue_head;
 
   // Write path
   logic                                       aw_ready;
@@ -292,6 +313,31 @@ module gx_initiator
     .ram_rd_data        (ram_rd_data)
   );
 
+  // QoS regulator
+  gx_init_qos u_qos (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .qos_thresh    (qos_thresh),
+    .qos_rate      (qos_rate),
+    .qos_depth     (qos_depth),
+    .ar_qos        (axi_req.ar.qos),
+    .aw_qos        (axi_req.aw.qos),
+    .ar_crit       (ar_crit),
+    .aw_crit       (aw_crit),
+    .read_push     (crit_read_push),
+    .read_push_head(issue_head),
+    .read_room     (crit_read_room),
+    .read_valid    (read_valid[0]),
+    .read_head     (read_head[0]),
+    .read_pop      (read_taken[0]),
+    .write_valid   (staged_valid[0]),
+    .write_beats_m1(staged_head[0].beats_m1),
+    .write_paid    (write_paid),
+    .write_pop     (staged_pop[0])
+  );
+
+  assign staged_paid = {1'b1, write_paid};
+
   // Packet streams
   gx_init_inject #(
     .Cfg(Cfg)
@@ -300,10 +346,11 @@ module gx_initiator
     .rst_n       (rst_n),
     .timestamp   (timestamp),
     .read_valid  (read_valid),
-    .read_crit   (read_crit),
     .read_head   (read_head),
-    .stream_ok   (stream_ok),
+    .read_taken  (read_taken),
+    .bulk_free   (bulk_free),
     .staged_valid(staged_valid),
+    .staged_paid (staged_paid),
     .staged_head (staged_head),
     .staged_slot (staged_slot),
     .staged_pop  (staged_pop),
@@ -382,7 +429,7 @@ module gx_initiator
   r_payload_stable :
   assert property (@(posedge clk) disable iff (!rst_n || flush) axi_rsp.r_valid && !axi_req.r_ready |=>
       $stable(
-    axi_rsp.r
+      axi_rsp.r
   ));
 
   b_valid_held :
@@ -392,7 +439,7 @@ module gx_initiator
   b_payload_stable :
   assert property (@(posedge clk) disable iff (!rst_n || flush) axi_rsp.b_valid && !axi_req.b_ready |=>
       $stable(
-    axi_rsp.b
+      axi_rsp.b
   ));
 
   no_transfer_in_first_cycle :
@@ -405,14 +452,13 @@ module gx_initiator
   write_event_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) err_new[1] |-> err_ready[1]);
 
-  read_head_next_cycle :
+  bulk_read_head_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      axi_req.ar_valid && axi_rsp.ar_ready && !rd_req_decerr |=>
-      inj_valid[!$past(
-    ar_crit
-  )] && inj_ctl[!$past(
-    ar_crit
-  )].head);
+      axi_req.ar_valid && axi_rsp.ar_ready && !rd_req_decerr && !ar_crit |=>
+      inj_valid[1] && inj_ctl[1].head);
+
+  bulk_read_on_free_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid[1] |-> read_taken[1]);
 `endif
 
 endmodule

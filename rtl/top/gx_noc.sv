@@ -122,6 +122,11 @@ module gx_noc
   logic                                                    unused_pprot;
   assign unused_pprot = ^apb_pprot;
 
+  // Regulator settings per initiator
+  logic [NumNodes-1:0][ 3:0] qos_thresh;
+  logic [NumNodes-1:0][10:0] qos_rate;
+  logic [NumNodes-1:0][ 9:0] qos_depth;
+
   gx_cfg_regs #(
     .Cfg(Cfg)
   ) u_cfg (
@@ -140,6 +145,9 @@ module gx_noc
     .regions       (regions),
     .anchor_en     (anchor_en),
     .anchor_timeout(anchor_timeout),
+    .qos_thresh    (qos_thresh),
+    .qos_rate      (qos_rate),
+    .qos_depth     (qos_depth),
     .err_events    (err_events),
     .lat_valid     (lat_valid),
     .lat_crit      (lat_crit),
@@ -198,6 +206,9 @@ module gx_noc
       .ej_payload  (ej_payload[n]),
       .ej_credit   (ej_credit[n]),
       .regions     (regions),
+      .qos_thresh  (qos_thresh[n]),
+      .qos_rate    (qos_rate[n]),
+      .qos_depth   (qos_depth[n]),
       .timestamp   (timestamp_q),
       .init_err    (err_events[n]),
       .tgt_err     (err_events[NumNodes+n]),

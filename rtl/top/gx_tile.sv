@@ -39,6 +39,9 @@ module gx_tile
   output logic         [        NumVcs-1:0] ej_credit,
   // configuration
   input  gx_region_t   [    NumRegions-1:0] regions,
+  input  logic         [               3:0] qos_thresh,
+  input  logic         [              10:0] qos_rate,
+  input  logic         [               9:0] qos_depth,
   input  logic         [TimestampWidth-1:0] timestamp,
   output gx_err_t                           init_err,
   output gx_err_t                           tgt_err,
@@ -150,10 +153,10 @@ module gx_tile
     .axi_rsp        (init_axi_rsp),
     .ep_in_reset    (init_in_reset),
     .ep_hold        (init_hold),
-    // no QoS regulator yet, so every transaction is bulk
-    .ar_crit        (1'b0),
-    .aw_crit        (1'b0),
     .regions        (regions),
+    .qos_thresh     (qos_thresh),
+    .qos_rate       (qos_rate),
+    .qos_depth      (qos_depth),
     .timestamp      (timestamp),
     .rd_req_valid   (rd_req_valid),
     .rd_req_ready   (rd_req_ready),
