@@ -41,9 +41,11 @@ may depend on ``inj_valid`` in the same cycle. The presented flit comes from
 a register of the interface, because the local link passes it to the
 router's local input in the same cycle.
 
-The head of a read request is presented in the cycle after the AR
+The head of a bulk read request is presented in the cycle after the AR
 handshake, and the router writes it into its local input buffer at the end
-of that cycle. That is the NI stage of the zero-load budget.
+of that cycle. That is the NI stage of the zero-load budget. A critical read
+head passes through the regulator's queue first, so with tokens in the
+bucket it is presented one cycle later.
 
 Local link
 ----------
@@ -86,9 +88,10 @@ group                           signals
 ==============================  ==============================================
 AXI slave at the flit width     ``axi_req`` (in, ``axi_req_t``) and ``axi_rsp``
                                 (out, ``axi_rsp_t``)
-class                           ``ar_crit``, ``aw_crit`` (in), the class of
-                                the AR and AW now presented
 region table                    ``regions`` (in, ``gx_region_t [NumRegions]``)
+QoS settings                    ``qos_thresh`` (in, 4 bits), ``qos_rate`` (in,
+                                11 bits), ``qos_depth`` (in, 10 bits), the
+                                fields of ``QOS_THRESH(n)`` and ``QOS_REG(n)``
 timestamp                       ``timestamp`` (in, 16 bits)
 reorder buffer                  the ROB's ``rd_req_*`` and ``wr_req_*``
                                 (driven), and its ``r_*`` and ``b_*`` channels
@@ -106,8 +109,27 @@ While ``ep_in_reset`` is high, and afterwards until nothing is outstanding,
 the initiator takes no AR or AW, fills the W beats it is still owed with
 zero strobes, and drops R and B responses.
 
-Until the QoS regulator is built, ``ar_crit`` and ``aw_crit`` are tied low
-in the tile, so every transaction is bulk.
+QoS regulator
+-------------
+
+``gx_init_qos`` sits inside the initiator, between the request paths and
+the packet streams. It compares AxQOS of the AR and AW now presented with
+the threshold and gives the class that the ID maps, the reorder buffer and
+the write sequencer use. A critical read head that has its tag and slots
+goes into the regulator's queue of 4 heads instead of the stream register.
+The read path treats a full queue as a busy critical stream, so ARREADY
+stays low for a critical AR then. A critical write piece stays at the front
+of the critical staged queue of the W intake. The regulator pays one
+waiting front per cycle from the bucket and marks it, and the packet stream
+loads only a paid front. A paid front keeps its mark until its head is
+loaded, so a front that has been paid never pays twice.
+
+The bucket keeps whole flits (11 bits, up to 1023) and a 10-bit fraction.
+The gain adds to the fraction, and its carry, or bit 10 of the gain, adds
+one whole flit. The level after a payment and the level without one are
+computed side by side and the pay decision only picks between them, which
+keeps the path short. The sum is then capped at the size, which also cuts
+the level when the depth is written lower.
 
 Target ports
 ------------
@@ -140,8 +162,9 @@ Configuration wires
 -------------------
 
 The configuration unit drives every tile with registered, quasi-static
-values: the region table (``gx_region_t``), the anchor enables of each
-router port and the anchor timeout. A mesh-wide ``timestamp`` counter runs
+values: the region table (``gx_region_t``), the QoS threshold, rate and
+depth of the tile's initiator, the anchor enables of each router port and
+the anchor timeout. A mesh-wide ``timestamp`` counter runs
 from the mesh reset and is distributed to every tile, so all heads are
 stamped against the same count. Error events from every tile go back to the
 configuration unit, which logs the first one and counts them all.
