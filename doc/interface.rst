@@ -551,13 +551,13 @@ tokens. A packet is never demoted to bulk while it waits.
 
 Critical reads take tokens in the order they were accepted, and so do
 critical write pieces. When a read and a write both wait, the one of the
-other kind than the packet that last took tokens goes first (a read after
-reset). The packet that goes first waits for its charge, and the other
-waits behind it.
+other kind than the packet released last goes first (a read after reset).
+The packet that goes first waits for its charge, and the other waits behind
+it. A packet can leave in the cycle it takes its tokens.
 
-When ``RATE`` is zero nothing is metered. Every critical packet that waits,
-or arrives at the regulator later, leaves without taking tokens, and the
-level does not change.
+When ``RATE`` is zero nothing is metered. The critical packets that wait, or
+arrive at the regulator later, are released one per cycle without taking
+tokens, and the level does not change.
 
 Waiting for tokens
 ~~~~~~~~~~~~~~~~~~
@@ -610,7 +610,9 @@ sampled high at edge ``2R + 3``, where ``R`` is the number of routers on the
 XY route (``R = H + 1`` for ``H`` links between routers). This holds for
 every port width. For a read from a node to its own target port it is edge
 5. The requirement is 2 cycles per hop plus at most 3 of injection and 2 of
-ejection, which is the same figure.
+ejection, which is the same figure. A critical read whose charge is in the
+bucket spends one more cycle in the regulator's queue, so its ARVALID rises
+at edge ``2R + 4``.
 
 The bound for critical packets is derived in the architecture document,
 section "Latency bound".

@@ -33,7 +33,7 @@ module gx_init_qos
   input  logic                       read_pop,
   // critical write piece at the front of the staged queue
   input  logic                       write_valid,
-  input  logic     [            3:0] write_beats_m1,
+  input  gx_head_t                   write_head,
   output logic                       write_paid,
   input  logic                       write_pop
 );
@@ -101,7 +101,7 @@ module gx_init_qos
   assign write_wait = write_valid && !write_paid_q;
   assign pick_write = write_wait && (!read_wait || write_turn_q);
   assign read_charge = charge_t'(read_head.beats_m1) + charge_t'(3);
-  assign write_charge = charge_t'(write_beats_m1) + charge_t'(3);
+  assign write_charge = charge_t'(write_head.beats_m1) + charge_t'(3);
   assign charge = pick_write ? write_charge : read_charge;
 
   // Bucket level, whole flits and 1/1024 flit
@@ -154,59 +154,86 @@ module gx_init_qos
     end
   end
 
-  assign read_valid = read_front_valid && read_paid_q;
-  assign write_paid = write_paid_q;
+  // A front may leave in the cycle it is paid
+  assign read_valid = read_front_valid && (read_paid_q || (pay && !pick_write));
+  assign write_paid = write_paid_q || (pay && pick_write);
 
   logic unused_count;
   assign unused_count = ^read_count;
 
 `ifndef SYNTHESIS
-  level_within_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      whole_q < level_t'(size) || (whole_q == level_t'(size) && frac_q == '0) ||
-      $changed(
-      size
-  ));
+  // Bucket rule in 1/1024 flit, min(L - c + g, S) in every cycle
+  localparam int unsigned FineWidth = LevelWidth + FracWidth + 1;
 
-  level_within_register :
-  assert property (@(posedge clk) disable iff (!rst_n) whole_q <= level_t'((1 << DepthWidth) - 1));
+  typedef logic [FineWidth-1:0] fine_t;
 
-  paid_only_with_tokens :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> whole_q >= level_t'(charge));
+  fine_t level_fine;
+  fine_t size_fine;
+  fine_t expected_fine;
+  fine_t expected_q;
+  logic  expected_valid_q;
 
-  unmetered_takes_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n) !metered |-> !take);
+  assign level_fine = fine_t'({whole_q, frac_q});
+  assign size_fine  = fine_t'(size) << FracWidth;
 
-  charge_fits_bucket :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pay |-> charge >= charge_t'(3) && charge <= charge_t'(MaxPacketBeats + 2));
+  always_comb begin
+    expected_fine = level_fine + fine_t'(gain) - (take ? fine_t'(charge) << FracWidth : '0);
+    if (expected_fine > size_fine) expected_fine = size_fine;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_valid_q <= 1'b0;
+      expected_q       <= '0;
+    end else begin
+      expected_valid_q <= 1'b1;
+      expected_q       <= expected_fine;
+    end
+  end
+
+  // verilog_format: off
+  level_follows_rule : assert property (@(posedge clk) disable iff (!rst_n)
+    expected_valid_q |-> level_fine == expected_q);
+
+  level_within_size : assert property (@(posedge clk) disable iff (!rst_n)
+    level_fine <= size_fine || $changed(size));
+
+  paid_only_with_tokens : assert property (@(posedge clk) disable iff (!rst_n)
+    pay && metered |-> level_fine >= fine_t'(charge) << FracWidth);
+
+  released_only_when_paid : assert property (@(posedge clk) disable iff (!rst_n)
+    (read_pop && !read_paid_q) || (write_pop && !write_paid_q) |-> pay);
+
+  charge_within_size : assert property (@(posedge clk) disable iff (!rst_n)
+    pay |-> charge >= charge_t'(3) && charge <= charge_t'(MaxPacketBeats + 2));
+
+  waiting_read_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    read_front_valid && !read_pop |=> read_front_valid && $stable(read_head));
+
+  waiting_write_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && !write_pop |=> write_valid && $stable(write_head));
+  // verilog_format: on
+
+  read_critical :
+  assert property (@(posedge clk) disable iff (!rst_n) read_front_valid |-> read_head.crit);
+
+  write_critical :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> write_head.crit);
 
   read_pop_paid :
   assert property (@(posedge clk) disable iff (!rst_n) read_pop |-> read_valid);
 
   write_pop_paid :
-  assert property (@(posedge clk) disable iff (!rst_n) write_pop |-> write_valid && write_paid_q);
+  assert property (@(posedge clk) disable iff (!rst_n) write_pop |-> write_valid && write_paid);
 
   read_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) read_push |-> read_room);
 
-  read_critical :
-  assert property (@(posedge clk) disable iff (!rst_n) read_front_valid |-> read_head.crit);
-
-  waiting_read_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_front_valid && !read_pop |=> read_front_valid && $stable(
-      read_head
-  ));
-
-  waiting_write_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid && !write_pop |=> write_valid && $stable(
-      write_beats_m1
-  ));
-
   paid_read_kept :
   assert property (@(posedge clk) disable iff (!rst_n) read_valid && !read_pop |=> read_valid);
+
+  paid_write_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) write_paid && !write_pop |=> write_paid);
 `endif
 
 endmodule

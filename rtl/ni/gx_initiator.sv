@@ -331,7 +331,7 @@ module gx_initiator
     .read_head     (read_head[0]),
     .read_pop      (read_taken[0]),
     .write_valid   (staged_valid[0]),
-    .write_beats_m1(staged_head[0].beats_m1),
+    .write_head    (staged_head[0]),
     .write_paid    (write_paid),
     .write_pop     (staged_pop[0])
   );
