@@ -39,7 +39,9 @@ R output queue                             3       3
 
 The critical share of slots is a quarter of ``RobSlots`` but at least 16, so
 that one critical packet of 16 beats never waits for bulk data. The tag
-shares are an eighth of the tag counts.
+shares are an eighth of the tag counts. A critical read takes its tag and
+slots before it waits for regulator tokens, so the critical share also holds
+the reads that wait in the regulator's queue (at most 4 packets).
 
 Ports
 -----
