@@ -530,8 +530,8 @@ The class of a burst is decided when its AR or AW is accepted. It is
 critical when the regulator rate of that initiator (``QOS_REG(n).RATE``) is
 not zero and AxQOS is at least ``QOS_THRESH(n).THRESH``. Otherwise it is
 bulk. Every piece of a burst has the class of the burst, and AxQOS is
-forwarded unchanged. A threshold of 15 with AxQOS below 15, or a zero rate,
-makes every burst of that initiator bulk.
+forwarded unchanged. A zero rate, which is the reset value, makes every
+burst of that initiator bulk.
 
 Token bucket
 ~~~~~~~~~~~~
@@ -594,9 +594,10 @@ A settings write is in effect from the cycle after its APB access ends
 * A new threshold changes nothing. The packet keeps its class.
 * A new non-zero rate gives the new gain from that cycle. The packet takes
   tokens once the level reaches its charge.
-* A new depth cuts the level to the new size in that cycle if it is lower,
-  and never raises it. Because the size is at least 18, a waiting packet can
-  always be served.
+* The bucket rule uses the size in effect in each cycle, so a lower depth
+  cuts the level at the end of its first cycle and a higher one never raises
+  it. Because the size is at least 18, a waiting packet can always be
+  served.
 * A zero rate releases the packet without tokens from that cycle on, still
   in the critical class (the design review, R7).
 
