@@ -4,8 +4,8 @@
 // Critical reads wait in their own queue, and critical write pieces at the
 // front of the critical staged queue, until a token bucket in 1/1024 flit
 // pays their charge, so bulk packets behind them carry on. One waiting packet
-// is paid per cycle, reads and writes taking turns when both wait, and a zero
-// rate pays everything at once without metering.
+// is released per cycle, reads and writes taking turns when both wait, and a
+// zero rate releases them without metering.
 module gx_init_qos
   import gx_pkg::*;
 #(
