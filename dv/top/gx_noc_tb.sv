@@ -964,6 +964,84 @@ module gx_noc_tb;
     end
   endtask
 
+  // Bulk requests of other IDs pass a critical one that waits for tokens, and a bulk
+  // request of the waiting ID is held until it completes
+  function automatic gx_txn_t qos_piece(int source, int target, bit write, int beats, int qos,
+                                        int id);
+    gx_txn_t txn;
+    txn = make_burst(source, Nodes, write, mapped_pages[target][source % 16],
+                     port_bytes(Cfg.InitWidth[source]), id);
+    txn.burst = BurstIncr;
+    txn.size = $clog2(Cfg.FlitWidth / 8);
+    txn.len = beats - 1;
+    txn.addr = txn.addr & ~longint'('hFFF);
+    txn.qos = 4'(qos);
+    txn.lock = 0;
+    return txn;
+  endfunction
+
+  task automatic qos_expect_done(string what, bit write, int source, int base, int count,
+                                 int cycles);
+    int done;
+    repeat (cycles) @(posedge clk);
+    done = (write ? writes_done[source] : reads_done[source]) - base;
+    if (done != count) begin
+      fail($sformatf("qos pass, %s: %0d done after %0d cycles, expected %0d", what, done, cycles,
+                     count));
+    end
+  endtask
+
+  task automatic run_qos_pass();
+    int source;
+    int target;
+    int base;
+    source = -1;
+    for (int node = Nodes - 1; node >= 0; node--) begin
+      if (port_bytes(Cfg.InitWidth[node]) == Cfg.FlitWidth / 8) source = node;
+    end
+    target = (source + 1) % Nodes;
+    program_plain_map();
+    request_gap_pct = 0;
+    $display("qos pass: initiator %0d to target %0d, rate 1/1024 flit per cycle", source, target);
+
+    // A full bucket pays the first 16-beat write (18 flits), so the second one waits
+    apb_write('h300 + 8 * source, 8);
+    apb_write('h304 + 8 * source, (18 << 16) | 1);
+    base = writes_done[source];
+    write_queue[source].push_back(qos_piece(source, target, 1, 16, 15, id_map[source][0]));
+    qos_expect_done("first critical write", 1, source, base, 1, 1000);
+    base = writes_done[source];
+    write_queue[source].push_back(qos_piece(source, target, 1, 16, 15, id_map[source][0]));
+    for (int index = 1; index <= 4; index++) begin
+      write_queue[source].push_back(qos_piece(source, target, 1, 2, 0, id_map[source][index]));
+    end
+    qos_expect_done("bulk writes behind a waiting critical write", 1, source, base, 4,
+                    2000);
+
+    // The waiting ID is now bulk, so its next write and the one behind it are held
+    base = writes_done[source];
+    write_queue[source].push_back(qos_piece(source, target, 1, 2, 0, id_map[source][0]));
+    write_queue[source].push_back(qos_piece(source, target, 1, 2, 0, id_map[source][5]));
+    qos_expect_done("writes behind the class lock", 1, source, base, 0, 2000);
+
+    // A zero rate releases the waiting write, and the held ones follow
+    apb_write('h304 + 8 * source, 18 << 16);
+    qos_expect_done("writes after the release", 1, source, base, 3, 2000);
+
+    // The bucket holds under 7 flits here, so an 8-beat critical read (10 flits) waits. Its
+    // slots count against the bulk reads, which still find room beside the critical share.
+    apb_write('h304 + 8 * source, (18 << 16) | 1);
+    base = reads_done[source];
+    read_queue[source].push_back(qos_piece(source, target, 0, 8, 15, id_map[source][6]));
+    for (int index = 7; index <= 10; index++) begin
+      read_queue[source].push_back(qos_piece(source, target, 0, 2, 0, id_map[source][index]));
+    end
+    qos_expect_done("bulk reads behind a waiting critical read", 0, source, base, 4,
+                    2000);
+    apb_write('h304 + 8 * source, 18 << 16);
+    qos_expect_done("reads after the release", 0, source, base, 5, 2000);
+  endtask
+
   // Zero-load AR latency of every initiator and target pair (R9)
   task automatic run_zero_load();
     int worst;
@@ -1462,6 +1540,7 @@ module gx_noc_tb;
       "reset_initiator": run_initiator_resets();
       "reset_mesh": run_mesh_resets();
       "settings": run_settings();
+      "qos_pass": run_qos_pass();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 

@@ -12,6 +12,7 @@ TOP_TESTS := \
   top_split_writes_small \
   top_split_writes_large \
   top_split_writes_crit_small \
+  top_qos_pass_small \
   top_same_id_small \
   top_same_id_large \
   top_errors_small \
@@ -45,6 +46,10 @@ test-top_split_writes_large:
 	$(call top_sim,top_split_writes_large,204,$(TOP_LARGE),+test=split_writes +rounds=1 +ids=2)
 test-top_split_writes_crit_small:
 	$(call top_sim,top_split_writes_crit_small,205,$(TOP_SMALL),+test=split_writes +crit=1)
+
+# Bulk requests passing a critical one that waits for tokens, and the class lock
+test-top_qos_pass_small:
+	$(call top_sim,top_qos_pass_small,219,$(TOP_SMALL),+test=qos_pass)
 
 # Same-ID writes then a read of one address, subordinates reordering IDs (R3)
 test-top_same_id_small:
