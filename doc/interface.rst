@@ -571,8 +571,11 @@ following order rules for one initiator.
 =================================  ==============================================
 pair                               order
 =================================  ==============================================
-bulk read after a waiting          may leave first, unless the AR channel is held
-critical read                      because the critical read queue is full
+bulk read after a waiting          may leave first when the reorder buffer has
+critical read                      room for it beside the critical share, and
+                                   unless the AR channel is held because the
+                                   critical read queue is full. The slots of the
+                                   waiting read count as used
 bulk write after a waiting         may leave first while its W beats fit in the
 critical write                     write staging and the staged queue of its class
                                    has room. Staging slots are freed in order,
@@ -584,6 +587,12 @@ critical after critical, one       in acceptance order, never passing
 channel
 critical read and critical write   the turn rule above
 =================================  ==============================================
+
+Because the slots of a waiting critical read count as used, a bulk read
+can wait for it after all. In the small build a waiting 16-beat critical
+read leaves 16 free slots, which is exactly the critical share, so no bulk
+read finds room until that read has returned its data. An 8-beat critical
+read leaves room for bulk reads of up to 8 beats.
 
 Settings and waiting packets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
