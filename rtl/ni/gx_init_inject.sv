@@ -22,7 +22,7 @@ module gx_init_inject
   input  logic         [               1:0]                   read_valid,
   input  gx_head_t     [               1:0]                   read_head,
   output logic         [               1:0]                   read_taken,
-  output logic                                                bulk_free,
+  output logic         [               1:0]                   stream_ok,
   // staged write pieces and their regulator release
   input  logic         [               1:0]                   staged_valid,
   input  logic         [               1:0]                   staged_paid,
@@ -83,7 +83,6 @@ module gx_init_inject
   logic                pick;
   gx_head_t [1:0]      write_head;
   gx_head_t [1:0]      stamped_read;
-  logic     [1:0]      stream_ok;
 
   for (genvar c = 0; c < 2; c++) begin : g_stream
     assign out_free[c]   = !out_valid_q[c] || inj_ready[c];
@@ -191,8 +190,6 @@ module gx_init_inject
     assign inj_ctl[c].tail  = out_tail_q[c];
     assign inj_payload[c]   = out_payload_q[c];
   end
-
-  assign bulk_free = stream_ok[1];
 
   // Shared RAM read, a stream sending its packet first, then the emptier one
   always_comb begin

@@ -1,11 +1,11 @@
 // QoS regulator of one initiator
 //
 // AxQOS is compared with the threshold to pick the class of each new burst.
-// Critical reads wait in their own queue, and critical write pieces at the
-// front of the critical staged queue, until a token bucket in 1/1024 flit
-// pays their charge, so bulk packets behind them carry on. One waiting packet
-// is released per cycle, reads and writes taking turns when both wait, and a
-// zero rate releases them without metering.
+// The next piece of the held critical read burst, and the critical write piece
+// at the front of the critical staged queue, wait until a token bucket in
+// 1/1024 flit pays their charge, so bulk packets behind them carry on. One
+// waiting piece is released per cycle, reads and writes taking turns when both
+// wait, and a zero rate releases them without metering.
 module gx_init_qos
   import gx_pkg::*;
 #(
@@ -24,12 +24,10 @@ module gx_init_qos
   input  logic     [            3:0] aw_qos,
   output logic                       ar_crit,
   output logic                       aw_crit,
-  // critical read heads, reserved and granted
-  input  logic                       read_push,
-  input  gx_head_t                   read_push_head,
-  output logic                       read_room,
-  output logic                       read_valid,
-  output gx_head_t                   read_head,
+  // next piece of the held critical read burst
+  input  logic                       read_valid,
+  input  logic     [            3:0] read_beats_m1,
+  output logic                       read_paid,
   input  logic                       read_pop,
   // critical write piece at the front of the staged queue
   input  logic                       write_valid,
@@ -38,7 +36,6 @@ module gx_init_qos
   input  logic                       write_pop
 );
 
-  localparam int unsigned ReadDepth = 4;
   localparam int unsigned FracWidth = 10;
   localparam int unsigned ChargeWidth = 5;
   localparam int unsigned LevelWidth = DepthWidth + 1;
@@ -54,28 +51,6 @@ module gx_init_qos
   assign metered = qos_rate != '0;
   assign ar_crit = metered && ar_qos >= qos_thresh;
   assign aw_crit = metered && aw_qos >= qos_thresh;
-
-  // Critical read queue
-  logic read_front_valid;
-  logic read_full;
-  logic [$clog2(ReadDepth+1)-1:0] read_count;
-
-  gx_fifo #(
-    .Depth(ReadDepth),
-    .Width(HeadWidth)
-  ) u_reads (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push     (read_push),
-    .push_data(read_push_head),
-    .pop      (read_pop),
-    .valid    (read_front_valid),
-    .front    (read_head),
-    .full     (read_full),
-    .count    (read_count)
-  );
-
-  assign read_room = !read_full;
 
   // Settings as used by the bucket
   logic [DepthWidth-1:0] size;
@@ -97,10 +72,10 @@ module gx_init_qos
   logic    pay;
   logic    take;
 
-  assign read_wait = read_front_valid && !read_paid_q;
+  assign read_wait = read_valid && !read_paid_q;
   assign write_wait = write_valid && !write_paid_q;
   assign pick_write = write_wait && (!read_wait || write_turn_q);
-  assign read_charge = charge_t'(read_head.beats_m1) + charge_t'(3);
+  assign read_charge = charge_t'(read_beats_m1) + charge_t'(3);
   assign write_charge = charge_t'(write_head.beats_m1) + charge_t'(3);
   assign charge = pick_write ? write_charge : read_charge;
 
@@ -155,11 +130,8 @@ module gx_init_qos
   end
 
   // A front may leave in the cycle it is paid
-  assign read_valid = read_front_valid && (read_paid_q || (pay && !pick_write));
+  assign read_paid  = read_paid_q || (pay && !pick_write);
   assign write_paid = write_paid_q || (pay && pick_write);
-
-  logic unused_count;
-  assign unused_count = ^read_count;
 
 `ifndef SYNTHESIS
   // Bucket rule in 1/1024 flit, min(L - c + g, S) in every cycle
@@ -208,29 +180,23 @@ module gx_init_qos
     pay |-> charge >= charge_t'(3) && charge <= charge_t'(MaxPacketBeats + 2));
 
   waiting_read_stable : assert property (@(posedge clk) disable iff (!rst_n)
-    read_front_valid && !read_pop |=> read_front_valid && $stable(read_head));
+    read_valid && !read_pop |=> read_valid && $stable(read_beats_m1));
 
   waiting_write_stable : assert property (@(posedge clk) disable iff (!rst_n)
     write_valid && !write_pop |=> write_valid && $stable(write_head));
   // verilog_format: on
 
-  read_critical :
-  assert property (@(posedge clk) disable iff (!rst_n) read_front_valid |-> read_head.crit);
-
   write_critical :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> write_head.crit);
 
   read_pop_paid :
-  assert property (@(posedge clk) disable iff (!rst_n) read_pop |-> read_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) read_pop |-> read_valid && read_paid);
 
   write_pop_paid :
   assert property (@(posedge clk) disable iff (!rst_n) write_pop |-> write_valid && write_paid);
 
-  read_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) read_push |-> read_room);
-
   paid_read_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid && !read_pop |=> read_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) read_paid && !read_pop |=> read_paid);
 
   paid_write_kept :
   assert property (@(posedge clk) disable iff (!rst_n) write_paid && !write_pop |=> write_paid);

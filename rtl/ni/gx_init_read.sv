@@ -1,11 +1,13 @@
 // Read request path of the initiator
 //
-// The first piece of a burst is cut straight from the AR channel, so its
+// The first piece of a bulk burst is cut straight from the AR channel, so its
 // reservation in the reorder buffer, the AR handshake and the load of its head
 // into the stream register all fall in one cycle. Later pieces come from the
 // splitter register, one per cycle while the reorder buffer grants them, and
-// ARREADY stays low until the last one has gone. An unmapped burst takes a
-// single DECERR entry instead and sends nothing.
+// ARREADY stays low until the last one has gone. A mapped critical burst is
+// taken into a held register instead, and each of its pieces reserves its room
+// only once the regulator has paid it, so bulk bursts keep passing it. An
+// unmapped burst takes a single DECERR entry and sends nothing.
 module gx_init_read
   import gx_pkg::*;
 #(
@@ -35,6 +37,11 @@ module gx_init_read
   output logic                            id_accept,
   // packet streams, index 0 critical
   input  logic       [               1:0] stream_ok,
+  // held critical piece and its regulator release
+  output logic                            held_valid,
+  output logic       [               3:0] held_beats_m1,
+  input  logic                            held_paid,
+  output logic                            held_taken,
   output logic                            issue_valid,
   output logic                            issue_crit,
   output gx_head_t                        issue_head,
@@ -70,9 +77,23 @@ module gx_init_read
     logic [3:0]              qos;
   } burst_t;
 
+  // Piece cut by the splitter
+  typedef struct packed {
+    logic [AddrWidth-1:0] addr;
+    logic [3:0]           beats_m1;
+    logic [2:0]           size;
+    logic [1:0]           burst;
+    logic                 first;
+    logic                 last;
+  } piece_t;
+
   logic                       cont_q;
   burst_t                     cont_burst_q;
   logic      [StateWidth-1:0] cont_state_q;
+  logic                       held_q;
+  burst_t                     held_burst_q;
+  piece_t                     held_piece_q;
+  logic      [StateWidth-1:0] held_state_q;
 
   logic                       hit;
   gx_coord_t                  dst_x;
@@ -95,6 +116,16 @@ module gx_init_read
   logic                       stream_free;
   logic                       want;
   logic                       grant;
+  logic                       to_held;
+  logic                       held_go;
+  logic                       held_grant;
+  logic                       ar_take;
+  piece_t                     new_piece;
+  piece_t                     held_next_piece;
+  logic      [StateWidth-1:0] held_next_state;
+  logic      [           9:0] unused_held_total;
+  gx_head_t                   bulk_head;
+  gx_head_t                   held_head;
 
   gx_init_decode #(
     .Cfg(Cfg),
@@ -138,61 +169,144 @@ module gx_init_read
     .total_beats_m1(total_beats_m1)
   );
 
+  assign new_piece = '{
+          addr: piece_addr,
+          beats_m1: piece_beats_m1,
+          size: piece_size,
+          burst: piece_burst,
+          first: piece_first,
+          last: piece_last
+      };
+
+  // Next piece of the held burst, cut ahead of its payment
+  gx_init_split #(
+    .StateWidth(StateWidth)
+  ) u_held_split (
+    .state         (held_state_q),
+    .next_state    (held_next_state),
+    .piece_addr    (held_next_piece.addr),
+    .piece_beats_m1(held_next_piece.beats_m1),
+    .piece_size    (held_next_piece.size),
+    .piece_burst   (held_next_piece.burst),
+    .piece_first   (held_next_piece.first),
+    .piece_last    (held_next_piece.last),
+    .total_beats_m1(unused_held_total)
+  );
+
   assign new_burst = '{
-      local_id: id_local,
-      crit: ar_crit,
-      dst_x: dst_x,
-      dst_y: dst_y,
-      port: port,
-      cache: ar_cache,
-      prot: ar_prot,
-      qos: ar_qos
-    };
+          local_id: id_local,
+          crit: ar_crit,
+          dst_x: dst_x,
+          dst_y: dst_y,
+          port: port,
+          cache: ar_cache,
+          prot: ar_prot,
+          qos: ar_qos
+      };
 
   assign burst = cont_q ? cont_burst_q : new_burst;
 
-  // Reservation, the AR handshake riding on the grant of the first piece
+  // A paid held piece has the reservation port first
+  assign held_valid = held_q;
+  assign held_beats_m1 = held_piece_q.beats_m1;
+  assign held_go = held_q && held_paid && stream_ok[0];
+  assign held_grant = held_go && rd_req_ready;
+  assign held_taken = held_grant;
+
+  // Reservation, the AR handshake riding on the grant of the first piece. A
+  // critical AR waits while a held burst is there, to keep its ID in order.
   assign decerr = !cont_q && !hit;
-  assign stream_free = burst.crit ? stream_ok[0] : stream_ok[1];
-  assign want = cont_q || (run && ar_valid && id_ok && (!decerr || err_ready));
+  assign to_held = !cont_q && ar_crit && hit;
+  assign stream_free = stream_ok[1] || decerr;
+  assign want = cont_q || (run && ar_valid && id_ok && !to_held && !(ar_crit && held_q) &&
+      (!decerr || err_ready));
 
-  assign rd_req_valid = want && (decerr || stream_free);
-  assign rd_req_id = burst.local_id;
-  assign rd_req_crit = burst.crit;
-  assign rd_req_first = decerr || piece_first;
-  assign rd_req_last = decerr || piece_last;
-  assign rd_req_decerr = decerr;
-  assign rd_req_beats_m1 = decerr ? total_beats_m1 : 10'(piece_beats_m1);
+  assign rd_req_valid = held_go || (want && stream_free);
+  assign rd_req_id = held_go ? held_burst_q.local_id : burst.local_id;
+  assign rd_req_crit = held_go || burst.crit;
+  assign rd_req_first = held_go ? held_piece_q.first : decerr || piece_first;
+  assign rd_req_last = held_go ? held_piece_q.last : decerr || piece_last;
+  assign rd_req_decerr = !held_go && decerr;
+  assign rd_req_beats_m1 = held_go ? 10'(held_piece_q.beats_m1) :
+      decerr ? total_beats_m1 : 10'(piece_beats_m1);
 
-  assign grant = rd_req_valid && rd_req_ready;
-  assign ar_ready = !cont_q && run && id_ok && (decerr ? err_ready : stream_free) && rd_req_ready;
-  assign id_accept = grant && !cont_q;
+  assign grant = !held_go && want && stream_free && rd_req_ready;
+  assign ar_take = to_held ? !held_q : !held_go && stream_free && rd_req_ready &&
+      !(ar_crit && held_q) && (!decerr || err_ready);
+  assign ar_ready = !cont_q && run && id_ok && ar_take;
+  assign id_accept = ar_valid && ar_ready;
 
-  // Read request head
-  assign issue_valid = grant && !decerr;
-  assign issue_crit = burst.crit;
+  // Read request heads
+  assign issue_valid = held_grant || (grant && !decerr);
+  assign issue_crit = held_grant;
+  assign issue_head = held_grant ? held_head : bulk_head;
 
   always_comb begin
-    issue_head             = '0;
-    issue_head.addr        = piece_addr;
-    issue_head.size        = piece_size;
-    issue_head.burst       = piece_burst;
-    issue_head.cache       = burst.cache;
-    issue_head.prot        = burst.prot;
-    issue_head.qos         = burst.qos;
-    issue_head.split_first = piece_first;
-    issue_head.split_last  = piece_last;
-    issue_head.timestamp   = timestamp + 1'b1;
-    issue_head.beats_m1    = piece_beats_m1;
-    issue_head.tag         = rd_req_tag;
-    issue_head.local_id    = burst.local_id;
-    issue_head.crit        = burst.crit;
-    issue_head.msg         = MsgReadReq;
-    issue_head.src_x       = gx_coord_t'(MyX);
-    issue_head.src_y       = gx_coord_t'(MyY);
-    issue_head.dst_x       = burst.dst_x;
-    issue_head.dst_y       = burst.dst_y;
-    issue_head.port        = burst.port;
+    bulk_head             = '0;
+    bulk_head.addr        = piece_addr;
+    bulk_head.size        = piece_size;
+    bulk_head.burst       = piece_burst;
+    bulk_head.cache       = burst.cache;
+    bulk_head.prot        = burst.prot;
+    bulk_head.qos         = burst.qos;
+    bulk_head.split_first = piece_first;
+    bulk_head.split_last  = piece_last;
+    bulk_head.timestamp   = timestamp + 1'b1;
+    bulk_head.beats_m1    = piece_beats_m1;
+    bulk_head.tag         = rd_req_tag;
+    bulk_head.local_id    = burst.local_id;
+    bulk_head.crit        = burst.crit;
+    bulk_head.msg         = MsgReadReq;
+    bulk_head.src_x       = gx_coord_t'(MyX);
+    bulk_head.src_y       = gx_coord_t'(MyY);
+    bulk_head.dst_x       = burst.dst_x;
+    bulk_head.dst_y       = burst.dst_y;
+    bulk_head.port        = burst.port;
+  end
+
+  always_comb begin
+    held_head             = '0;
+    held_head.addr        = held_piece_q.addr;
+    held_head.size        = held_piece_q.size;
+    held_head.burst       = held_piece_q.burst;
+    held_head.cache       = held_burst_q.cache;
+    held_head.prot        = held_burst_q.prot;
+    held_head.qos         = held_burst_q.qos;
+    held_head.split_first = held_piece_q.first;
+    held_head.split_last  = held_piece_q.last;
+    held_head.timestamp   = timestamp + 1'b1;
+    held_head.beats_m1    = held_piece_q.beats_m1;
+    held_head.tag         = rd_req_tag;
+    held_head.local_id    = held_burst_q.local_id;
+    held_head.crit        = held_burst_q.crit;
+    held_head.msg         = MsgReadReq;
+    held_head.src_x       = gx_coord_t'(MyX);
+    held_head.src_y       = gx_coord_t'(MyY);
+    held_head.dst_x       = held_burst_q.dst_x;
+    held_head.dst_y       = held_burst_q.dst_y;
+    held_head.port        = held_burst_q.port;
+  end
+
+  // Held critical burst
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else if (ar_valid && ar_ready && to_held) begin
+      held_q <= 1'b1;
+    end else if (held_grant && held_piece_q.last) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_valid && ar_ready && to_held) begin
+      held_burst_q <= new_burst;
+      held_piece_q <= new_piece;
+      held_state_q <= next_state;
+    end else if (held_grant) begin
+      held_piece_q <= held_next_piece;
+      held_state_q <= held_next_state;
+    end
   end
 
   // Later pieces
@@ -222,11 +336,24 @@ module gx_init_read
 
   ar_payload_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !run) ar_valid && !ar_ready |=> $stable(
-    {ar_addr, ar_len, ar_size, ar_burst, ar_cache, ar_prot, ar_qos, ar_crit}
+      {ar_addr, ar_len, ar_size, ar_burst, ar_cache, ar_prot, ar_qos, ar_crit}
   ));
 
   ar_handshake_is_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && ar_ready |-> grant && !cont_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid && ar_ready && !to_held |-> grant && !cont_q);
+
+  held_only_critical :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && ar_ready && to_held |-> !held_q);
+
+  held_burst_critical :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q |-> held_burst_q.crit);
+
+  held_grant_paid :
+  assert property (@(posedge clk) disable iff (!rst_n) held_grant |-> held_q && held_paid);
+
+  one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) !(held_grant && grant));
 
   piece_within_page :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -117,14 +117,15 @@ module gx_initiator
   // Class of new bursts and the regulator's releases
   logic                                     ar_crit;
   logic                                     aw_crit;
-  logic                                     crit_read_push;
-  logic                                     crit_read_room;
+  logic                                     held_valid;
+  logic     [             3:0]              held_beats_m1;
+  logic                                     held_paid;
+  logic                                     held_taken;
   logic     [             1:0]              read_valid;
   gx_head_t [             1:0]              read_head;
   logic     [             1:0]              read_taken;
   logic     [             1:0]              staged_paid;
   logic                                     write_paid;
-
 
   // ID maps
   logic                                     rd_id_ok;
@@ -172,8 +173,7 @@ module gx_initiator
 
   // Read path
   logic           ar_ready;
-  logic           bulk_free;
-  logic     [1:0] read_ok;
+  logic     [1:0] stream_ok;
   logic           issue_valid;
   logic           issue_crit;
   gx_head_t       issue_head;
@@ -204,7 +204,11 @@ module gx_initiator
     .id_ok          (rd_id_ok),
     .id_local       (rd_id_local),
     .id_accept      (rd_id_accept),
-    .stream_ok      (read_ok),
+    .stream_ok      (stream_ok),
+    .held_valid     (held_valid),
+    .held_beats_m1  (held_beats_m1),
+    .held_paid      (held_paid),
+    .held_taken     (held_taken),
     .issue_valid    (issue_valid),
     .issue_crit     (issue_crit),
     .issue_head     (issue_head),
@@ -223,11 +227,9 @@ module gx_initiator
     .err_addr       (err_event[0].addr)
   );
 
-  // Critical heads wait in the regulator, bulk ones go straight to their stream
-  assign read_ok        = {bulk_free, crit_read_room};
-  assign crit_read_push = issue_valid && issue_crit;
-  assign read_valid[1]  = issue_valid && !issue_crit;
-  assign read_head[1]   = issue_head;
+  // Both classes of read head go straight to their stream
+  assign read_valid = {issue_valid && !issue_crit, issue_valid && issue_crit};
+  assign read_head  = {issue_head, issue_head};
 
   // Write path
   logic                                       aw_ready;
@@ -324,12 +326,10 @@ module gx_initiator
     .aw_qos        (axi_req.aw.qos),
     .ar_crit       (ar_crit),
     .aw_crit       (aw_crit),
-    .read_push     (crit_read_push),
-    .read_push_head(issue_head),
-    .read_room     (crit_read_room),
-    .read_valid    (read_valid[0]),
-    .read_head     (read_head[0]),
-    .read_pop      (read_taken[0]),
+    .read_valid    (held_valid),
+    .read_beats_m1 (held_beats_m1),
+    .read_paid     (held_paid),
+    .read_pop      (held_taken),
     .write_valid   (staged_valid[0]),
     .write_head    (staged_head[0]),
     .write_paid    (write_paid),
@@ -348,7 +348,7 @@ module gx_initiator
     .read_valid  (read_valid),
     .read_head   (read_head),
     .read_taken  (read_taken),
-    .bulk_free   (bulk_free),
+    .stream_ok   (stream_ok),
     .staged_valid(staged_valid),
     .staged_paid (staged_paid),
     .staged_head (staged_head),
@@ -457,8 +457,8 @@ module gx_initiator
       axi_req.ar_valid && axi_rsp.ar_ready && !rd_req_decerr && !ar_crit |=>
       inj_valid[1] && inj_ctl[1].head);
 
-  bulk_read_on_free_stream :
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid[1] |-> read_taken[1]);
+  read_on_free_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid == read_taken);
 `endif
 
 endmodule
