@@ -562,20 +562,22 @@ tokens, and the level does not change.
 Waiting for tokens
 ~~~~~~~~~~~~~~~~~~
 
-A critical read waits for tokens after it has its read tag and its reorder
-buffer slots, in a critical read queue of 4 packets. A critical write piece
-waits after all its W beats are staged, at the front of the critical
+A mapped critical read burst is taken from the AR channel into a held
+register of the initiator, one burst at a time. Each of its pieces waits
+there for its tokens and only then takes its read tag and reorder buffer
+slots, so a waiting read holds no reorder buffer room. A critical write
+piece waits after all its W beats are staged, at the front of the critical
 staged queue. A bulk packet never waits in either place, which gives the
 following order rules for one initiator.
 
 =================================  ==============================================
 pair                               order
 =================================  ==============================================
-bulk read after a waiting          may leave first when the reorder buffer has
-critical read                      room for it beside the critical share, and
-                                   unless the AR channel is held because the
-                                   critical read queue is full. The slots of the
-                                   waiting read count as used
+bulk read after a waiting          may leave first
+critical read
+critical read after a waiting      held on the AR channel until every piece of
+critical read                      the held burst has its tokens, and the ARs
+                                   behind it wait with it
 bulk write after a waiting         may leave first while its W beats fit in the
 critical write                     write staging and the staged queue of its class
                                    has room. Staging slots are freed in order,
@@ -587,12 +589,6 @@ critical after critical, one       in acceptance order, never passing
 channel
 critical read and critical write   the turn rule above
 =================================  ==============================================
-
-Because the slots of a waiting critical read count as used, a bulk read
-can wait for it after all. In the small build a waiting 16-beat critical
-read leaves 16 free slots, which is exactly the critical share, so no bulk
-read finds room until that read has returned its data. An 8-beat critical
-read leaves room for bulk reads of up to 8 beats.
 
 Settings and waiting packets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -621,8 +617,8 @@ XY route (``R = H + 1`` for ``H`` links between routers). This holds for
 every port width. For a read from a node to its own target port it is edge
 5. The requirement is 2 cycles per hop plus at most 3 of injection and 2 of
 ejection, which is the same figure. A critical read whose charge is in the
-bucket spends one more cycle in the regulator's queue, so its ARVALID rises
-at edge ``2R + 4``.
+bucket spends one more cycle in the held register, so its ARVALID rises at
+edge ``2R + 4``.
 
 The bound for critical packets is derived in the architecture document,
 section "Latency bound".

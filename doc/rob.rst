@@ -39,9 +39,9 @@ R output queue                             3       3
 
 The critical share of slots is a quarter of ``RobSlots`` but at least 16, so
 that one critical packet of 16 beats never waits for bulk data. The tag
-shares are an eighth of the tag counts. A critical read takes its tag and
-slots before it waits for regulator tokens, so the critical share also holds
-the reads that wait in the regulator's queue (at most 4 packets).
+shares are an eighth of the tag counts. A critical read piece asks for its
+tag and slots only after the regulator has paid it, so a read that waits
+for tokens holds nothing here.
 
 Ports
 -----

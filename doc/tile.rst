@@ -44,8 +44,8 @@ router's local input in the same cycle.
 The head of a bulk read request is presented in the cycle after the AR
 handshake, and the router writes it into its local input buffer at the end
 of that cycle. That is the NI stage of the zero-load budget. A critical read
-head passes through the regulator's queue first, so with tokens in the
-bucket it is presented one cycle later.
+head passes through the read path's held register first, so with tokens in
+the bucket it is presented one cycle later.
 
 Local link
 ----------
@@ -112,17 +112,17 @@ zero strobes, and drops R and B responses.
 QoS regulator
 -------------
 
-``gx_init_qos`` sits inside the initiator, between the request paths and
-the packet streams. It compares AxQOS of the AR and AW now presented with
-the threshold and gives the class that the ID maps, the reorder buffer and
-the write sequencer use. A critical read head that has its tag and slots
-goes into the regulator's queue of 4 heads instead of the stream register.
-The read path treats a full queue as a busy critical stream, so ARREADY
-stays low for a critical AR then. A critical write piece stays at the front
-of the critical staged queue of the W intake. The regulator pays one
-waiting front per cycle from the bucket and marks it, and the packet stream
-loads only a paid front. A paid front keeps its mark until its head is
-loaded, so a front that has been paid never pays twice.
+``gx_init_qos`` sits inside the initiator beside the request paths. It
+compares AxQOS of the AR and AW now presented with the threshold and gives
+the class that the ID maps, the reorder buffer and the write sequencer use.
+The read path takes a mapped critical AR into a held register with its
+first piece already cut, and cuts each next piece into that register as the
+one before leaves. A critical write piece stays at the front of the
+critical staged queue of the W intake. The regulator pays one waiting piece
+per cycle from the bucket and marks it. A paid read piece has the reorder
+buffer's reservation port ahead of the AR channel, and its head goes into
+the critical stream register on its grant. The write stream loads only a
+paid front. A piece keeps its mark until it leaves, so it never pays twice.
 
 The bucket keeps whole flits (11 bits, up to 1023) and a 10-bit fraction.
 The gain adds to the fraction, and its carry, or bit 10 of the gain, adds

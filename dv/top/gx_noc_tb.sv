@@ -1028,11 +1028,11 @@ module gx_noc_tb;
     apb_write('h304 + 8 * source, 18 << 16);
     qos_expect_done("writes after the release", 1, source, base, 3, 2000);
 
-    // The bucket holds under 7 flits here, so an 8-beat critical read (10 flits) waits. Its
-    // slots count against the bulk reads, which still find room beside the critical share.
+    // The bucket holds under 7 flits here, so a 16-beat critical read waits, and it holds no
+    // reorder buffer slots while it does
     apb_write('h304 + 8 * source, (18 << 16) | 1);
     base = reads_done[source];
-    read_queue[source].push_back(qos_piece(source, target, 0, 8, 15, id_map[source][6]));
+    read_queue[source].push_back(qos_piece(source, target, 0, 16, 15, id_map[source][6]));
     for (int index = 7; index <= 10; index++) begin
       read_queue[source].push_back(qos_piece(source, target, 0, 2, 0, id_map[source][index]));
     end
