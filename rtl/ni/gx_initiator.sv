@@ -99,6 +99,7 @@ module gx_initiator
 
   // Port side reset. We take no new request until everything accepted before it
   // has finished, fill the W beats still owed and drop the responses.
+  logic ar_slot_q;
   logic rd_any_busy;
   logic wr_any_busy;
   logic flush_q;
@@ -107,12 +108,43 @@ module gx_initiator
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) flush_q <= 1'b0;
-    else flush_q <= ep_in_reset || (flush_q && (rd_any_busy || wr_any_busy));
+    else flush_q <= ep_in_reset || (flush_q && (rd_any_busy || wr_any_busy || ar_slot_q));
   end
 
   assign flush      = ep_in_reset || flush_q;
   assign ep_hold    = flush_q;
   assign accept_run = run_q && !flush;
+
+  // AR slot. ARREADY comes from this register alone, which keeps the decode,
+  // the splitter and the reorder buffer out of its cone. An AR that the read
+  // path cannot take in its handshake cycle waits here.
+  gx_axi_pkg::gx_axi_ax_t ar_slot_data_q;
+  gx_axi_pkg::gx_axi_ax_t ar_src;
+  logic                   ar_port_ready;
+  logic                   ar_src_valid;
+  logic                   ar_src_taken;
+
+  assign ar_port_ready = accept_run && !ar_slot_q;
+  assign ar_src_valid = ar_slot_q || (axi_req.ar_valid && ar_port_ready);
+  assign ar_src = ar_slot_q ? ar_slot_data_q : axi_req.ar;
+
+  // Exclusive access is not supported, so AxLOCK goes no further
+  logic unused_ar_lock;
+  assign unused_ar_lock = ar_src.lock;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_slot_q <= 1'b0;
+    end else if (ar_src_valid && ar_src_taken) begin
+      ar_slot_q <= 1'b0;
+    end else if (ar_src_valid) begin
+      ar_slot_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!ar_slot_q) ar_slot_data_q <= axi_req.ar;
+  end
 
   // Class of new bursts and the regulator's releases
   logic                                     ar_crit;
@@ -143,7 +175,7 @@ module gx_initiator
   ) u_rd_ids (
     .clk          (clk),
     .rst_n        (rst_n),
-    .lookup_id    (axi_req.ar.id),
+    .lookup_id    (ar_src.id),
     .lookup_crit  (ar_crit),
     .lookup_ok    (rd_id_ok),
     .lookup_local (rd_id_local),
@@ -172,7 +204,6 @@ module gx_initiator
   );
 
   // Read path
-  logic           ar_ready;
   logic     [1:0] stream_ok;
   logic           issue_valid;
   logic           issue_crit;
@@ -188,16 +219,16 @@ module gx_initiator
   ) u_read (
     .clk            (clk),
     .rst_n          (rst_n),
-    .run            (accept_run),
-    .ar_valid       (axi_req.ar_valid),
-    .ar_ready       (ar_ready),
-    .ar_addr        (axi_req.ar.addr),
-    .ar_len         (axi_req.ar.len),
-    .ar_size        (axi_req.ar.size),
-    .ar_burst       (axi_req.ar.burst),
-    .ar_cache       (axi_req.ar.cache),
-    .ar_prot        (axi_req.ar.prot),
-    .ar_qos         (axi_req.ar.qos),
+    .run            (run_q),
+    .ar_valid       (ar_src_valid),
+    .ar_ready       (ar_src_taken),
+    .ar_addr        (ar_src.addr),
+    .ar_len         (ar_src.len),
+    .ar_size        (ar_src.size),
+    .ar_burst       (ar_src.burst),
+    .ar_cache       (ar_src.cache),
+    .ar_prot        (ar_src.prot),
+    .ar_qos         (ar_src.qos),
     .ar_crit        (ar_crit),
     .regions        (regions),
     .timestamp      (timestamp),
@@ -322,7 +353,7 @@ module gx_initiator
     .qos_thresh    (qos_thresh),
     .qos_rate      (qos_rate),
     .qos_depth     (qos_depth),
-    .ar_qos        (axi_req.ar.qos),
+    .ar_qos        (ar_src.qos),
     .aw_qos        (axi_req.aw.qos),
     .ar_crit       (ar_crit),
     .aw_crit       (aw_crit),
@@ -374,7 +405,7 @@ module gx_initiator
     axi_rsp.b_valid  = b_valid && !flush;
     axi_rsp.b.id     = wr_id_table[b_id];
     axi_rsp.b.resp   = b_resp;
-    axi_rsp.ar_ready = ar_ready;
+    axi_rsp.ar_ready = ar_port_ready;
     axi_rsp.r_valid  = r_valid && !flush;
     axi_rsp.r.id     = rd_id_table[r_id];
     axi_rsp.r.data   = r_data;
@@ -454,8 +485,11 @@ module gx_initiator
 
   bulk_read_head_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      axi_req.ar_valid && axi_rsp.ar_ready && !rd_req_decerr && !ar_crit |=>
+      axi_req.ar_valid && axi_rsp.ar_ready && ar_src_taken && !rd_req_decerr && !ar_crit |=>
       inj_valid[1] && inj_ctl[1].head);
+
+  ar_slot_holds_one :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_slot_q |-> !axi_rsp.ar_ready);
 
   read_on_free_stream :
   assert property (@(posedge clk) disable iff (!rst_n) read_valid == read_taken);
