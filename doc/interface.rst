@@ -183,15 +183,22 @@ A manager may use any ``Cfg.AxiIdWidth``-bit ID (8 bits). At most
 ID is in flight from the handshake of its first outstanding AR (or AW) to
 the handshake of the last response of its last outstanding transaction. A
 request that would bring a seventeenth distinct ID into flight is held
-(ARREADY or AWREADY low) until an ID leaves, and the requests behind it on
-that channel wait with it. Responses carry the ID of their request.
+until an ID leaves, and the requests behind it on that channel wait with
+it. Responses carry the ID of their request.
+
+ARREADY depends on no AR payload. The initiator has a one-entry AR slot,
+and ARREADY is high whenever the slot is empty and the port is out of
+reset. An AR that the read path cannot take in its handshake cycle waits in
+the slot, with ARREADY low, until it can. So one AR more than the limits
+below allow can be handshaken, and it then waits inside. AWREADY is low
+while an AW is held.
 
 The other limits of one port are the read tags (``ReadTags``, 64 read
 packets in flight), the write tags (``WriteTags``, 64 write bursts in
 flight), the reorder buffer (``RobSlots`` flit-width beats) and the write
 staging (``InitWrStageSlots`` flit-width beats). When any of them is used
-up, the port holds ARREADY, AWREADY or WREADY low. It never refuses a
-request and never loses one. Their critical reserves are given in the
+up, the port holds AWREADY or WREADY low, or holds an AR in its slot. It
+never refuses a request and never loses one. Their critical reserves are given in the
 reorder buffer specification.
 
 A request whose ID has transactions outstanding in the other class (see

@@ -42,8 +42,9 @@ a register of the interface, because the local link passes it to the
 router's local input in the same cycle.
 
 The head of a bulk read request is presented in the cycle after the AR
-handshake, and the router writes it into its local input buffer at the end
-of that cycle. That is the NI stage of the zero-load budget. A critical read
+handshake when the read path takes the AR in its handshake cycle, and the
+router writes it into its local input buffer at the end of that cycle.
+Otherwise the AR waits in the initiator's AR slot. That is the NI stage of the zero-load budget. A critical read
 head passes through the read path's held register first, so with tokens in
 the bucket it is presented one cycle later.
 
