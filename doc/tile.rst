@@ -127,7 +127,14 @@ timestamp                       ``timestamp`` (in, 16 bits)
 packet streams                  ``inj_*[2]`` as above, VC 2 and 3
 error events                    ``err`` (out, ``gx_err_t``), a one-cycle
                                 event per SLVERR, DECERR, EXOKAY or unknown ID
+made-up responses               ``r_made``, ``b_made`` (in), high with an R
+                                beat or B that the converter made up for a
+                                port in reset (tied low when unconnected)
 ==============================  ==============================================
+
+An R beat or B marked by ``r_made`` or ``b_made`` goes back to the
+manager like any other response, but it is neither logged nor counted as an
+error event.
 
 The ejection port is a downstream buffer of ``VcDepth`` flits per VC in the
 router's sense. The target raises one credit per flit that leaves its
@@ -171,6 +178,9 @@ parameter or port               meaning
 ``ep_hold``                     in, on the mesh clock, ``gx_conv_init`` only:
                                 the initiator's ``ep_hold``. An asynchronous
                                 port takes no AR or AW while it is high
+``r_made``, ``b_made``          out, on the mesh clock, ``gx_conv_tgt`` only:
+                                the R beat or B now presented to the target
+                                was made up for a port in reset
 ==============================  ==============================================
 
 With ``Async`` low and ``Width`` equal to the flit width a converter is

@@ -29,7 +29,9 @@ module gx_conv_tgt
   input  port_rsp_t port_rsp,
   input  axi_req_t  axi_req,
   output axi_rsp_t  axi_rsp,
-  output logic      ep_in_reset
+  output logic      ep_in_reset,
+  output logic      r_made,
+  output logic      b_made
 );
 
   localparam int unsigned PortLog = 3 + int'(Width);
@@ -385,6 +387,10 @@ module gx_conv_tgt
       axi_rsp.r.last = made_r_last;
     end
   end
+
+  // The target logs and counts subordinate errors, never these
+  assign r_made = !nif_r_valid;
+  assign b_made = !m_b_valid;
 
   assign m_b_ready = axi_req.b_ready;
 

@@ -25,6 +25,10 @@ module gx_target
   // AXI master at the flit width
   output axi_req_t                                            axi_req,
   input  axi_rsp_t                                            axi_rsp,
+  // R and B made up by the converter for a port in reset, low where no
+  // converter makes any up
+  input  logic                                                r_made = 1'b0,
+  input  logic                                                b_made = 1'b0,
   // mesh timestamp
   input  logic         [TimestampWidth-1:0]                   timestamp,
   // response streams, VC 2 and 3
@@ -222,9 +226,11 @@ module gx_target
     .r_data           (axi_rsp.r.data),
     .r_resp           (axi_rsp.r.resp),
     .r_last           (axi_rsp.r.last),
+    .r_made           (r_made),
     .b_valid          (axi_rsp.b_valid),
     .b_id             (axi_rsp.b.id),
     .b_resp           (axi_rsp.b.resp),
+    .b_made           (b_made),
     .rd_alloc_valid   (rd_alloc_valid),
     .rd_alloc_crit    (rd_alloc_crit),
     .rd_alloc_entry   (rd_alloc_entry),

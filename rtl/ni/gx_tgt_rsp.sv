@@ -29,9 +29,11 @@ module gx_tgt_rsp
   input  logic         [ Cfg.FlitWidth-1:0]                     r_data,
   input  logic         [               1:0]                     r_resp,
   input  logic                                                  r_last,
+  input  logic                                                  r_made,
   input  logic                                                  b_valid,
   input  logic         [Cfg.AxiIdWidth-1:0]                     b_id,
   input  logic         [               1:0]                     b_resp,
+  input  logic                                                  b_made,
   // reads presented at the port
   input  logic                                                  rd_alloc_valid,
   input  logic                                                  rd_alloc_crit,
@@ -120,6 +122,7 @@ module gx_tgt_rsp
   typedef struct packed {
     slot_t      tracker;
     logic [1:0] resp;
+    logic [1:0] log_resp;
     logic       exokay;
   } rd_done_t;
 
@@ -173,9 +176,11 @@ module gx_tgt_rsp
   logic [ Cfg.FlitWidth-1:0] r_data_q;
   logic [               1:0] r_resp_q;
   logic                      r_last_q;
+  logic                      r_made_q;
   logic                      b_valid_q;
   logic [Cfg.AxiIdWidth-1:0] b_id_q;
   logic [               1:0] b_resp_q;
+  logic                      b_made_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,9 +188,11 @@ module gx_tgt_rsp
       r_id_q    <= '0;
       r_resp_q  <= '0;
       r_last_q  <= 1'b0;
+      r_made_q  <= 1'b0;
       b_valid_q <= 1'b0;
       b_id_q    <= '0;
       b_resp_q  <= '0;
+      b_made_q  <= 1'b0;
     end else begin
       r_valid_q <= r_valid && resp_ready;
       b_valid_q <= b_valid && resp_ready;
@@ -193,10 +200,12 @@ module gx_tgt_rsp
         r_id_q   <= r_id;
         r_resp_q <= r_resp;
         r_last_q <= r_last;
+        r_made_q <= r_made;
       end
       if (b_valid && resp_ready) begin
         b_id_q   <= b_id;
         b_resp_q <= b_resp;
+        b_made_q <= b_made;
       end
     end
   end
@@ -367,11 +376,13 @@ module gx_tgt_rsp
   // R beats into the staging RAM
   beats_t [            1:0][Entries-1:0]      beat_q;
   logic   [            1:0][Entries-1:0][1:0] r_acc_q;
+  logic   [            1:0][Entries-1:0][1:0] r_log_acc_q;
   logic   [            1:0][Entries-1:0]      r_exokay_q;
   slot_t                                      r_tracker;
   beats_t                                     r_beat;
   logic   [            1:0]                   r_resp_fixed;
   logic   [            1:0]                   r_worst;
+  logic   [            1:0]                   r_log_worst;
   logic                                       r_exokay;
   logic   [RespSlotWidth:0]                   r_offset;
   logic   [RespSlotWidth:0]                   r_sum;
@@ -383,6 +394,8 @@ module gx_tgt_rsp
   assign r_beat       = beat_q[r_crit][r_entry];
   assign r_resp_fixed = (r_resp_q == RespExokay) ? RespOkay : r_resp_q;
   assign r_worst      = worst(r_acc_q[r_crit][r_entry], r_resp_fixed);
+  assign r_log_worst  = r_made_q ? r_log_acc_q[r_crit][r_entry] :
+      worst(r_log_acc_q[r_crit][r_entry], r_resp_fixed);
   assign r_exokay     = r_exokay_q[r_crit][r_entry] || r_resp_q == RespExokay;
 
   // Beat slot, wrapped inside the class ring
@@ -402,18 +415,21 @@ module gx_tgt_rsp
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_q     <= '0;
-      r_acc_q    <= '0;
-      r_exokay_q <= '0;
+      beat_q      <= '0;
+      r_acc_q     <= '0;
+      r_log_acc_q <= '0;
+      r_exokay_q  <= '0;
     end else if (r_valid_q && r_known) begin
       if (r_last_q) begin
-        beat_q[r_crit][r_entry]     <= '0;
-        r_acc_q[r_crit][r_entry]    <= RespOkay;
-        r_exokay_q[r_crit][r_entry] <= 1'b0;
+        beat_q[r_crit][r_entry]      <= '0;
+        r_acc_q[r_crit][r_entry]     <= RespOkay;
+        r_log_acc_q[r_crit][r_entry] <= RespOkay;
+        r_exokay_q[r_crit][r_entry]  <= 1'b0;
       end else begin
-        beat_q[r_crit][r_entry]     <= r_beat + 1'b1;
-        r_acc_q[r_crit][r_entry]    <= r_worst;
-        r_exokay_q[r_crit][r_entry] <= r_exokay;
+        beat_q[r_crit][r_entry]      <= r_beat + 1'b1;
+        r_acc_q[r_crit][r_entry]     <= r_worst;
+        r_log_acc_q[r_crit][r_entry] <= r_log_worst;
+        r_exokay_q[r_crit][r_entry]  <= r_exokay;
       end
     end
   end
@@ -467,10 +483,16 @@ module gx_tgt_rsp
   rd_done_t       rd_done_new;
   wr_done_t       wr_done_new;
 
-  assign rd_done_new = '{tracker: r_tracker, resp: r_worst, exokay: r_exokay};
+  // Made-up responses go back to the manager but are kept out of the error log
+  assign rd_done_new = '{
+          tracker: r_tracker,
+          resp: r_worst,
+          log_resp: r_log_worst,
+          exokay: r_exokay
+      };
   assign wr_done_new = '{
           tracker: b_tracker,
-          piece_resp: b_resp_fixed,
+          piece_resp: b_made_q ? RespOkay : b_resp_fixed,
           merged_resp: wr_merged_resp[b_crit],
           exokay: b_resp_q == RespExokay,
           last: b_last
@@ -537,7 +559,7 @@ module gx_tgt_rsp
     assign reserved = build_valid_q && build_packet_q && build_crit_q == cls[0];
     assign rd_ok[cls] = rd_done_valid[cls] && stream_free[cls] && !reserved &&
         (event_free || err_kind(
-        rd_done_front[cls].resp, rd_done_front[cls].exokay
+        rd_done_front[cls].log_resp, rd_done_front[cls].exokay
     ) == ErrNone);
     assign wr_ok[cls] = wr_done_valid[cls] &&
         (!wr_done_front[cls].last || (stream_free[cls] && !reserved)) &&
@@ -588,7 +610,7 @@ module gx_tgt_rsp
         build_packet_q <= 1'b1;
         build_resp_q <= rd_done_front[rd_pick[Crit]].resp;
         build_kind_q <= err_kind(
-            rd_done_front[rd_pick[Crit]].resp, rd_done_front[rd_pick[Crit]].exokay
+            rd_done_front[rd_pick[Crit]].log_resp, rd_done_front[rd_pick[Crit]].exokay
         );
         build_tracker_q <= rd_done_front[rd_pick[Crit]].tracker;
       end else if (|wr_pick) begin

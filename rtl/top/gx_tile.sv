@@ -222,11 +222,13 @@ module gx_tile
     .b_resp         (b_resp)
   );
 
-  // Target converter. The converter answers for a subordinate in reset by
-  // itself, so the target has no use for its reset indication.
+  // Target converter. It answers for a subordinate in reset by itself and
+  // marks those answers, so the target has no use for its reset indication.
   axi_req_t tgt_axi_req;
   axi_rsp_t tgt_axi_rsp;
   logic     unused_tgt_in_reset;
+  logic     tgt_r_made;
+  logic     tgt_b_made;
 
   gx_conv_tgt #(
     .Cfg       (Cfg),
@@ -245,7 +247,9 @@ module gx_tile
     .port_rsp   (tgt_rsp),
     .axi_req    (tgt_axi_req),
     .axi_rsp    (tgt_axi_rsp),
-    .ep_in_reset(unused_tgt_in_reset)
+    .ep_in_reset(unused_tgt_in_reset),
+    .r_made     (tgt_r_made),
+    .b_made     (tgt_b_made)
   );
 
   // Target
@@ -271,6 +275,8 @@ module gx_tile
     .ej_credit  (tgt_ej_credit),
     .axi_req    (tgt_axi_req),
     .axi_rsp    (tgt_axi_rsp),
+    .r_made     (tgt_r_made),
+    .b_made     (tgt_b_made),
     .timestamp  (timestamp),
     .inj_valid  (tgt_inj_valid),
     .inj_ctl    (tgt_inj_ctl),
