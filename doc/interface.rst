@@ -247,22 +247,22 @@ A burst is carried as one or more packets, which we call pieces. Every
 piece reaches the target port as one AXI burst, and the pieces of one burst
 all go to one target, in order.
 
-Let ``z`` be the manager's beat size (``2**AxSIZE`` bytes), ``F`` the flit
-width in bytes (32 large, 16 small) and ``T`` the target port width in
-bytes. The network carries beats of ``zn = min(z, F)`` bytes. The target
-port carries beats of ``zt = min(zn, T)`` bytes. No converter ever merges
-two beats into one. A beat is split only when it is wider than the path it
-enters.
+Let ``F`` be the flit width in bytes (32 large, 16 small) and ``T`` the
+target port width in bytes. Before splitting, the initiator port may pack
+the burst into flit-width beats (see `Packing`_ below). In what follows,
+``A``, ``N = AxLEN + 1``, ``z = 2**AxSIZE`` and the burst type are those of
+the burst as the initiator sees it, which are the manager's own unless the
+burst was packed. The network carries beats of ``zn = min(z, F)`` bytes. A
+beat is split only when it is wider than the path it enters.
 
 =====  ==================================================================
 burst  pieces
 =====  ==================================================================
-INCR   The burst covers bytes ``[A, E)`` with ``E = align(A, z) + N*z``
-       for ``N = AxLEN + 1`` beats. Counted in ``zn``-byte network beats
-       from ``align(A, zn)``, piece ``k`` holds network beats ``16k`` to
-       ``16k + 15`` (fewer in the last piece) and the burst's bytes in
-       them. Its address is ``A`` for the first piece and
-       ``align(A, zn) + 16*k*zn`` for the others.
+INCR   The burst covers bytes ``[A, E)`` with ``E = align(A, z) + N*z``.
+       Counted in ``zn``-byte network beats from ``align(A, zn)``, piece
+       ``k`` holds network beats ``16k`` to ``16k + 15`` (fewer in the
+       last piece) and the burst's bytes in them. Its address is ``A``
+       for the first piece and ``align(A, zn) + 16*k*zn`` for the others.
 WRAP   The burst is first cut at the wrap boundary into two segments,
        ``[A, W0 + N*z)`` and ``[W0, A)``, where ``W0 = align(A, N*z)``
        (only one segment when ``A = W0``). Each segment is then cut into
@@ -277,21 +277,81 @@ FIXED  When ``z <= min(F, T)``, pieces of at most 16 beats, each presented
 holds more than 16 network beats and never crosses a 4 KB boundary.
 
 At the target port an INCR piece over bytes ``[a, e)`` appears as AxADDR
-``a``, AxBURST INCR, AxSIZE ``log2(zt)`` and AxLEN ``(e - align(a, zt)) / zt
-- 1``. AxCACHE, AxPROT and AxQOS are the manager's, AxLOCK is zero, and
-AxID is described under `Target port`_.
+``a``, AxBURST INCR, AxSIZE ``log2(zt)`` and AxLEN ``ceil((e - align(a,
+zt)) / zt) - 1``. The port beat size ``zt`` is ``min(zn, T)``, except that
+a 512-bit target port takes a modifiable INCR piece of flit-width network
+beats (``zn = F``) in 512-bit beats, ``zt = T``. AxCACHE, AxPROT and AxQOS
+are the manager's, AxLOCK is zero, and AxID is described under `Target
+port`_.
 
-Two examples from the large build:
+Packing
+~~~~~~~
 
+A manager port narrower than the flit (64 bits in both builds, and 128
+bits in the large build) packs a modifiable burst, one with AxCACHE[1] set,
+into flit-width beats when its packed form is a legal AXI burst. The
+initiator and the mesh then see the packed burst, and the manager still
+sees its own beats. With ``A``, ``N``, ``z`` and ``E`` the manager's:
+
+=====================================  ====================================
+manager burst                          burst seen by the initiator
+=====================================  ====================================
+INCR                                   INCR at ``A``, AxSIZE ``log2(F)``,
+                                       AxLEN ``floor((E - 1) / F) -
+                                       floor(A / F)``
+WRAP with ``N*z <= F``                 INCR at ``W0``, AxSIZE ``log2(F)``,
+                                       AxLEN 0
+WRAP with ``N*z >= 2F`` and ``A`` a    WRAP at ``A``, AxSIZE ``log2(F)``,
+multiple of ``F``                      AxLEN ``N*z/F - 1``
+any other WRAP, every FIXED burst      not packed
+and every non-modifiable burst
+=====================================  ====================================
+
+Narrow transfers (AxSIZE below the port width) and unaligned start
+addresses pack by the same rule, because it only counts the bytes the burst
+covers. A WRAP that wraps inside one flit becomes a single beat at the
+start of its wrap window, and a WRAP whose start is not flit-aligned stays
+unpacked, because its packed form would have to return the first flit's
+low bytes last. A non-modifiable burst keeps its AxSIZE, as AXI requires,
+and travels one manager beat per network beat.
+
+The W beats of a packed write are merged into network beats by address,
+each byte keeping its lane and its WSTRB bit, and bytes that no manager
+beat wrote have strobe zero. The R data of a packed read is unpacked back to
+the manager's beats, on the lanes of their addresses and in the manager's
+order (wrap order for WRAP). Each manager beat gets the RRESP of the network
+beat that carried its bytes. Packing changes neither the per-ID order nor
+the number of R beats or B responses the manager gets.
+
+At a 512-bit target port the same happens in the other direction for a
+modifiable INCR piece of flit-width beats. Two flits of the large build (or
+four of the small) make one port beat, WSTRB of each flit lands on the
+lanes of its bytes, and each port R beat is split back into the network
+beats it covers, each with that port beat's RRESP. Non-modifiable pieces
+and pieces of narrower network beats keep the network beat size.
+
+Four examples from the large build:
+
+* A 64-bit manager writes INCR, AxLEN 15, AxSIZE 3, at 0x1008, modifiable,
+  to the 256-bit target port of node 2. The bytes are ``[0x1008,
+  0x1088)``, so the initiator sees INCR AxSIZE 5 AxLEN 4, the packet has 5
+  data flits, and the target port shows AW 0x1008, AxSIZE 5, AxLEN 4. The
+  first flit has WSTRB zero on its lowest eight lanes. Without AxCACHE[1]
+  the packet has 16 data flits and the port shows AxSIZE 3, AxLEN 15.
+* The same write to the 512-bit target port of node 12 shows AW 0x1008,
+  AxSIZE 6, AxLEN 2, covering ``[0x1000, 0x10C0)`` with the strobes of the
+  written bytes only.
 * A 512-bit manager writes INCR, AxLEN 15, AxSIZE 6, at 0x1000, to the
   64-bit target port of node 0. The network carries 32 beats of 32 bytes in
   two pieces. The target port shows AW 0x1000, AxSIZE 3, AxLEN 63, then AW
   0x1200, AxSIZE 3, AxLEN 63.
-* A 64-bit manager reads WRAP, AxLEN 3, AxSIZE 3, at 0x2018. The segments
-  are ``[0x2018, 0x2020)`` and ``[0x2000, 0x2018)``, so a 256-bit target
-  port shows AR 0x2018 AxLEN 0 and AR 0x2000 AxLEN 2, both AxSIZE 3. The
-  manager gets its four beats in wrap order (0x2018, 0x2000, 0x2008,
-  0x2010).
+* A 64-bit manager reads WRAP, AxLEN 3, AxSIZE 3, at 0x2018, not
+  modifiable. The segments are ``[0x2018, 0x2020)`` and ``[0x2000,
+  0x2018)``, so a 256-bit target port shows AR 0x2018 AxLEN 0 and AR
+  0x2000 AxLEN 2, both AxSIZE 3. The manager gets its four beats in wrap
+  order (0x2018, 0x2000, 0x2008, 0x2010). Modifiable, the window of 32
+  bytes is one flit, so the port shows one AR 0x2000, AxSIZE 5, AxLEN 0,
+  and the manager gets the same four beats in the same order.
 
 In the small build a 512-bit manager's WRAP, AxLEN 15, at window offset
 0x3C0 becomes pieces of 4, 16, 16, 16 and 12 network beats.
@@ -302,8 +362,12 @@ is the manager's strobe of each byte, and lanes outside a beat's bytes have
 strobe zero. On reads the lanes outside the bytes of a beat carry
 unspecified data, and the model must not compare them.
 
-Each manager read beat gets the most severe RRESP of the target port beats
-that carried its bytes (DECERR over SLVERR over OKAY).
+A network read beat gets the most severe RRESP of the target port beats
+that carried its bytes (DECERR over SLVERR over OKAY), and a manager read
+beat the most severe RRESP of the network beats that carried its bytes.
+For a packed read this is the RRESP of the one network beat that held the
+manager beat, so an error on any byte of a flit is seen by every manager
+beat packed into it.
 
 Target port
 -----------
