@@ -12,50 +12,52 @@ module gx_conv_cross #(
   parameter int unsigned RWidth = 75,
   parameter int unsigned BWidth = 10,
   parameter int unsigned RspDepth = 8,
-  localparam int unsigned WDepth = 8
+  parameter int unsigned WDepth = 8,
+  parameter int unsigned BDepth = RspDepth,
+  localparam int unsigned WLevelWidth = $clog2(WDepth) + 2
 ) (
-  input  logic               ep_clk,
-  input  logic               ep_rst_n,
-  input  logic               clk,
-  input  logic               rst_n,
-  output logic               ep_live,
-  output logic               ep_open,
-  output logic               mesh_open,
+  input  logic                   ep_clk,
+  input  logic                   ep_rst_n,
+  input  logic                   clk,
+  input  logic                   rst_n,
+  output logic                   ep_live,
+  output logic                   ep_open,
+  output logic                   mesh_open,
   // requests into the crossing
-  input  logic               in_aw_valid,
-  output logic               in_aw_ready,
-  input  logic [AxWidth-1:0] in_aw,
-  input  logic               in_w_valid,
-  output logic               in_w_ready,
-  input  logic [ WWidth-1:0] in_w,
-  input  logic               in_ar_valid,
-  output logic               in_ar_ready,
-  input  logic [AxWidth-1:0] in_ar,
+  input  logic                   in_aw_valid,
+  output logic                   in_aw_ready,
+  input  logic [    AxWidth-1:0] in_aw,
+  input  logic                   in_w_valid,
+  output logic                   in_w_ready,
+  input  logic [     WWidth-1:0] in_w,
+  input  logic                   in_ar_valid,
+  output logic                   in_ar_ready,
+  input  logic [    AxWidth-1:0] in_ar,
   // requests out of the crossing
-  output logic               out_aw_valid,
-  input  logic               out_aw_ready,
-  output logic [AxWidth-1:0] out_aw,
-  output logic               out_w_valid,
-  input  logic               out_w_ready,
-  output logic [ WWidth-1:0] out_w,
-  output logic [        4:0] out_w_level,
-  output logic               out_ar_valid,
-  input  logic               out_ar_ready,
-  output logic [AxWidth-1:0] out_ar,
+  output logic                   out_aw_valid,
+  input  logic                   out_aw_ready,
+  output logic [    AxWidth-1:0] out_aw,
+  output logic                   out_w_valid,
+  input  logic                   out_w_ready,
+  output logic [     WWidth-1:0] out_w,
+  output logic [WLevelWidth-1:0] out_w_level,
+  output logic                   out_ar_valid,
+  input  logic                   out_ar_ready,
+  output logic [    AxWidth-1:0] out_ar,
   // responses into the crossing
-  input  logic               in_r_valid,
-  output logic               in_r_ready,
-  input  logic [ RWidth-1:0] in_r,
-  input  logic               in_b_valid,
-  output logic               in_b_ready,
-  input  logic [ BWidth-1:0] in_b,
+  input  logic                   in_r_valid,
+  output logic                   in_r_ready,
+  input  logic [     RWidth-1:0] in_r,
+  input  logic                   in_b_valid,
+  output logic                   in_b_ready,
+  input  logic [     BWidth-1:0] in_b,
   // responses out of the crossing
-  output logic               out_r_valid,
-  input  logic               out_r_ready,
-  output logic [ RWidth-1:0] out_r,
-  output logic               out_b_valid,
-  input  logic               out_b_ready,
-  output logic [ BWidth-1:0] out_b
+  output logic                   out_r_valid,
+  input  logic                   out_r_ready,
+  output logic [     RWidth-1:0] out_r,
+  output logic                   out_b_valid,
+  input  logic                   out_b_ready,
+  output logic [     BWidth-1:0] out_b
 );
 
   logic gate_open;
@@ -112,7 +114,7 @@ module gx_conv_cross #(
   logic [3:0] aw_level;
   logic [3:0] ar_level;
   logic [$clog2(RspDepth)+1:0] r_level;
-  logic [$clog2(RspDepth)+1:0] b_level;
+  logic [$clog2(BDepth)+1:0] b_level;
   logic unused_levels;
 
   assign unused_levels = ^{aw_level, ar_level, r_level, b_level};
@@ -197,7 +199,7 @@ module gx_conv_cross #(
 
   gx_async_fifo #(
     .Width(BWidth),
-    .Depth(RspDepth)
+    .Depth(BDepth)
   ) u_b_fifo (
     .wr_clk  (req_rd_clk),
     .wr_rst_n(req_rd_rst_n),

@@ -42,6 +42,8 @@ module gx_conv_tgt
   localparam int unsigned BWidth = $bits(port_rsp.b);
   localparam int unsigned NumPortIds = 2 * Cfg.RetIdShare;
   localparam int unsigned TrackDepth = 32;
+  localparam int unsigned WDepth = (PortLog < FlitLog) ? 16 << (FlitLog - PortLog) : 16;
+  localparam int unsigned WLevelWidth = $clog2(WDepth) + 2;
 
   typedef struct packed {
     logic [PortBits-1:0]   data;
@@ -105,46 +107,46 @@ module gx_conv_tgt
   end
 
   // Mesh side at the port width
-  logic               mesh_open;
-  logic               open;
-  logic               m_aw_valid;
-  logic               m_aw_ready;
-  logic [AxWidth-1:0] m_aw;
-  logic               m_w_valid;
-  logic               m_w_ready;
-  w_t                 m_w;
-  logic               m_ar_valid;
-  logic               m_ar_ready;
-  logic [AxWidth-1:0] m_ar;
-  logic               m_r_valid;
-  logic               m_r_ready;
-  r_t                 m_r;
-  logic               m_b_valid;
-  logic               m_b_ready;
-  logic [ BWidth-1:0] m_b;
-  logic               aw_sink_ready;
-  logic               w_sink_ready;
-  logic               ar_sink_ready;
-  logic               r_flush;
+  logic                   mesh_open;
+  logic                   open;
+  logic                   m_aw_valid;
+  logic                   m_aw_ready;
+  logic [    AxWidth-1:0] m_aw;
+  logic                   m_w_valid;
+  logic                   m_w_ready;
+  w_t                     m_w;
+  logic                   m_ar_valid;
+  logic                   m_ar_ready;
+  logic [    AxWidth-1:0] m_ar;
+  logic                   m_r_valid;
+  logic                   m_r_ready;
+  r_t                     m_r;
+  logic                   m_b_valid;
+  logic                   m_b_ready;
+  logic [     BWidth-1:0] m_b;
+  logic                   aw_sink_ready;
+  logic                   w_sink_ready;
+  logic                   ar_sink_ready;
+  logic                   r_flush;
 
   // Port side before the mesh-reset handling, on the port clock
-  logic               port_clk;
-  logic               ep_rst;
-  logic               mesh_down;
-  logic               u_aw_valid;
-  logic               u_aw_ready;
-  logic [AxWidth-1:0] u_aw;
-  logic               u_w_valid;
-  logic               u_w_ready;
-  w_t                 u_w;
-  logic [        4:0] u_w_level;
-  logic               u_ar_valid;
-  logic               u_ar_ready;
-  logic [AxWidth-1:0] u_ar;
-  logic               u_r_valid;
-  logic               u_r_ready;
-  logic               u_b_valid;
-  logic               u_b_ready;
+  logic                   port_clk;
+  logic                   ep_rst;
+  logic                   mesh_down;
+  logic                   u_aw_valid;
+  logic                   u_aw_ready;
+  logic [    AxWidth-1:0] u_aw;
+  logic                   u_w_valid;
+  logic                   u_w_ready;
+  w_t                     u_w;
+  logic [WLevelWidth-1:0] u_w_level;
+  logic                   u_ar_valid;
+  logic                   u_ar_ready;
+  logic [    AxWidth-1:0] u_ar;
+  logic                   u_r_valid;
+  logic                   u_r_ready;
+  logic                   u_b_valid;
+  logic                   u_b_ready;
 
   // Requests for a port that is in reset are taken and dropped, and the
   // answer block below makes up their responses
@@ -157,16 +159,21 @@ module gx_conv_tgt
     logic ep_live;
     logic ep_open;
 
-    // The subordinate may return a response every port cycle and RREADY and
-    // BREADY must stay high, so the response FIFOs cover twice the pointer
-    // round trip of about eight cycles
+    // The W crossing holds a whole packet, so a burst can wait for enough of
+    // it to go out back to back at a port clock up to twice the mesh clock.
+    // At most 32 writes are outstanding at the subordinate, so 32 B entries
+    // keep BREADY high at any port clock. R can arrive faster than the mesh
+    // side takes it only above the mesh clock, and 16 entries cover twice the
+    // pointer round trip of about eight cycles.
     gx_conv_cross #(
       .ReqToMesh(1'b0),
       .AxWidth  (AxWidth),
       .WWidth   (WWidth),
       .RWidth   (RWidth),
       .BWidth   (BWidth),
-      .RspDepth (16)
+      .RspDepth (16),
+      .WDepth   (WDepth),
+      .BDepth   (32)
     ) u_cross (
       .ep_clk      (ep_clk),
       .ep_rst_n    (ep_rst_n),
@@ -297,13 +304,14 @@ module gx_conv_tgt
   assign aw_len           = aw_fields.len;
   assign unused_aw_fields = ^aw_fields;
 
-  // A W burst at an asynchronous port waits for eight beats in the crossing
-  // (or all of a shorter one) before it starts
+  // A W burst at an asynchronous port waits for half of it plus five beats
+  // in the crossing (or all of a shorter one) before it starts
   gx_conv_tgt_owe #(
-    .AxWidth    (AxWidth),
-    .DataWidth  (PortBits),
-    .Capture    (!Async),
-    .WStartLevel(Async ? 8 : 0)
+    .AxWidth     (AxWidth),
+    .DataWidth   (PortBits),
+    .Capture     (!Async),
+    .LevelWidth  (WLevelWidth),
+    .WStartMargin(Async ? 5 : 0)
   ) u_owe (
     .clk        (port_clk),
     .rst_n      (ep_rst),
@@ -564,9 +572,7 @@ module gx_conv_tgt
   // W bursts the target still owes, AW to WLAST
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) w_owed_q <= '0;
-    else
-      w_owed_q <= w_owed_q + 8'(wr_push) -
-          8'(axi_req.w_valid && nif_w_ready && axi_req.w.last);
+    else w_owed_q <= w_owed_q + 8'(wr_push) - 8'(axi_req.w_valid && nif_w_ready && axi_req.w.last);
   end
 
   // Reads by ID, with the beats left in the head burst
@@ -631,11 +637,11 @@ module gx_conv_tgt
   // reset, so once they are gone nothing real shows up until the answers end.
   assign made_r_valid = answer_q && !nif_r_valid && !m_r_valid &&
       (made_r_shown_q || rd_first_valid);
-  assign made_r_id    = made_r_shown_q ? made_r_id_q : rd_first_id;
-  assign made_r_last  = rd_left == '0;
+  assign made_r_id = made_r_shown_q ? made_r_id_q : rd_first_id;
+  assign made_r_last = rd_left == '0;
   assign made_b_valid = answer_q && !m_b_valid &&
       (made_b_shown_q || (wr_first_valid && w_owed_q == '0));
-  assign made_b_id    = made_b_shown_q ? made_b_id_q : wr_first_id;
+  assign made_b_id = made_b_shown_q ? made_b_id_q : wr_first_id;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -13,7 +13,8 @@ module gx_conv_tgt_owe #(
   parameter bit Capture = 1'b0,
   parameter int unsigned OwedDepth = 2,
   parameter int unsigned CountWidth = 9,
-  parameter int unsigned WStartLevel = 0
+  parameter int unsigned LevelWidth = 5,
+  parameter int unsigned WStartMargin = 0
 ) (
   input  logic                   clk,
   input  logic                   rst_n,
@@ -28,7 +29,7 @@ module gx_conv_tgt_owe #(
   input  logic [  DataWidth-1:0] up_w_data,
   input  logic [DataWidth/8-1:0] up_w_strb,
   input  logic                   up_w_last,
-  input  logic [            4:0] up_w_level,
+  input  logic [ LevelWidth-1:0] up_w_level,
   input  logic                   up_ar_valid,
   output logic                   up_ar_ready,
   input  logic [    AxWidth-1:0] up_ar,
@@ -216,8 +217,10 @@ module gx_conv_tgt_owe #(
   end
 
   // Once WVALID rises the beats of a burst must follow back to back, so a
-  // burst starts only when the crossing holds enough of it to outrun the
-  // pointer synchronizers
+  // burst starts only when the crossing holds all of it, or half of it plus
+  // the margin. The margin covers the pointer synchronizers, so a port clock
+  // up to twice the mesh clock never drains the crossing mid-burst while the
+  // mesh side adds a beat each mesh cycle.
   logic w_started_q;
   logic w_start_ok;
   logic w_level_ok;
@@ -227,12 +230,15 @@ module gx_conv_tgt_owe #(
     else if (w_fire) w_started_q <= !w_last;
   end
 
-  if (WStartLevel == 0) begin : g_no_start_level
+  if (WStartMargin == 0) begin : g_no_start_level
     logic unused_level;
     assign unused_level = ^{up_w_level, owed_head};
     assign w_level_ok   = 1'b1;
   end else begin : g_start_level
-    assign w_level_ok = up_w_level >= 5'(WStartLevel) || count_t'(up_w_level) >= owed_head;
+    count_t level;
+    assign level = count_t'(up_w_level);
+    assign w_level_ok = level >= owed_head ||
+        level >= ((owed_head + 1'b1) >> 1) + count_t'(WStartMargin);
   end
 
   assign w_start_ok = w_started_q || w_is_up_q || w_level_ok;
