@@ -1,6 +1,7 @@
 rtl/pkg/gx_pkg.sv
 rtl/pkg/gx_axi_pkg.sv
 -f rtl/gx_common.f
+rtl/conv/gx_conv_pkg.sv
 rtl/conv/gx_conv_walk.sv
 rtl/conv/gx_conv_track.sv
 rtl/conv/gx_conv_wconv.sv

@@ -36,6 +36,7 @@ rtl/ni/gx_tgt_req.sv
 rtl/ni/gx_tgt_rsp.sv
 rtl/ni/gx_target.sv
 rtl/ni/gx_local_link.sv
+rtl/conv/gx_conv_pkg.sv
 rtl/conv/gx_conv_walk.sv
 rtl/conv/gx_conv_track.sv
 rtl/conv/gx_conv_wconv.sv

@@ -4,12 +4,14 @@
 // each (wires on a mesh-clock port), and the width is converted on the mesh
 // side: W beats are placed on or cut into the flit width by the AW address, and
 // R beats are picked out of or gathered from flit-width beats by the address
-// of their burst. AR and AW pass without a register and keep the manager's
-// fields, since the initiator splits wide beats itself. On the port side a
-// tracker of everything handed over completes it with SLVERR when the mesh is
-// reset.
+// of their burst. AR and AW pass without a register. A modifiable burst from a
+// port narrower than the flit is packed into flit-width beats, so AR and AW
+// then carry the packed fields, and otherwise the manager's, since the
+// initiator splits wide beats itself. On the port side a tracker of
+// everything handed over completes it with SLVERR when the mesh is reset.
 module gx_conv_init
   import gx_pkg::*;
+  import gx_conv_pkg::*;
 #(
   parameter gx_cfg_t Cfg = GxCfgSmall,
   parameter gx_ep_width_e Width = EpWidth128,
@@ -31,8 +33,8 @@ module gx_conv_init
   input  logic      ep_hold
 );
 
-  localparam int unsigned PortLog = 3 + int'(Width);
-  localparam int unsigned PortBits = 64 << Width;
+  localparam int unsigned PortLog = port_bytes_log(Width);
+  localparam int unsigned PortBits = port_bits(Width);
   localparam int unsigned FlitLog = $clog2(Cfg.FlitWidth / 8);
   localparam int unsigned IdWidth = Cfg.AxiIdWidth;
   localparam int unsigned AxWidth = $bits(port_req.aw);
@@ -59,8 +61,9 @@ module gx_conv_init
   localparam int unsigned BundleBits = $bits(port_req.w.data);
   localparam int unsigned BundleIdWidth = $bits(port_req.ar.id);
 
-  localparam bit BundlesMatch = FlitBits == Cfg.FlitWidth && BundleBits >= PortBits &&
-      BundleIdWidth == IdWidth;
+  localparam bit BundlesMatch = bundles_match(
+      FlitBits, Cfg.FlitWidth, BundleBits, BundleIdWidth, PortBits, IdWidth
+  );
 
   if (!BundlesMatch) begin : g_bundle_check
     $error("bundle widths do not match the build");
@@ -339,6 +342,10 @@ module gx_conv_init
   assign m_b_valid = axi_rsp.b_valid;
   assign m_b       = axi_rsp.b;
 
+  typedef type (axi_req.aw) ax_t;
+
+  ax_t                        nif_aw;
+  ax_t                        nif_ar;
   logic                       nif_aw_valid;
   logic                       nif_w_valid;
   logic                       nif_w_ready;
@@ -354,14 +361,14 @@ module gx_conv_init
 
   always_comb begin
     axi_req          = '0;
-    axi_req.aw       = m_aw;
+    axi_req.aw       = nif_aw;
     axi_req.aw_valid = nif_aw_valid;
     axi_req.w.data   = w_data;
     axi_req.w.strb   = w_strb;
     axi_req.w.last   = w_last;
     axi_req.w_valid  = w_valid;
     axi_req.b_ready  = m_b_ready;
-    axi_req.ar       = m_ar;
+    axi_req.ar       = nif_ar;
     axi_req.ar_valid = nif_ar_valid;
     axi_req.r_ready  = nif_r_ready;
   end
@@ -375,6 +382,8 @@ module gx_conv_init
   // Requests of a port that goes into reset are dropped if the initiator has
   // not taken them yet, as it takes nothing while ep_in_reset is high
   if (PortLog == FlitLog) begin : g_flit_width
+    assign nif_aw = ax_t'(m_aw);
+    assign nif_ar = ax_t'(m_ar);
     assign nif_aw_valid = m_aw_valid && !req_drop;
     assign nif_w_valid = m_w_valid && !req_drop;
     assign nif_w_data = m_w.data;
@@ -394,9 +403,36 @@ module gx_conv_init
             last: axi_rsp.r.last
         };
   end else begin : g_convert
-    logic info_ready;
-    logic track_ready;
-    logic unused_w_last;
+    logic           info_ready;
+    logic           track_ready;
+    logic           unused_w_last;
+    ax_t            aw;
+    ax_t            ar;
+    gx_conv_shape_t aw_shape;
+    gx_conv_shape_t ar_shape;
+
+    // Packing, only from a port narrower than the flit
+    assign aw = ax_t'(m_aw);
+    assign ar = ax_t'(m_ar);
+    assign aw_shape = pack_shape(
+        aw.addr[11:0], aw.len, aw.size, aw.burst, PortLog < FlitLog && aw.cache[1], FlitLog
+    );
+    assign ar_shape = pack_shape(
+        ar.addr[11:0], ar.len, ar.size, ar.burst, PortLog < FlitLog && ar.cache[1], FlitLog
+    );
+
+    always_comb begin
+      nif_aw            = aw;
+      nif_aw.addr[11:0] = aw_shape.addr;
+      nif_aw.len        = aw_shape.len;
+      nif_aw.size       = aw_shape.size;
+      nif_aw.burst      = aw_shape.burst;
+      nif_ar            = ar;
+      nif_ar.addr[11:0] = ar_shape.addr;
+      nif_ar.len        = ar_shape.len;
+      nif_ar.size       = ar_shape.size;
+      nif_ar.burst      = ar_shape.burst;
+    end
 
     // AW and AR wait only for room in the converter's own queues
     assign nif_aw_valid = m_aw_valid && info_ready && !req_drop;
@@ -419,10 +455,11 @@ module gx_conv_init
       .flush     (req_drop),
       .info_valid(m_aw_valid && axi_rsp.aw_ready),
       .info_ready(info_ready),
-      .info_addr (axi_req.aw.addr[11:0]),
-      .info_len  (axi_req.aw.len),
-      .info_size (axi_req.aw.size),
-      .info_burst(axi_req.aw.burst),
+      .info_addr (aw.addr[11:0]),
+      .info_len  (aw.len),
+      .info_size (aw.size),
+      .info_burst(aw.burst),
+      .info_pack (aw_shape.pack),
       .in_valid  (m_w_valid),
       .in_ready  (m_w_ready),
       .in_data   (m_w.data),
@@ -448,11 +485,12 @@ module gx_conv_init
       .flush      (!mesh_open),
       .burst_valid(m_ar_valid && axi_rsp.ar_ready),
       .burst_ready(track_ready),
-      .burst_key  (axi_req.ar.id),
-      .burst_addr (axi_req.ar.addr[11:0]),
-      .burst_len  (axi_req.ar.len),
-      .burst_size (axi_req.ar.size),
-      .burst_type (axi_req.ar.burst),
+      .burst_key  (ar.id),
+      .burst_addr (ar.addr[11:0]),
+      .burst_len  (ar.len),
+      .burst_size (ar.size),
+      .burst_type (ar.burst),
+      .burst_pack (ar_shape.pack),
       .in_valid   (axi_rsp.r_valid),
       .in_ready   (nif_r_ready),
       .in_id      (axi_rsp.r.id),

@@ -5,8 +5,9 @@
 // up the head burst of its ID and walks one step. A wider input beat gives the
 // output the chunk of its address, and narrower input beats are gathered into
 // one output beat (per queue when the source interleaves IDs) with the most
-// severe RRESP. A beat of an ID with nothing queued passes unconverted. A
-// flush forgets every queued burst.
+// severe RRESP. A wider input beat of a packed burst is held and gives one
+// output beat per step until its bytes are used up. A beat of an ID with
+// nothing queued passes unconverted. A flush forgets every queued burst.
 module gx_conv_rconv #(
   parameter int unsigned InBytesLog = 5,
   parameter int unsigned OutBytesLog = 3,
@@ -29,6 +30,7 @@ module gx_conv_rconv #(
   input  logic [         7:0] burst_len,
   input  logic [         2:0] burst_size,
   input  logic [         1:0] burst_type,
+  input  logic                burst_pack,
   // input beats
   input  logic                in_valid,
   output logic                in_ready,
@@ -59,6 +61,7 @@ module gx_conv_rconv #(
     logic [1:0]  burst;
     logic [3:0]  wrap_len;
     logic [7:0]  left;
+    logic        pack;
   } info_t;
 
   localparam int unsigned InfoWidth = $bits(info_t);
@@ -69,6 +72,7 @@ module gx_conv_rconv #(
   logic  [SlotWidth-1:0] slot;
   info_t                 cur;
   info_t                 next;
+  logic                  step;
   logic                  take;
   logic                  first_valid;
   logic  [ KeyWidth-1:0] first_key;
@@ -80,7 +84,8 @@ module gx_conv_rconv #(
           size: burst_size,
           burst: burst_type,
           wrap_len: burst_len[3:0],
-          left: burst_len
+          left: burst_len,
+          pack: burst_pack
       };
 
   gx_conv_track #(
@@ -101,7 +106,7 @@ module gx_conv_rconv #(
     .look_hit   (hit),
     .look_slot  (slot),
     .look_info  (cur),
-    .update     (take),
+    .update     (step && hit),
     .pop        (take && in_last),
     .update_info(next),
     .first_valid(first_valid),
@@ -114,6 +119,8 @@ module gx_conv_rconv #(
   logic [ChunkWidth-1:0] chunk;
   logic                  beat_end;
   logic                  burst_end;
+  logic                  wide_end;
+  logic                  in_done;
 
   gx_conv_walk #(
     .NarrowLog(NarrowLog),
@@ -125,17 +132,20 @@ module gx_conv_rconv #(
     .burst    (cur.burst),
     .wrap_len (cur.wrap_len),
     .left     (cur.left),
+    .pack     (cur.pack),
     .chunk    (chunk),
     .beat_end (beat_end),
     .burst_end(burst_end),
     .next_addr(next.addr),
-    .next_left(next.left)
+    .next_left(next.left),
+    .wide_end (wide_end)
   );
 
   assign next.start    = cur.start;
   assign next.size     = cur.size;
   assign next.burst    = cur.burst;
   assign next.wrap_len = cur.wrap_len;
+  assign next.pack     = cur.pack;
 
   // The walk's own burst end is only checked against RLAST
   logic unused_burst_end;
@@ -151,9 +161,11 @@ module gx_conv_rconv #(
   logic [OutWidth-1:0] beat_data;
   logic [         1:0] beat_resp;
 
-  assign in_ready = !out_valid_q || out_ready;
-  assign take     = in_valid && in_ready;
-  assign emit     = take && (beat_end || !hit);
+  // An input beat is taken once its last output step is made
+  assign step     = in_valid && (!out_valid_q || out_ready);
+  assign in_ready = (!out_valid_q || out_ready) && in_done;
+  assign take     = step && in_done;
+  assign emit     = step && (beat_end || !hit);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,7 +182,7 @@ module gx_conv_rconv #(
       out_id_q   <= in_id;
       out_data_q <= beat_data;
       out_resp_q <= beat_resp;
-      out_last_q <= in_last;
+      out_last_q <= in_last && in_done;
     end
   end
 
@@ -184,9 +196,14 @@ module gx_conv_rconv #(
   if (InBytesLog > OutBytesLog) begin : g_select
     logic unused_slot;
     assign unused_slot = ^slot;
+    assign in_done     = wide_end || !hit;
     assign beat_data   = hit ? in_data[chunk*OutWidth+:OutWidth] : in_data[OutWidth-1:0];
     assign beat_resp   = in_resp;
   end else if (InBytesLog < OutBytesLog) begin : g_gather
+    logic unused_wide_end;
+    assign unused_wide_end = wide_end;
+    assign in_done         = 1'b1;
+
     // RRESP codes rank by value (DECERR over SLVERR over EXOKAY over OKAY)
     logic [          NumAcc-1:0][OutWidth/InWidth-1:0][InWidth-1:0] acc_q;
     logic [          NumAcc-1:0][                 1:0]              acc_resp_q;
@@ -229,7 +246,8 @@ module gx_conv_rconv #(
     end
   end else begin : g_pass
     logic unused_slot;
-    assign unused_slot = ^{slot, chunk};
+    assign unused_slot = ^{slot, chunk, wide_end};
+    assign in_done     = 1'b1;
     assign beat_data   = in_data;
     assign beat_resp   = in_resp;
   end
@@ -244,6 +262,15 @@ module gx_conv_rconv #(
 
   out_payload_stable : assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && !out_ready |=> $stable({out_id, out_data, out_resp, out_last}));
+
+  // Only a wider input unpacks
+  if (InBytesLog <= OutBytesLog) begin : g_no_pack
+    pack_only_select : assert property (@(posedge clk) disable iff (!rst_n)
+        !(step && hit && cur.pack));
+  end
+
+  in_held_while_unpacking : assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !in_ready && !flush |=> in_valid || flush);
   // verilog_format: on
 `endif
 

@@ -4,14 +4,16 @@
 // mesh clock and cross to the subordinate's clock through one asynchronous FIFO
 // per channel (wires on a mesh-clock port). A network beat wider than the port
 // is cut into port beats, so AR and AW get the port's AxSIZE and a longer
-// AxLEN, computed without a register. R beats are picked out of or gathered
-// into flit-width beats by the address state of their ID, since the
-// subordinate may interleave IDs. On the port side we finish what was
+// AxLEN, computed without a register. At a 512-bit port a modifiable INCR
+// piece of flit-width beats is packed into port beats. R beats are picked out
+// of or gathered into flit-width beats by the address state of their ID,
+// since the subordinate may interleave IDs. On the port side we finish what was
 // presented when the mesh is reset and drop what the subordinate still owes.
 // Every request taken from the target is tracked per ID on the mesh side, so
 // that a port reset can be answered here with SLVERR for all it left owed.
 module gx_conv_tgt
   import gx_pkg::*;
+  import gx_conv_pkg::*;
 #(
   parameter gx_cfg_t Cfg = GxCfgSmall,
   parameter gx_ep_width_e Width = EpWidth128,
@@ -34,8 +36,8 @@ module gx_conv_tgt
   output logic      b_made
 );
 
-  localparam int unsigned PortLog = 3 + int'(Width);
-  localparam int unsigned PortBits = 64 << Width;
+  localparam int unsigned PortLog = port_bytes_log(Width);
+  localparam int unsigned PortBits = port_bits(Width);
   localparam int unsigned FlitLog = $clog2(Cfg.FlitWidth / 8);
   localparam int unsigned IdWidth = Cfg.AxiIdWidth;
   localparam int unsigned AxWidth = $bits(port_req.aw);
@@ -65,8 +67,9 @@ module gx_conv_tgt
   localparam int unsigned BundleBits = $bits(port_req.w.data);
   localparam int unsigned BundleIdWidth = $bits(port_req.ar.id);
 
-  localparam bit BundlesMatch = FlitBits == Cfg.FlitWidth && BundleBits >= PortBits &&
-      BundleIdWidth == IdWidth;
+  localparam bit BundlesMatch = bundles_match(
+      FlitBits, Cfg.FlitWidth, BundleBits, BundleIdWidth, PortBits, IdWidth
+  );
 
   if (!BundlesMatch) begin : g_bundle_check
     $error("bundle widths do not match the build");
@@ -362,15 +365,13 @@ module gx_conv_tgt
   logic                     nif_r_last;
 
   // Made-up responses of a port reset
-  localparam logic [1:0] RespSlverr = 2'b10;
-
-  logic               rd_room;
-  logic               wr_room;
-  logic               made_r_valid;
-  logic [IdWidth-1:0] made_r_id;
-  logic               made_r_last;
-  logic               made_b_valid;
-  logic [IdWidth-1:0] made_b_id;
+  logic                     rd_room;
+  logic                     wr_room;
+  logic                     made_r_valid;
+  logic [      IdWidth-1:0] made_r_id;
+  logic                     made_r_last;
+  logic                     made_b_valid;
+  logic [      IdWidth-1:0] made_b_id;
 
   always_comb begin
     axi_rsp          = '0;
@@ -428,32 +429,50 @@ module gx_conv_tgt
     logic aw_room;
     logic track_ready;
     logic unused_w_last;
+    logic aw_pack;
 
-    // A network beat wider than the port becomes several port beats
+    // A network beat wider than the port becomes several port beats, and a
+    // packed write piece at a wider port takes port beats. Only an
+    // asynchronous port packs, because its W crossing can collect a packed
+    // burst to send back to back. Reads are never packed here, since the
+    // target takes one flit a cycle and RREADY must stay high.
     typedef type (axi_req.aw) ax_t;
 
-    function automatic ax_t to_port(ax_t ax);
-      ax_t         result;
-      logic [ 2:0] port_size;
-      logic [11:0] beats;
-      logic [11:0] lead;
+    function automatic logic packs(logic modifiable, logic [1:0] burst, logic [2:0] size);
+      return Async && PortLog > FlitLog && modifiable && burst == BurstIncr && size == 3'(FlitLog);
+    endfunction
+
+    // verilator lint_off UNUSEDSIGNAL
+    function automatic ax_t to_port(ax_t ax, logic pack);
+      ax_t                   result;
+      logic           [ 2:0] port_size;
+      logic           [11:0] beats;
+      logic           [11:0] lead;
+      gx_conv_shape_t        shape;
       result    = ax;
       port_size = 3'(PortLog);
       beats     = (12'(ax.len) + 1'b1) << (ax.size - port_size);
       lead      = (ax.addr[11:0] & ((12'd1 << ax.size) - 1'b1)) >> port_size;
-      if (ax.size > port_size && ax.burst != 2'b00) begin
+      shape     = pack_shape(ax.addr[11:0], ax.len, ax.size, ax.burst, pack, PortLog);
+      if (ax.size > port_size && ax.burst != BurstFixed) begin
         result.len  = 8'(beats - lead - 1'b1);
         result.size = port_size;
+      end else if (shape.pack) begin
+        result.len  = shape.len;
+        result.size = shape.size;
       end
       return result;
     endfunction
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign aw_pack       = packs(axi_req.aw.cache[1], axi_req.aw.burst, axi_req.aw.size);
 
     // AW goes out with its W walk queued, which the port never waits for
     assign aw_room       = aw_pushed_q || info_ready;
     assign m_aw_valid    = axi_req.aw_valid && aw_room && wr_room && open;
-    assign m_aw          = to_port(axi_req.aw);
+    assign m_aw          = to_port(axi_req.aw, aw_pack);
     assign m_ar_valid    = axi_req.ar_valid && track_ready && rd_room && open;
-    assign m_ar          = to_port(axi_req.ar);
+    assign m_ar          = to_port(axi_req.ar, 1'b0);
     assign unused_w_last = axi_req.w.last;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -478,6 +497,7 @@ module gx_conv_tgt
       .info_len  (axi_req.aw.len),
       .info_size (axi_req.aw.size),
       .info_burst(axi_req.aw.burst),
+      .info_pack (aw_pack),
       .in_valid  (axi_req.w_valid),
       .in_ready  (nif_w_ready),
       .in_data   (axi_req.w.data),
@@ -508,6 +528,7 @@ module gx_conv_tgt
       .burst_len  (axi_req.ar.len),
       .burst_size (axi_req.ar.size),
       .burst_type (axi_req.ar.burst),
+      .burst_pack (1'b0),
       .in_valid   (m_r_valid),
       .in_ready   (m_r_ready),
       .in_id      (m_r.id),

@@ -5,7 +5,8 @@
 // burst, and gives the next address. A burst beat no wider than the narrow
 // path takes one step, and a wider one takes a step per narrow beat that holds
 // its bytes, starting at its address (the lead below an unaligned address is
-// skipped, as the burst splitter does).
+// skipped, as the burst splitter does). For a packed burst on a wider path,
+// wide_end tells when the step fills or ends its wide beat.
 module gx_conv_walk #(
   parameter int unsigned NarrowLog = 3,
   parameter int unsigned WideLog = 5,
@@ -17,16 +18,20 @@ module gx_conv_walk #(
   input  logic [           1:0] burst,
   input  logic [           3:0] wrap_len,
   input  logic [           7:0] left,
+  input  logic                  pack,
   output logic [ChunkWidth-1:0] chunk,
   output logic                  beat_end,
   output logic                  burst_end,
   output logic [          11:0] next_addr,
-  output logic [           7:0] next_left
+  output logic [           7:0] next_left,
+  output logic                  wide_end
 );
 
   localparam logic [1:0] BurstFixed = 2'b00;
   localparam logic [1:0] BurstWrap = 2'b10;
   localparam logic [11:0] NarrowMask = 12'((1 << NarrowLog) - 1);
+  localparam logic [11:0] WideMask = 12'((1 << WideLog) - 1);
+  localparam logic [12:0] WideBytes = 13'(1 << WideLog);
 
   logic [11:0] size_mask;
   logic [11:0] wrap_mask;
@@ -43,6 +48,14 @@ module gx_conv_walk #(
   assign beat_next = (addr & ~size_mask) + (12'd1 << size);
   assign beat_end  = size <= 3'(NarrowLog) || ((addr | NarrowMask) & size_mask) == size_mask;
   assign burst_end = beat_end && left == '0;
+
+  // A WRAP whose window fits one wide beat wraps inside it, so only its end counts
+  logic at_wide_edge;
+  logic wraps_inside;
+
+  assign at_wide_edge = ((addr | size_mask) & WideMask) == WideMask;
+  assign wraps_inside = burst == BurstWrap && ((13'(wrap_len) + 1'b1) << size) <= WideBytes;
+  assign wide_end     = !pack || burst_end || (at_wide_edge && !wraps_inside);
 
   always_comb begin
     next_left = left;

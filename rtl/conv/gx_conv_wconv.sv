@@ -4,9 +4,11 @@
 // and a beat walker steps through the W beats of the head burst. A beat wider
 // than the output is split into output beats that each take one chunk of it,
 // and a narrower beat is repeated across the output bus with its strobes only
-// on the chunk of its address. Beats are never merged. A flush empties the
-// queue and drops input beats. With InReg set an input beat is taken into a
-// register first, so that its source never sees part of a beat go out untaken.
+// on the chunk of its address. The narrower beats of a packed burst are
+// merged by address into one output beat until it is full or the burst ends.
+// A flush empties the queue, drops input beats and forgets a partly merged
+// beat. With InReg set an input beat is taken into a register first, so that
+// its source never sees part of a beat go out untaken.
 module gx_conv_wconv #(
   parameter int unsigned InBytesLog = 3,
   parameter int unsigned OutBytesLog = 5,
@@ -25,6 +27,7 @@ module gx_conv_wconv #(
   input  logic [           7:0] info_len,
   input  logic [           2:0] info_size,
   input  logic [           1:0] info_burst,
+  input  logic                  info_pack,
   // input beats
   input  logic                  in_valid,
   output logic                  in_ready,
@@ -52,6 +55,7 @@ module gx_conv_wconv #(
     logic [7:0]  len;
     logic [2:0]  size;
     logic [1:0]  burst;
+    logic        pack;
   } info_t;
 
   // Burst queue
@@ -86,7 +90,7 @@ module gx_conv_wconv #(
   end
 
   always_ff @(posedge clk) begin
-    if (push) queue_q[wr_ptr_q] <= '{info_addr, info_len, info_size, info_burst};
+    if (push) queue_q[wr_ptr_q] <= '{info_addr, info_len, info_size, info_burst, info_pack};
   end
 
   // Walker over the head burst
@@ -102,6 +106,8 @@ module gx_conv_wconv #(
   logic [           7:0] next_left;
   logic                  have_burst;
   logic                  step;
+  logic                  wide_end;
+  logic                  out_full;
 
   assign have_burst = count_q != '0;
   assign cur_addr   = active_q ? addr_q : head.addr;
@@ -117,11 +123,13 @@ module gx_conv_wconv #(
     .burst    (head.burst),
     .wrap_len (head.len[3:0]),
     .left     (cur_left),
+    .pack     (head.pack),
     .chunk    (chunk),
     .beat_end (beat_end),
     .burst_end(burst_end),
     .next_addr(next_addr),
-    .next_left(next_left)
+    .next_left(next_left),
+    .wide_end (wide_end)
   );
 
   // Input beat, straight or from a register
@@ -162,10 +170,12 @@ module gx_conv_wconv #(
     assign beat_strb  = in_strb;
   end
 
+  // A beat merged into a packed output beat that is not yet full steps
+  // without an output handshake
   assign dropping  = flush;
-  assign out_valid = beat_valid && have_burst && !dropping;
-  assign step      = out_valid && out_ready;
-  assign beat_take = dropping || (out_ready && have_burst && beat_end);
+  assign out_valid = beat_valid && have_burst && !dropping && out_full;
+  assign step      = beat_valid && have_burst && !dropping && (out_ready || !out_full);
+  assign beat_take = dropping || (step && beat_end);
   assign pop       = step && burst_end;
   assign out_last  = burst_end;
 
@@ -185,17 +195,47 @@ module gx_conv_wconv #(
 
   // Data lanes
   if (InBytesLog > OutBytesLog) begin : g_split
+    logic unused_wide_end;
+    assign unused_wide_end = wide_end;
+    assign out_full = 1'b1;
     assign out_data = beat_data[chunk*OutWidth+:OutWidth];
     assign out_strb = beat_strb[chunk*(OutWidth/8)+:OutWidth/8];
   end else if (InBytesLog < OutBytesLog) begin : g_spread
-    assign out_data = {(OutWidth / InWidth) {beat_data}};
+    logic [  OutWidth-1:0] spread_data;
+    logic [OutWidth/8-1:0] spread_strb;
+    logic [  OutWidth-1:0] merged_q;
+    logic [OutWidth/8-1:0] merged_strb_q;
+
+    assign out_full    = wide_end;
+    assign spread_data = {(OutWidth / InWidth) {beat_data}};
+
     always_comb begin
-      out_strb = '0;
-      out_strb[chunk*(InWidth/8)+:InWidth/8] = beat_strb;
+      spread_strb = '0;
+      spread_strb[chunk*(InWidth/8)+:InWidth/8] = beat_strb;
+    end
+
+    // Bytes merged earlier keep their lanes unless this beat writes them too
+    always_comb begin
+      out_strb = merged_strb_q | spread_strb;
+      for (int lane = 0; lane < OutWidth / 8; lane++) begin
+        out_data[lane*8+:8] = (merged_strb_q[lane] && !spread_strb[lane]) ?
+            merged_q[lane*8+:8] : spread_data[lane*8+:8];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) merged_strb_q <= '0;
+      else if (dropping || (step && out_full)) merged_strb_q <= '0;
+      else if (step) merged_strb_q <= out_strb;
+    end
+
+    always_ff @(posedge clk) begin
+      if (step && !out_full) merged_q <= out_data;
     end
   end else begin : g_pass
     logic unused_chunk;
-    assign unused_chunk = ^chunk;
+    assign unused_chunk = ^{chunk, wide_end};
+    assign out_full     = 1'b1;
     assign out_data     = beat_data;
     assign out_strb     = beat_strb;
   end
@@ -214,6 +254,15 @@ module gx_conv_wconv #(
   out_payload_stable : assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && !out_ready && !flush |=>
       ($stable(out_data) && $stable(out_strb) && $stable(out_last)) || flush);
+
+  // Only a narrower input packs, and the burst queue never pops mid-beat
+  if (InBytesLog >= OutBytesLog) begin : g_no_pack
+    pack_only_spread : assert property (@(posedge clk) disable iff (!rst_n)
+        !(have_burst && head.pack));
+  end
+
+  pop_on_output : assert property (@(posedge clk) disable iff (!rst_n)
+      pop |-> out_valid && out_ready);
   // verilog_format: on
 `endif
 
