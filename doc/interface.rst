@@ -278,11 +278,10 @@ holds more than 16 network beats and never crosses a 4 KB boundary.
 
 At the target port an INCR piece over bytes ``[a, e)`` appears as AxADDR
 ``a``, AxBURST INCR, AxSIZE ``log2(zt)`` and AxLEN ``ceil((e - align(a,
-zt)) / zt) - 1``. The port beat size ``zt`` is ``min(zn, T)``, except that
-a 512-bit target port takes a modifiable INCR piece of flit-width network
-beats (``zn = F``) in 512-bit beats, ``zt = T``. AxCACHE, AxPROT and AxQOS
-are the manager's, AxLOCK is zero, and AxID is described under `Target
-port`_.
+zt)) / zt) - 1``. The port beat size ``zt`` is ``min(zn, T)``, except for
+the packed writes at a wide target port described below, which have ``zt
+= T``. AxCACHE, AxPROT and AxQOS are the manager's, AxLOCK is zero, and
+AxID is described under `Target port`_.
 
 Packing
 ~~~~~~~
@@ -323,12 +322,28 @@ order (wrap order for WRAP). Each manager beat gets the RRESP of the network
 beat that carried its bytes. Packing changes neither the per-ID order nor
 the number of R beats or B responses the manager gets.
 
-At a 512-bit target port the same happens in the other direction for a
-modifiable INCR piece of flit-width beats. Two flits of the large build (or
-four of the small) make one port beat, WSTRB of each flit lands on the
-lanes of its bytes, and each port R beat is split back into the network
-beats it covers, each with that port beat's RRESP. Non-modifiable pieces
-and pieces of narrower network beats keep the network beat size.
+An INCR piece covers whole network beats from its start, so a packed
+burst whose bytes end inside a flit reaches a target port narrower than the
+flit with trailing port beats that carry none of its bytes. They have WSTRB
+zero on writes, and on reads their data is dropped. The same holds for the
+leading bytes of a WRAP packed into one beat at ``W0``.
+
+A target port wider than the flit (512 bits, and 256 bits in the small
+build) takes a modifiable INCR write piece of flit-width network beats
+(``zn = F``) in port beats of ``T`` bytes when the port has its own clock.
+Two flits of the large build (or four of the small, at 512 bits) make one
+port beat, and WSTRB of each flit lands on the lanes of its bytes. Every
+other piece keeps the network beat size at such a port:
+
+* Reads. The target takes one flit of R data a mesh cycle, so a port R beat
+  of two or four flits could not be taken as fast as the subordinate may
+  return it with RREADY held high, and buffering the difference would take
+  as much space as the response staging.
+* Writes at a mesh-clock port. The flits of a piece arrive one a cycle, so
+  a port beat would be ready only every ``T/F`` cycles and WVALID would
+  drop inside the burst. An asynchronous port collects the burst in its W
+  crossing first (see `Port clocks`_).
+* Non-modifiable pieces and pieces of narrower network beats.
 
 Four examples from the large build:
 
@@ -338,9 +353,10 @@ Four examples from the large build:
   data flits, and the target port shows AW 0x1008, AxSIZE 5, AxLEN 4. The
   first flit has WSTRB zero on its lowest eight lanes. Without AxCACHE[1]
   the packet has 16 data flits and the port shows AxSIZE 3, AxLEN 15.
-* The same write to the 512-bit target port of node 12 shows AW 0x1008,
-  AxSIZE 6, AxLEN 2, covering ``[0x1000, 0x10C0)`` with the strobes of the
-  written bytes only.
+* The same write to the 512-bit asynchronous target port of node 12 shows
+  AW 0x1008, AxSIZE 6, AxLEN 2, covering ``[0x1000, 0x10C0)`` with the
+  strobes of the written bytes only. A read of the same bytes shows AR
+  0x1008, AxSIZE 5, AxLEN 4 there.
 * A 512-bit manager writes INCR, AxLEN 15, AxSIZE 6, at 0x1000, to the
   64-bit target port of node 0. The network carries 32 beats of 32 bytes in
   two pieces. The target port shows AW 0x1000, AxSIZE 3, AxLEN 63, then AW
@@ -419,7 +435,9 @@ Request order and priority
 * Every write piece is staged whole before its AW, so once WVALID rises the
   port presents the beats of the burst back to back.
 * RREADY and BREADY are high whenever the port is out of reset. Room for
-  every response is reserved before a request is presented.
+  every response is reserved before a request is presented. The one
+  exception is RREADY at an asynchronous port clocked above the mesh clock
+  (see `Port clocks`_).
 
 Write responses
 ~~~~~~~~~~~~~~~
@@ -642,6 +660,36 @@ requests (to the target) and responses (to the initiator), with the source
 node and kind of that packet. A latency above 65,535 cycles cannot be
 measured.
 
+Port clocks
+-----------
+
+The clock of an asynchronous port may run at any frequency from half to
+twice the mesh clock. Every rule of this specification holds over that
+range, except that RREADY at a target port can drop above the mesh clock.
+Each channel crosses through its own gray-coded FIFO, whose pointers take
+three cycles of the receiving clock to synchronize.
+
+At a target port a W burst of ``L`` port beats starts only when ``min(L,
+ceil(L/2) + 5)`` of its beats have crossed, as the port side counts them.
+The mesh side adds one port beat every mesh cycle (one every ``T/F`` mesh
+cycles for a packed write at a wide port, where ``L`` is at most 9 and the
+whole burst is waited for), and at twice the mesh clock the port sends two
+a mesh cycle. Half of the burst plus five beats therefore covers the other
+half and the synchronizer delay, so the beats go out back to back up to
+WLAST. The W crossing holds 16 network beats of the port width (64 entries
+at a 64-bit port of the large build, 32 at a 128-bit port and 16 at a port
+at least as wide as the flit), which is more than the largest starting
+level. At most 32 writes are outstanding at a subordinate, and the B
+crossing holds 32 entries, so BREADY stays high at any port clock.
+
+The R crossing holds 16 port beats, and the mesh side takes one a mesh
+cycle. At or below the mesh clock it never fills, so RREADY stays high.
+Above it a subordinate that returns R beats back to back gains ``1 - m/p``
+entries a port cycle, for a port clock ``p`` and mesh clock ``m``. RREADY
+then first drops after ``16 / (1 - m/p)`` back-to-back beats (32 at twice
+the mesh clock), and afterwards it is high in at least a share ``m/p`` of
+the port cycles until the stream pauses. No response is lost or reordered.
+
 Resets
 ------
 
@@ -696,7 +744,9 @@ port they may still be in the clock-crossing FIFO), and so are W beats still
 in that FIFO. Every write burst whose AW has reached the initiator is
 completed: missing W beats are filled with zero WSTRB, so every piece reaches
 its target and completes there. Bytes of W beats that had not reached the
-initiator are not written. Reads in flight are performed and their data is
+initiator are not written, and that includes the beats of a packed write
+that were merged into a flit the initiator had not yet taken. Reads in
+flight are performed and their data is
 discarded. Of a read burst that was partly issued when the reset came, the
 pieces not yet issued may or may not still reach the target, and either
 outcome is correct. Responses for the port are discarded until nothing of it is

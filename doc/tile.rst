@@ -187,16 +187,31 @@ With ``Async`` low and ``Width`` equal to the flit width a converter is
 wires only. With ``Async`` low it adds no register on AR or AW whatever the
 width.
 
-``gx_conv_init`` passes AR and AW unchanged, with the manager's AxSIZE and
-AxLEN. On its interface side W and R carry the network beats of the burst
-splitting rules in the interface specification: a manager beat wider than
-the flit becomes several flit-width beats, and WLAST and RLAST mark the last
-network beat of the burst. The initiator works from those beats.
+``gx_conv_init`` passes AR and AW with the manager's fields, except that a
+port narrower than the flit packs a modifiable INCR or WRAP burst as the
+interface specification describes. It then rewrites AxADDR's low bits,
+AxLEN, AxSIZE and AxBURST of the packed burst without a register, merges
+the manager's W beats by address into flit-width beats and unpacks R flits
+back into the manager's beats. On its interface side W and R carry the
+network beats of the burst splitting rules: a manager beat wider than the
+flit becomes several flit-width beats, and WLAST and RLAST mark the last
+network beat of the burst. The initiator works from those beats, so its
+splitting, its reorder buffer reservation and the target's staging all
+count flits as they travel.
 
 ``gx_target`` presents each piece in network beats (AxSIZE of the network
 beat, AxLEN of the piece's network beats minus one). Where the target port
 is at least as wide as the network beat, ``gx_conv_tgt`` passes AR and AW
-unchanged. Where it is narrower, ``gx_conv_tgt`` presents the piece at the
-port in port beats, as the burst splitting rules give it, splitting each W
-beat and joining the R beats back into network beats. It does this without a
-register on AR and AW for a same-clock port.
+unchanged, except that an asynchronous port wider than the flit packs a
+modifiable write piece of flit-width beats into port beats. Where it is
+narrower, ``gx_conv_tgt`` presents the piece at the port in port beats, as
+the burst splitting rules give it, splitting each W beat and joining the R
+beats back into network beats. It does this without a register on AR and
+AW for a same-clock port.
+
+Both converters share ``gx_conv_pkg`` for their width functions and the
+packed form of a burst, and their data paths are built from the same
+parts: ``gx_conv_wconv`` (W beats split, spread or merged by address),
+``gx_conv_rconv`` (R beats picked out, gathered or unpacked per ID),
+``gx_conv_walk`` (one address step of a burst) and ``gx_conv_track`` (per-ID
+queues of burst state).
