@@ -21,6 +21,7 @@ module gx_tgt_inject
   input  gx_head_t                                            head_new,
   input  logic         [   BeatsWidth-1:0]                    head_beats,
   input  logic         [RespSlotWidth-1:0]                    head_slot,
+  input  logic         [TimestampWidth-1:0]                   timestamp,
   // staging RAM read port and slot release
   output logic                                                ram_rd_en,
   output logic         [RespSlotWidth-1:0]                    ram_rd_addr,
@@ -104,6 +105,7 @@ module gx_tgt_inject
       .head_flit  (head_new),
       .head_beats (head_beats),
       .head_slot  (LocalWidth'(32'(head_slot) - Offset)),
+      .timestamp  (timestamp),
       .rd_req     (rd_req[cls]),
       .rd_urgent  (rd_urgent[cls]),
       .rd_slot    (local_slot),

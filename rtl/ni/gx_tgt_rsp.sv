@@ -691,6 +691,7 @@ module gx_tgt_rsp
     .head_new         (head_new),
     .head_beats       (head_beats),
     .head_slot        (build_tracker_q),
+    .timestamp        (timestamp),
     .ram_rd_en        (ram_rd_en),
     .ram_rd_addr      (ram_rd_addr),
     .rd_word          (rd_word),

@@ -23,6 +23,7 @@ module gx_tgt_stream
   input  gx_head_t                        head_flit,
   input  logic         [  BeatsWidth-1:0] head_beats,
   input  logic         [   SlotWidth-1:0] head_slot,
+  input  logic         [TimestampWidth-1:0] timestamp,
   // staging RAM reads, data in the cycle after the grant
   output logic                            rd_req,
   output logic                            rd_urgent,
@@ -127,6 +128,28 @@ module gx_tgt_stream
     end
   end
 
+  // The head is stamped in the cycle it is first presented, which is when its
+  // packet is ready to inject, and keeps that stamp until it is taken
+  logic                      head_shown_q;
+  logic [TimestampWidth-1:0] stamp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_shown_q <= 1'b0;
+      stamp_q      <= '0;
+    end else begin
+      head_shown_q <= head_ready && !inj_ready && data_left_q == '0;
+      if (head_ready && !head_shown_q) stamp_q <= timestamp;
+    end
+  end
+
+  gx_head_t head_out;
+
+  always_comb begin
+    head_out           = head_q;
+    head_out.timestamp = head_shown_q ? stamp_q : timestamp;
+  end
+
   // Presentation
   assign head_ready = head_valid_q && head_started_q &&
       (32'(fifo_count) >= ((head_beats_q > 2) ? 2 : 32'(head_beats_q)));
@@ -156,7 +179,7 @@ module gx_tgt_stream
       inj_valid                  = head_ready;
       inj_ctl.head               = 1'b1;
       inj_ctl.tail               = head_beats_q == '0;
-      inj_payload[HeadWidth-1:0] = head_q;
+      inj_payload[HeadWidth-1:0] = head_out;
     end
     inj_ctl.valid = inj_valid;
   end
