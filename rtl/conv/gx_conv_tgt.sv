@@ -152,10 +152,16 @@ module gx_conv_tgt
   logic                   u_b_ready;
 
   // Requests for a port that is in reset are taken and dropped, and the
-  // answer block below makes up their responses
-  assign m_aw_ready  = aw_sink_ready || !open;
-  assign m_w_ready   = w_sink_ready || !open;
-  assign m_ar_ready  = ar_sink_ready || !open;
+  // answer block below makes up their responses. Once the port is back, new
+  // AR and AW wait until the answers are done, because answering them too
+  // could keep the answers going as long as requests keep coming. W beats are
+  // dropped only for a W burst already owed, since the target may present the
+  // W of an AW that is still waiting.
+  logic                   w_drop;
+
+  assign m_aw_ready  = (aw_sink_ready && open) || !mesh_open;
+  assign m_w_ready   = (w_sink_ready && open) || w_drop;
+  assign m_ar_ready  = (ar_sink_ready && open) || !mesh_open;
   assign ep_in_reset = !open;
 
   if (Async) begin : g_async
@@ -480,8 +486,8 @@ module gx_conv_tgt
       else aw_pushed_q <= m_aw_valid && !m_aw_ready;
     end
 
-    assign nif_aw_ready = wr_room && ((m_aw_ready && aw_room) || !open);
-    assign nif_ar_ready = rd_room && ((m_ar_ready && track_ready) || !open);
+    assign nif_aw_ready = wr_room && ((m_aw_ready && aw_room) || !mesh_open);
+    assign nif_ar_ready = rd_room && ((m_ar_ready && track_ready) || !mesh_open);
 
     gx_conv_wconv #(
       .InBytesLog (FlitLog),
@@ -490,7 +496,7 @@ module gx_conv_tgt
     ) u_wconv (
       .clk       (clk),
       .rst_n     (rst_n),
-      .flush     (!open),
+      .flush     (w_drop),
       .info_valid(m_aw_valid && !aw_pushed_q),
       .info_ready(info_ready),
       .info_addr (axi_req.aw.addr[11:0]),
@@ -595,6 +601,8 @@ module gx_conv_tgt
     if (!rst_n) w_owed_q <= '0;
     else w_owed_q <= w_owed_q + 8'(wr_push) - 8'(axi_req.w_valid && nif_w_ready && axi_req.w.last);
   end
+
+  assign w_drop = !open && w_owed_q != '0;
 
   // Reads by ID, with the beats left in the head burst
   assign rd_look_id = axi_rsp.r.id;
