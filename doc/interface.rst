@@ -685,10 +685,15 @@ crossing holds 32 entries, so BREADY stays high at any port clock.
 The R crossing holds 16 port beats, and the mesh side takes one a mesh
 cycle. At or below the mesh clock it never fills, so RREADY stays high.
 Above it a subordinate that returns R beats back to back gains ``1 - m/p``
-entries a port cycle, for a port clock ``p`` and mesh clock ``m``. RREADY
-then first drops after ``16 / (1 - m/p)`` back-to-back beats (32 at twice
-the mesh clock), and afterwards it is high in at least a share ``m/p`` of
-the port cycles until the stream pauses. No response is lost or reordered.
+entries a port cycle, for a port clock ``p`` and mesh clock ``m``. The mesh
+side starts taking beats about four mesh cycles after the first one is
+written, and the port side sees an entry freed three port cycles late, so
+the crossing looks full after ``k = (16 - d*m/p) / (1 - m/p)`` back-to-back
+beats, with ``d = 4*p/m + 3`` port cycles of delay. RREADY can first drop
+there, which is after about 21 beats at twice the mesh clock and about 53
+at 1.22 times it, and afterwards it is high in at least a share ``m/p`` of
+the port cycles until the stream pauses. No response is lost or
+reordered.
 
 Resets
 ------
