@@ -194,6 +194,12 @@ package gx_tb_pkg;
   int stray_b[MaxNodes];
   int stray_r[MaxNodes];
 
+  // Subordinate limits that the latency bound assumes, -1 where a node has none
+  int ready_limit[MaxNodes];
+  int read_time_limit[MaxNodes];
+  int write_time_limit[MaxNodes];
+  bit crit_first;
+
   // Address pages: every page the region table names, and a few that it leaves unmapped
   longint mapped_pages[MaxNodes][$];
   longint unmapped_pages[$];
@@ -228,6 +234,7 @@ package gx_tb_pkg;
     interleave_pct = 30;
     error_pct = 0;
     exokay_pct = 0;
+    crit_first = 0;
     quiet = 0;
     mesh_cycle = 0;
     progress_cycle = 0;
@@ -251,6 +258,9 @@ package gx_tb_pkg;
       force_resp[node] = -1;
       stray_b[node] = -1;
       stray_r[node] = -1;
+      ready_limit[node] = -1;
+      read_time_limit[node] = -1;
+      write_time_limit[node] = -1;
       ar_handshake_cycle[node] = 0;
       ar_present_cycle[node] = 0;
       ar_present_count[node] = 0;

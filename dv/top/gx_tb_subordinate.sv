@@ -25,6 +25,7 @@ module gx_tb_subordinate
     bit     exokay;  // this job may answer EXOKAY, and then never an error
     int     resets;  // mesh resets before its AW was presented
     longint ready_cycle;
+    longint limit_cycle;  // AR or WLAST handshake, for the stated limits
   } job_t;
 
   longint cycle;
@@ -55,6 +56,11 @@ module gx_tb_subordinate
   int     b_resp;
   bit     stray_busy;
 
+  // Cycles that each request channel has held READY low under VALID
+  int     ar_low;
+  int     aw_low;
+  int     w_low;
+
   function automatic void clear_state();
     ar_seen = 0;
     aw_seen = 0;
@@ -68,6 +74,9 @@ module gx_tb_subordinate
     r_current = -1;
     b_busy = 0;
     stray_busy = 0;
+    ar_low = 0;
+    aw_low = 0;
+    w_low = 0;
     rsp <= '0;
   endfunction
 
@@ -110,14 +119,14 @@ module gx_tb_subordinate
       end
       writes[next_slot] = '{piece: piece, id: int'(ax.id), len: int'(ax.len), accepted: 0,
                             w_done: 0, beat: 0, started: 0, exokay: percent(exokay_pct),
-                            resets: mesh_resets, ready_cycle: 0};
+                            resets: mesh_resets, ready_cycle: 0, limit_cycle: 0};
       aw_slot = next_slot;
       w_order.push_back(next_slot);
       aw_seen = 1;
     end else begin
       reads[next_slot] = '{piece: piece, id: int'(ax.id), len: int'(ax.len), accepted: 0,
                            w_done: 0, beat: 0, started: 0, exokay: percent(4 * exokay_pct),
-                           resets: mesh_resets, ready_cycle: 0};
+                           resets: mesh_resets, ready_cycle: 0, limit_cycle: 0};
       ar_piece = next_slot;
       ar_seen = 1;
       ar_present_cycle[Node] = cycle;
@@ -157,6 +166,7 @@ module gx_tb_subordinate
       w_mid_burst = !req.w.last;
       if (req.w.last) begin
         writes[slot].w_done = 1;
+        writes[slot].limit_cycle = cycle;
         writes[slot].ready_cycle = cycle + longint'(latency());
         void'(w_order.pop_front());
       end
@@ -171,6 +181,7 @@ module gx_tb_subordinate
     if (req.ar_valid && rsp.ar_ready) begin
       reads[ar_piece].accepted = 1;
       reads[ar_piece].ready_cycle = cycle + longint'(latency());
+      reads[ar_piece].limit_cycle = cycle;
       read_order[reads[ar_piece].id].push_back(ar_piece);
       ar_seen = 0;
       progress_cycle = mesh_cycle;
@@ -185,6 +196,7 @@ module gx_tb_subordinate
         model_check(result, $sformatf("target %0d R", Node));
         reads[r_slot].beat++;
         if (rsp.r.last) begin
+          check_time("read", reads[r_slot].id, cycle - reads[r_slot].limit_cycle, read_time_limit[Node]);
           void'(read_order[reads[r_slot].id].pop_front());
           reads.delete(r_slot);
           r_current = -1;
@@ -206,11 +218,46 @@ module gx_tb_subordinate
       progress_cycle = mesh_cycle;
     end
 
+    count_low(req.ar_valid, rsp.ar_ready, ar_low, "AR");
+    count_low(req.aw_valid, rsp.aw_ready, aw_low, "AW");
+    count_low(req.w_valid, rsp.w_ready, w_low, "W");
+
     // A registered READY may rise one edge after the port leaves reset
     if (edges_since_reset > 3 && (!req.r_ready || !req.b_ready)) begin
       late_fail("RREADY BREADY", $sformatf("target %0d: RREADY %0b BREADY %0b at edge %0d after reset",
                                            Node, req.r_ready, req.b_ready, edges_since_reset));
     end
+  endfunction
+
+  function automatic void count_low(logic valid, logic ready, inout int low, input string channel);
+    low = valid && !ready ? low + 1 : 0;
+    if (ready_limit[Node] >= 0 && low > ready_limit[Node]) begin
+      late_fail("subordinate limit", $sformatf("target %0d: %sREADY low for %0d cycles under VALID, the stated limit is %0d",
+                                               Node, channel, low, ready_limit[Node]));
+    end
+  endfunction
+
+  // Critical jobs only, whose port IDs are the upper half
+  function automatic void check_time(string kind, int id, longint taken, int limit);
+    if (limit < 0 || id < IdShare) return;
+    if (taken > longint'(limit)) begin
+      late_fail("subordinate limit", $sformatf("target %0d: critical %s id %0d took %0d cycles, the stated limit is %0d",
+                                               Node, kind, id, taken, limit));
+    end
+  endfunction
+
+  // Under crit_first a critical job goes ahead of every bulk one
+  function automatic void keep_critical(bit write, ref int slots[$]);
+    int critical[$];
+    if (!crit_first) return;
+    foreach (slots[i]) begin
+      if ((write ? writes[slots[i]].id : reads[slots[i]].id) >= IdShare) critical.push_back(slots[i]);
+    end
+    if (critical.size() != 0) slots = critical;
+  endfunction
+
+  function automatic bit at_limit(int low);
+    return ready_limit[Node] >= 0 && low >= ready_limit[Node];
   endfunction
 
   // Front jobs of every ID that may respond now
@@ -253,10 +300,16 @@ module gx_tb_subordinate
     end
     // Stay in the current burst unless interleaving is drawn
     slot = -1;
+    if (crit_first && (r_current < 0 || reads[r_current].id < IdShare)) begin
+      ready_reads(slots);
+      keep_critical(0, slots);
+      if (slots.size() != 0 && reads[slots[0]].id >= IdShare) r_current = slots[0];
+    end
     if (r_current >= 0 && !percent(interleave_pct)) begin
       slot = r_current;
     end else begin
       ready_reads(slots);
+      keep_critical(0, slots);
       if (slots.size() == 0) return;
       slot = slots[$urandom_range(slots.size() - 1)];
     end
@@ -296,8 +349,10 @@ module gx_tb_subordinate
       return;
     end
     ready_writes(slots);
+    keep_critical(1, slots);
     if (slots.size() == 0) return;
     slot = slots[$urandom_range(slots.size() - 1)];
+    check_time("write", writes[slot].id, cycle + 1 - writes[slot].limit_cycle, write_time_limit[Node]);
     b_resp = pick_resp(gx_model_tgt_beat_addr(writes[slot].piece, 0), writes[slot].exokay);
     model_check(gx_model_tgt_commit(writes[slot].piece, b_resp), $sformatf("target %0d commit",
                                                                            Node));
@@ -310,9 +365,9 @@ module gx_tb_subordinate
   endfunction
 
   function automatic void drive();
-    rsp.ar_ready <= !ready_hold[Node] && percent(ar_ready_pct);
-    rsp.aw_ready <= !ready_hold[Node] && percent(aw_ready_pct);
-    rsp.w_ready <= !ready_hold[Node] && percent(w_ready_pct);
+    rsp.ar_ready <= !ready_hold[Node] && (percent(ar_ready_pct) || at_limit(ar_low));
+    rsp.aw_ready <= !ready_hold[Node] && (percent(aw_ready_pct) || at_limit(aw_low));
+    rsp.w_ready <= !ready_hold[Node] && (percent(w_ready_pct) || at_limit(w_low));
     if (!rsp.r_valid || req.r_ready) rsp.r_valid <= 1'b0;
     if (!rsp.b_valid || req.b_ready) rsp.b_valid <= 1'b0;
     drive_r();
