@@ -1729,3 +1729,6 @@ void gx_model_collect(void) {
     piece->beat_seen = NULL;
   }
 }
+
+// The critical latency bound shares this file's DPI build
+#include "gx_bound.c"

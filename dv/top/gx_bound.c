@@ -1,0 +1,359 @@
+// Worst-case network latency of critical packet bound_flows, computed as the architecture document's
+// section "Latency bound" derives it, and the margins that the testbench measured against it
+
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "gx_bound.h"
+
+#define BOUND_NODES 16
+#define BOUND_FLOWS 64
+#define BOUND_PACKET_FLOWS (2 * BOUND_FLOWS)
+#define BOUND_LINKS (BOUND_NODES * BOUND_NODES + 2 * BOUND_NODES)
+#define BOUND_LIMIT 65535
+#define BOUND_ROUNDS 10000
+#define STAGING_CRIT_SLOTS 16
+#define BULK_BURST_BEATS 16
+
+typedef struct {
+  int initiator;
+  int target;
+  int write;
+  int beats_min;
+  int beats_max;
+} bound_flow_t;
+
+typedef struct {
+  int declared;
+  int port_bits;
+  int ar_wait;
+  int aw_wait;
+  int w_wait;
+  int read_time;
+  int write_time;
+} bound_target_t;
+
+static int bound_mesh_x;
+static int bound_mesh_y;
+static int bound_flit_bits;
+static int bound_link_stages;
+static int bound_ret_id_share;
+static double bound_rho[BOUND_NODES];
+static int bound_sigma[BOUND_NODES];
+static bound_target_t bound_targets[BOUND_NODES];
+static bound_flow_t bound_flows[BOUND_FLOWS];
+static int bound_num_flows;
+static int bound_solved;
+static char bound_message[512];
+static char bound_text[256];
+
+// Per packet flow: 2 * flow for the request, 2 * flow + 1 for its response
+static int64_t bound[BOUND_PACKET_FLOWS];
+static int64_t bound_packets[BOUND_PACKET_FLOWS];
+static int64_t bound_worst_latency[BOUND_PACKET_FLOWS];
+static int64_t bound_worst_margin[BOUND_PACKET_FLOWS];
+static int bound_component[BOUND_PACKET_FLOWS];
+
+// Per target and initiator, from the last round of the solver
+static double bound_read_queue_time[BOUND_NODES];
+static double bound_write_stall[BOUND_NODES];
+static double bound_delta[BOUND_NODES];
+static int bound_reads_alive[BOUND_NODES];
+
+static const char *bound_packet_names[4] = {"read request", "write request", "read response", "write response"};
+
+void gx_bound_init(int x, int y, int flits, int stages) {
+  bound_mesh_x = x;
+  bound_mesh_y = y;
+  bound_flit_bits = flits;
+  bound_link_stages = stages;
+  bound_ret_id_share = x * y;
+  bound_num_flows = 0;
+  bound_solved = 0;
+  bound_message[0] = 0;
+  memset(bound_targets, 0, sizeof(bound_targets));
+  for (int node = 0; node < BOUND_NODES; node++) {
+    bound_rho[node] = 0;
+    bound_sigma[node] = 18;
+  }
+}
+
+// Register fields as written, clamped as the interface document states
+void gx_bound_set_regulator(int node, int rate, int depth) {
+  bound_rho[node] = (rate > 1024 ? 1024 : rate) / 1024.0;
+  bound_sigma[node] = depth < 18 ? 18 : depth;
+  bound_solved = 0;
+}
+
+void gx_bound_set_target(int node, int port_bits, int ar_wait, int aw_wait, int w_wait, int read_time,
+                         int write_time) {
+  bound_target_t *target = &bound_targets[node];
+  target->declared = 1;
+  target->port_bits = port_bits;
+  target->ar_wait = ar_wait;
+  target->aw_wait = aw_wait;
+  target->w_wait = w_wait;
+  target->read_time = read_time;
+  target->write_time = write_time;
+  bound_solved = 0;
+}
+
+int gx_bound_add_flow(int initiator, int target, int write, int beats_min, int beats_max) {
+  if (bound_num_flows == BOUND_FLOWS) return -1;
+  bound_flows[bound_num_flows] = (bound_flow_t){initiator, target, write, beats_min, beats_max};
+  bound_packets[2 * bound_num_flows] = bound_packets[2 * bound_num_flows + 1] = 0;
+  bound_worst_latency[2 * bound_num_flows] = bound_worst_latency[2 * bound_num_flows + 1] = 0;
+  bound_solved = 0;
+  return bound_num_flows++;
+}
+
+const char *gx_bound_message(void) { return bound_message; }
+
+static int bound_hops(int a, int b) { return abs(a % bound_mesh_x - b % bound_mesh_x) + abs(a / bound_mesh_x - b / bound_mesh_x); }
+
+static int bound_source_of(int packet) {
+  const bound_flow_t *flow = &bound_flows[packet / 2];
+  return packet % 2 ? flow->target : flow->initiator;
+}
+
+static int bound_destination_of(int packet) {
+  const bound_flow_t *flow = &bound_flows[packet / 2];
+  return packet % 2 ? flow->initiator : flow->target;
+}
+
+static int bound_flits_of(int packet) {
+  const bound_flow_t *flow = &bound_flows[packet / 2];
+  int data = packet % 2 ? !flow->write : flow->write;
+  return 1 + (data ? flow->beats_max : 0);
+}
+
+// Links of the XY route: the injection link, the mesh links and the ejection link
+static int bound_route_links(int packet, int *links) {
+  int node = bound_source_of(packet);
+  int destination = bound_destination_of(packet);
+  int count = 0;
+  links[count++] = BOUND_NODES * BOUND_NODES + node;
+  while (node != destination) {
+    int next;
+    if (node % bound_mesh_x != destination % bound_mesh_x) {
+      next = node % bound_mesh_x < destination % bound_mesh_x ? node + 1 : node - 1;
+    } else {
+      next = node / bound_mesh_x < destination / bound_mesh_x ? node + bound_mesh_x : node - bound_mesh_x;
+    }
+    links[count++] = node * BOUND_NODES + next;
+    node = next;
+  }
+  links[count++] = BOUND_NODES * BOUND_NODES + BOUND_NODES + destination;
+  return count;
+}
+
+static int bound_find(int packet) {
+  while (bound_component[packet] != packet) packet = bound_component[packet] = bound_component[bound_component[packet]];
+  return packet;
+}
+
+// Packet bound_flows that share a link, followed transitively, form one bound_component
+static void bound_build_components(void) {
+  int owner[BOUND_LINKS];
+  int links[2 * BOUND_NODES + 2];
+  for (int link = 0; link < BOUND_LINKS; link++) owner[link] = -1;
+  for (int packet = 0; packet < 2 * bound_num_flows; packet++) bound_component[packet] = packet;
+  for (int packet = 0; packet < 2 * bound_num_flows; packet++) {
+    int count = bound_route_links(packet, links);
+    for (int index = 0; index < count; index++) {
+      int link = links[index];
+      if (owner[link] < 0) owner[link] = packet;
+      else bound_component[bound_find(packet)] = bound_find(owner[link]);
+    }
+  }
+}
+
+static int bound_port_beats(int node) {
+  int ratio = bound_flit_bits / bound_targets[node].port_bits;
+  return ratio < 1 ? 1 : ratio;
+}
+
+// S_w: one bulk W burst and the critical write's own beats, each beat with its WREADY stall
+static double bound_write_stall_of(int node) {
+  const bound_target_t *target = &bound_targets[node];
+  int beats = 0;
+  for (int f = 0; f < bound_num_flows; f++) {
+    if (bound_flows[f].write && bound_flows[f].target == node && bound_flows[f].beats_max > beats) beats = bound_flows[f].beats_max;
+  }
+  if (beats == 0) return 0;
+  return 2.0 * (target->aw_wait + 1) + (double)(BULK_BURST_BEATS + beats) * bound_port_beats(node) * (target->w_wait + 1) + 4;
+}
+
+static int64_t bound_zero_load(int packet) { return 2 * bound_hops(bound_source_of(packet), bound_destination_of(packet)) + bound_flits_of(packet) + 1; }
+
+int gx_bound_solve(void) {
+  double next[BOUND_PACKET_FLOWS];
+  int changed = 1;
+  int round;
+  int credit_hold = 2 + 2 * bound_link_stages;
+  int credit_loop = 4 + 2 * bound_link_stages;
+
+  bound_solved = 0;
+  for (int f = 0; f < bound_num_flows; f++) {
+    const bound_flow_t *flow = &bound_flows[f];
+    if (!bound_targets[flow->target].declared) {
+      snprintf(bound_message, sizeof(bound_message), "flow %d: target %d has no stated figures", f, flow->target);
+      return -1;
+    }
+    if (bound_rho[flow->initiator] <= 0) {
+      snprintf(bound_message, sizeof(bound_message), "flow %d: initiator %d has a zero rate", f, flow->initiator);
+      return -1;
+    }
+    if (flow->beats_min < 1 || flow->beats_max < flow->beats_min || flow->beats_max > 16) {
+      snprintf(bound_message, sizeof(bound_message), "flow %d: beats %d to %d", f, flow->beats_min, flow->beats_max);
+      return -1;
+    }
+  }
+  bound_build_components();
+  for (int node = 0; node < BOUND_NODES; node++) {
+    bound_delta[node] = 0;
+    bound_write_stall[node] = bound_targets[node].declared ? bound_write_stall_of(node) : 0;
+  }
+  for (int packet = 0; packet < 2 * bound_num_flows; packet++) {
+    int64_t h = bound_hops(bound_source_of(packet), bound_destination_of(packet));
+    bound[packet] = bound_zero_load(packet) + h + 2;
+  }
+
+  for (round = 0; changed && round < BOUND_ROUNDS; round++) {
+    // Target terms: critical reads alive and their wait between ejection and RLAST
+    for (int node = 0; node < BOUND_NODES; node++) {
+      const bound_target_t *target = &bound_targets[node];
+      int alive = 0;
+      int beats = 0;
+      int64_t response = 0;
+      for (int i = 0; i < BOUND_NODES; i++) {
+        int charge = 0;
+        for (int f = 0; f < bound_num_flows; f++) {
+          const bound_flow_t *flow = &bound_flows[f];
+          if (flow->write || flow->target != node || flow->initiator != i) continue;
+          if (charge == 0 || flow->beats_min + 2 < charge) charge = flow->beats_min + 2;
+          if (flow->beats_max > beats) beats = flow->beats_max;
+          if (bound[2 * f + 1] > response) response = bound[2 * f + 1];
+        }
+        if (charge) alive += (int)ceil((bound_sigma[i] + bound_rho[i] * bound_delta[i]) / charge);
+      }
+      bound_reads_alive[node] = alive;
+      bound_read_queue_time[node] = 0;
+      if (alive) {
+        bound_read_queue_time[node] = (double)(alive + 1) * (target->ar_wait + 1) +
+                                (ceil((double)beats * alive / STAGING_CRIT_SLOTS) - 1) * (target->read_time + 4 + response);
+      }
+    }
+
+    // Longest time from a charge to the ejection of its response tail, per initiator
+    for (int node = 0; node < BOUND_NODES; node++) bound_delta[node] = 0;
+    for (int f = 0; f < bound_num_flows; f++) {
+      const bound_flow_t *flow = &bound_flows[f];
+      const bound_target_t *target = &bound_targets[flow->target];
+      double time = (double)bound[2 * f] + bound[2 * f + 1] + 4;
+      time += flow->write ? bound_write_stall[flow->target] + target->write_time
+                          : bound_read_queue_time[flow->target] + target->read_time;
+      if (time > bound_delta[flow->initiator]) bound_delta[flow->initiator] = time;
+    }
+
+    // Every packet flow against the initiators of its bound_component
+    changed = 0;
+    for (int packet = 0; packet < 2 * bound_num_flows; packet++) {
+      double load = 0;
+      double rate = 0;
+      int root = bound_find(packet);
+      for (int i = 0; i < BOUND_NODES; i++) {
+        double weight = 0;
+        for (int other = 0; other < 2 * bound_num_flows; other++) {
+          const bound_flow_t *flow = &bound_flows[other / 2];
+          int links;
+          double stall;
+          double cost;
+          if (flow->initiator != i || bound_find(other) != root) continue;
+          links = bound_hops(flow->initiator, flow->target) + 2;
+          stall = flow->write ? bound_write_stall[flow->target] : 0;
+          cost = credit_hold + (2.0 * credit_loop * links + stall) / (flow->beats_min + 2);
+          if (cost > weight) weight = cost;
+        }
+        if (weight == 0) continue;
+        load += weight * (bound_sigma[i] + bound_rho[i] * bound_delta[i]);
+        rate += weight * bound_rho[i];
+      }
+      if (rate >= 1) {
+        snprintf(bound_message, sizeof(bound_message), "%s flow %d: weighted critical rate %.3f reaches 1, no bound",
+                 bound_packet_names[2 * (packet % 2) + bound_flows[packet / 2].write], packet / 2, rate);
+        return -1;
+      }
+      next[packet] = ceil(((double)bound_zero_load(packet) + bound_hops(bound_source_of(packet), bound_destination_of(packet)) + 2 + load) / (1 - rate));
+      if (next[packet] > BOUND_LIMIT) {
+        snprintf(bound_message, sizeof(bound_message), "%s flow %d: bound passes %d cycles",
+                 bound_packet_names[2 * (packet % 2) + bound_flows[packet / 2].write], packet / 2, BOUND_LIMIT);
+        return -1;
+      }
+    }
+    for (int packet = 0; packet < 2 * bound_num_flows; packet++) {
+      if ((int64_t)next[packet] != bound[packet]) changed = 1;
+      if ((int64_t)next[packet] > bound[packet]) bound[packet] = (int64_t)next[packet];
+    }
+  }
+  if (changed) {
+    snprintf(bound_message, sizeof(bound_message), "no fixed point after %d rounds", round);
+    return -1;
+  }
+
+  // Conditions of the method
+  for (int node = 0; node < BOUND_NODES; node++) {
+    if (bound_reads_alive[node] > bound_ret_id_share) {
+      snprintf(bound_message, sizeof(bound_message), "target %d: up to %d critical reads alive, above the %d entries of its queue",
+               node, bound_reads_alive[node], bound_ret_id_share);
+      return -1;
+    }
+  }
+  for (int packet = 0; packet < 2 * bound_num_flows; packet++) bound_worst_margin[packet] = bound[packet];
+  snprintf(bound_message, sizeof(bound_message), "%d bound_flows settled after %d rounds", bound_num_flows, round);
+  bound_solved = 1;
+  return 0;
+}
+
+static int bound_packet_flow(int source, int destination, int msg) {
+  int response = msg >= 2;
+  int write = msg == 1 || msg == 3;
+  int initiator = response ? destination : source;
+  int target = response ? source : destination;
+  for (int f = 0; f < bound_num_flows; f++) {
+    if (bound_flows[f].initiator == initiator && bound_flows[f].target == target && bound_flows[f].write == write) return 2 * f + response;
+  }
+  return -1;
+}
+
+int gx_bound_of(int source, int destination, int msg) {
+  int packet = bound_packet_flow(source, destination, msg);
+  if (!bound_solved || packet < 0) return -1;
+  return (int)bound[packet];
+}
+
+// The margin of this packet, negative when it is over the bound; INT32_MIN for an unknown flow
+int gx_bound_record(int source, int destination, int msg, int latency) {
+  int packet = bound_packet_flow(source, destination, msg);
+  int64_t margin;
+  if (!bound_solved || packet < 0) return INT32_MIN;
+  margin = bound[packet] - latency;
+  bound_packets[packet]++;
+  if (latency > bound_worst_latency[packet]) bound_worst_latency[packet] = latency;
+  if (margin < bound_worst_margin[packet]) bound_worst_margin[packet] = margin;
+  return (int)margin;
+}
+
+int gx_bound_flows(void) { return 2 * bound_num_flows; }
+
+const char *gx_bound_flow_text(int packet) {
+  const bound_flow_t *flow = &bound_flows[packet / 2];
+  snprintf(bound_text, sizeof(bound_text), "%-14s %2d -> %2d: %7lld bound_packets, bound %5lld, worst %5lld, margin %5lld",
+           bound_packet_names[2 * (packet % 2) + flow->write], bound_source_of(packet), bound_destination_of(packet),
+           (long long)bound_packets[packet], (long long)bound[packet], (long long)bound_worst_latency[packet],
+           (long long)bound_worst_margin[packet]);
+  return bound_text;
+}

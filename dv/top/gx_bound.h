@@ -1,0 +1,24 @@
+// DPI entry points of the critical latency bound
+#ifndef GX_BOUND_H
+#define GX_BOUND_H
+
+#include <stdint.h>
+
+// Inputs
+void gx_bound_init(int x, int y, int flit_bits, int link_stages);
+void gx_bound_set_regulator(int node, int rate, int depth);
+void gx_bound_set_target(int node, int port_bits, int ar_wait, int aw_wait, int w_wait, int read_time,
+                         int write_time);
+int gx_bound_add_flow(int initiator, int target, int write, int beats_min, int beats_max);
+
+// Bound per packet flow, msg as in the head (0 read request .. 3 write response)
+int gx_bound_solve(void);
+const char *gx_bound_message(void);
+int gx_bound_of(int source, int destination, int msg);
+
+// Measured packets and the report
+int gx_bound_record(int source, int destination, int msg, int latency);
+int gx_bound_flows(void);
+const char *gx_bound_flow_text(int flow);
+
+#endif
