@@ -1,3 +1,4 @@
++incdir+dv/top
 -f rtl/gx_noc.f
 -f dv/models/models.f
 dv/top/gx_tb_pkg.sv

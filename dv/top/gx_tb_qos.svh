@@ -1,0 +1,613 @@
+// Critical class tests: latency bound, preemption, regulator settings and latency capture
+
+  import "DPI-C" function void gx_bound_init(input int x, input int y, input int flit_bits,
+                                             input int link_stages);
+  import "DPI-C" function void gx_bound_set_regulator(input int node, input int rate,
+                                                      input int depth);
+  import "DPI-C" function void gx_bound_set_target(input int node, input int port_bits,
+                                                   input int ar_wait, input int aw_wait,
+                                                   input int w_wait, input int read_time,
+                                                   input int write_time);
+  import "DPI-C" function int gx_bound_add_flow(input int initiator, input int target,
+                                                input int write, input int beats_min,
+                                                input int beats_max);
+  import "DPI-C" function int gx_bound_solve();
+  import "DPI-C" function string gx_bound_message();
+  import "DPI-C" function int gx_bound_of(input int source, input int destination, input int msg);
+  import "DPI-C" function int gx_bound_record(input int source, input int destination,
+                                              input int msg, input int latency);
+  import "DPI-C" function int gx_bound_flows();
+  import "DPI-C" function string gx_bound_flow_text(input int flow);
+
+  localparam int QosClasses = 2;  // 0 critical, 1 bulk, as LAT_CRIT and LAT_BULK
+
+  typedef struct {
+    bit open;
+    int source;
+    int msg;
+    bit crit;
+    int timestamp;
+    int flits;
+  } qos_packet_t;
+
+  typedef struct {
+    longint cycle;
+    int     latency;
+    int     source;
+    bit     response;
+  } qos_event_t;
+
+  // Packets at the mesh's local ports, in the testbench's own cycle count
+  bit          qos_running;
+  longint      qos_cycle;
+  int          qos_offset;
+  bit          qos_calibrating;
+  int          qos_calibrated;
+  qos_packet_t qos_open[gx_tb_pkg::MaxNodes][NumVcs];
+  longint      qos_packets;
+  longint      qos_crit_packets;
+  bit          qos_check_bound;
+  int          qos_zero_load_check;
+  int          qos_over_bound;
+
+  // Expected capture registers per node and class
+  int          lat_worst[gx_tb_pkg::MaxNodes][QosClasses];
+  int          lat_source[gx_tb_pkg::MaxNodes][QosClasses];
+  bit          lat_response[gx_tb_pkg::MaxNodes][QosClasses];
+  bit          lat_valid[gx_tb_pkg::MaxNodes][QosClasses];
+  bit          lat_logging[gx_tb_pkg::MaxNodes];
+  qos_event_t  lat_events[gx_tb_pkg::MaxNodes][QosClasses][$];
+  int          lat_compares;
+  int          lat_clears;
+
+  // Critical flits sent between two data flits of one bulk packet, on a mesh link and on the
+  // injection link
+  bit          bulk_middle[gx_tb_pkg::MaxNodes][NumPorts + 1][2];
+  bit          crit_between[gx_tb_pkg::MaxNodes][NumPorts + 1][2];
+  int          preempt_mesh;
+  int          preempt_inject;
+
+  function automatic int node_of(int x, int y);
+    return y * Cfg.MeshX + x;
+  endfunction
+
+  function automatic void lat_reset();
+    for (int node = 0; node < gx_tb_pkg::MaxNodes; node++) begin
+      for (int cls = 0; cls < QosClasses; cls++) begin
+        lat_worst[node][cls] = 0;
+        lat_source[node][cls] = 0;
+        lat_response[node][cls] = 0;
+        lat_valid[node][cls] = 0;
+        lat_events[node][cls].delete();
+      end
+      lat_logging[node] = 0;
+    end
+  endfunction
+
+  // One packet's tail has left router `node` on the local output
+  function automatic void qos_packet_done(int node, qos_packet_t packet, longint cycle);
+    int hops;
+    int zero_load;
+    int latency;
+    int cls;
+    int margin;
+    hops = gx_model_hops(packet.source, node);
+    zero_load = 2 * hops + packet.flits + 1;
+    latency = int'((cycle - longint'(qos_offset) - longint'(packet.timestamp)) & 64'hFFFF);
+
+    // The first packet of the calibration sets the offset of our count, the second must agree
+    if (qos_calibrating && qos_calibrated == 0) begin
+      qos_offset = int'((cycle - longint'(packet.timestamp) - longint'(zero_load)) & 64'hFFFF);
+      qos_calibrated = 1;
+      latency = zero_load;
+    end else if (qos_calibrating) begin
+      $display("calibration: a lone %0d-flit packet from node %0d to node %0d took %0d cycles, the zero-load latency is %0d",
+               packet.flits, packet.source, node, latency, zero_load);
+      if (latency != zero_load && qos_zero_load_check) begin
+        late_fail("zero load", $sformatf("calibration: a lone %0d-flit packet from node %0d to node %0d took %0d cycles, not the zero-load %0d",
+                                         packet.flits, packet.source, node, latency, zero_load));
+      end
+      qos_calibrated++;
+    end else if (qos_calibrated == 0) begin
+      fail("latency monitor: a packet left the mesh before the calibration");
+    end
+    if (latency < zero_load) begin
+      late_fail("below zero load", $sformatf("node %0d: packet from node %0d (msg %0d, %0d flits) took %0d cycles, below the zero-load %0d",
+                     node, packet.source, packet.msg, packet.flits, latency, zero_load));
+    end
+
+    qos_packets++;
+    cls = packet.crit ? 0 : 1;
+    if (packet.crit) qos_crit_packets++;
+    if (!lat_valid[node][cls] || latency > lat_worst[node][cls]) begin
+      lat_worst[node][cls] = latency;
+      lat_source[node][cls] = packet.source;
+      lat_response[node][cls] = packet.msg >= 2;
+      lat_valid[node][cls] = 1;
+    end
+    if (lat_logging[node]) begin
+      lat_events[node][cls].push_back('{cycle: cycle, latency: latency, source: packet.source,
+                                        response: packet.msg >= 2});
+    end
+
+    if (qos_check_bound && packet.crit) begin
+      margin = gx_bound_record(packet.source, node, packet.msg, latency);
+      if (margin == 32'h8000_0000) begin
+        fail($sformatf("bound: critical msg %0d from node %0d to node %0d belongs to no declared flow",
+                       packet.msg, packet.source, node));
+      end
+      if (margin < 0) begin
+        qos_over_bound++;
+        late_fail("bound", $sformatf("bound: critical msg %0d from node %0d to node %0d took %0d cycles, %0d over its bound of %0d",
+                                     packet.msg, packet.source, node, latency, -margin,
+                                     gx_bound_of(packet.source, node, packet.msg)));
+      end
+    end
+  endfunction
+
+  function automatic void qos_link(int node, int link, gx_flit_ctl_t ctl);
+    int bulk;
+    if (!ctl.valid) return;
+    if (gx_vc_is_crit(ctl.vc)) begin
+      for (int index = 0; index < 2; index++) begin
+        if (bulk_middle[node][link][index]) crit_between[node][link][index] = 1;
+      end
+      return;
+    end
+    bulk = int'(gx_bulk_index(ctl.vc));
+    if (!ctl.head && crit_between[node][link][bulk]) begin
+      if (link == NumPorts) preempt_inject++;
+      else preempt_mesh++;
+    end
+    crit_between[node][link][bulk] = 0;
+    bulk_middle[node][link][bulk] = !ctl.head && !ctl.tail;
+  endfunction
+
+  function automatic void qos_sample(longint cycle);
+    for (int node = 0; node < Nodes; node++) begin
+      gx_flit_ctl_t ctl;
+      int vc;
+      ctl = dut.u_mesh.ej_ctl[node];
+      if (ctl.valid) begin
+        vc = int'(ctl.vc);
+        if (ctl.head) begin
+          gx_head_t head;
+          head = gx_head_t'(dut.u_mesh.ej_payload[node][HeadWidth-1:0]);
+          if (qos_open[node][vc].open) fail($sformatf("node %0d vc %0d: head ejected inside a packet", node, vc));
+          if (head.crit != gx_vc_is_crit(ctl.vc)) begin
+            fail($sformatf("node %0d: head of class %0b ejected on vc %0d", node, head.crit, vc));
+          end
+          qos_open[node][vc] = '{open: 1, source: node_of(int'(head.src_x), int'(head.src_y)),
+                                 msg: int'(head.msg), crit: head.crit,
+                                 timestamp: int'(head.timestamp), flits: 0};
+        end
+        if (!qos_open[node][vc].open) fail($sformatf("node %0d vc %0d: data flit ejected outside a packet", node, vc));
+        qos_open[node][vc].flits++;
+        if (ctl.tail) begin
+          qos_packet_done(node, qos_open[node][vc], cycle);
+          qos_open[node][vc].open = 0;
+        end
+      end
+      qos_link(node, NumPorts, dut.u_mesh.inj_ctl[node]);
+      for (int port = 0; port < NumPorts - 1; port++) qos_link(node, port, dut.u_mesh.link_sent_ctl[node][port]);
+    end
+  endfunction
+
+  task automatic qos_monitor();
+    forever begin
+      @(posedge clk);
+      qos_cycle++;
+      if (rst_n) qos_sample(qos_cycle);
+    end
+  endtask
+
+  // Started once, as a grandchild of the main process like the settings watcher
+  task automatic qos_start();
+    qos_cycle = 0;
+    qos_offset = 0;
+    qos_calibrating = 0;
+    qos_calibrated = 0;
+    qos_packets = 0;
+    qos_crit_packets = 0;
+    qos_check_bound = 0;
+    qos_over_bound = 0;
+    if (!$value$plusargs("zero_load_check=%d", qos_zero_load_check)) qos_zero_load_check = 0;
+    lat_compares = 0;
+    lat_clears = 0;
+    preempt_mesh = 0;
+    preempt_inject = 0;
+    lat_reset();
+    for (int node = 0; node < gx_tb_pkg::MaxNodes; node++) begin
+      for (int vc = 0; vc < NumVcs; vc++) qos_open[node][vc].open = 0;
+      for (int link = 0; link <= NumPorts; link++) begin
+        bulk_middle[node][link] = '{0, 0};
+        crit_between[node][link] = '{0, 0};
+      end
+    end
+    if (!qos_running) begin
+      qos_running = 1;
+      fork
+        fork
+          qos_monitor();
+        join_none
+      join
+    end
+  endtask
+
+  // One bulk read alone in the mesh: its request sets the offset between our cycle count and the
+  // timestamps, and its response must then show exactly the zero-load latency
+  task automatic qos_calibrate();
+    gx_txn_t txn;
+    int source;
+    int target;
+    source = 0;
+    target = Nodes - 1;
+    wait_idle("before the calibration");
+    txn = make_burst(source, Nodes, 0, mapped_pages[target][0], port_bytes(Cfg.InitWidth[source]),
+                     id_map[source][0]);
+    txn.burst = BurstIncr;
+    txn.len = 0;
+    txn.lock = 0;
+    txn.qos = 0;
+    txn.addr = txn.addr & ~longint'('hFF);
+    qos_calibrating = 1;
+    read_queue[source].push_back(txn);
+    wait_idle("calibration");
+    qos_calibrating = 0;
+    if (qos_calibrated != 2) fail($sformatf("calibration saw %0d packets, expected 2", qos_calibrated));
+    $display("latency monitor: timestamps run %0d cycles behind the testbench count", qos_offset);
+  endtask
+
+  // Latency capture registers
+
+  task automatic lat_read(int node, int cls, output int data);
+    bit slverr;
+    int waits;
+    apb_access(0, 'h400 + 8 * node + 4 * cls, $urandom(), 0, data, slverr, waits);
+    if (slverr) fail($sformatf("LAT register of node %0d class %0d: PSLVERR", node, cls));
+  endtask
+
+  function automatic int lat_expected(int node, int cls);
+    if (!lat_valid[node][cls]) return 0;
+    return int'(32'h8000_0000 | (lat_response[node][cls] << 20) | (lat_source[node][cls] << 16)
+                | (lat_worst[node][cls] & 'hFFFF));
+  endfunction
+
+  // At an idle mesh every register must equal our own worst packet
+  task automatic lat_compare(string phase);
+    for (int node = 0; node < Nodes; node++) begin
+      for (int cls = 0; cls < QosClasses; cls++) begin
+        int data;
+        lat_read(node, cls, data);
+        lat_compares++;
+        if (data != lat_expected(node, cls)) begin
+          fail($sformatf("%s: %s(%0d) reads 0x%08x, expected 0x%08x (worst %0d cycles from node %0d, %s)",
+                         phase, cls ? "LAT_BULK" : "LAT_CRIT", node, data, lat_expected(node, cls),
+                         lat_worst[node][cls], lat_source[node][cls],
+                         lat_response[node][cls] ? "response" : "request"));
+        end
+      end
+    end
+  endtask
+
+  task automatic lat_clear(int node, int cls);
+    apb_write('h400 + 8 * node + 4 * cls, $urandom(), 15);
+    lat_worst[node][cls] = 0;
+    lat_source[node][cls] = 0;
+    lat_response[node][cls] = 0;
+    lat_valid[node][cls] = 0;
+    lat_clears++;
+  endtask
+
+  // A clear under traffic takes effect in some cycle of its access, so the register must equal
+  // the worst packet since one of those cycles
+  task automatic lat_clear_in_traffic(int node);
+    longint first;
+    longint last;
+    int data[QosClasses];
+    bit matched;
+    lat_logging[node] = 1;
+    for (int cls = 0; cls < QosClasses; cls++) lat_events[node][cls].delete();
+    first = qos_cycle;
+    apb_write('h400 + 8 * node, $urandom(), 15);
+    apb_write('h404 + 8 * node, $urandom(), 15);
+    last = qos_cycle + 1;
+    repeat ($urandom_range(400, 100)) @(posedge clk);
+    for (int cls = 0; cls < QosClasses; cls++) lat_read(node, cls, data[cls]);
+    lat_logging[node] = 0;
+    for (int cls = 0; cls < QosClasses; cls++) begin
+      matched = 0;
+      for (longint clear = first; clear <= last + 4 && !matched; clear++) begin
+        qos_event_t worst;
+        bit valid;
+        int expected;
+        valid = 0;
+        for (int i = 0; i < lat_events[node][cls].size(); i++) begin
+          if (lat_events[node][cls][i].cycle < clear) continue;
+          if (!valid || lat_events[node][cls][i].latency > worst.latency) begin
+            worst = lat_events[node][cls][i];
+            valid = 1;
+          end
+        end
+        expected = !valid ? 0 : int'(32'h8000_0000 | (worst.response << 20) | (worst.source << 16)
+                                     | (worst.latency & 'hFFFF));
+        if (data[cls] == expected) begin
+          matched = 1;
+          lat_worst[node][cls] = valid ? worst.latency : 0;
+          lat_source[node][cls] = valid ? worst.source : 0;
+          lat_response[node][cls] = valid ? worst.response : 0;
+          lat_valid[node][cls] = valid;
+        end
+      end
+      if (!matched) begin
+        fail($sformatf("%s(%0d) cleared under traffic reads 0x%08x, which is the worst packet since no cycle of the clear access (%0d events logged)",
+                       cls ? "LAT_BULK" : "LAT_CRIT", node, data[cls],
+                       lat_events[node][cls].size()));
+      end
+      lat_clears++;
+    end
+  endtask
+
+  // Regulator settings, mirrored in the bound inputs
+  task automatic set_regulator(int node, int thresh, int rate, int depth);
+    apb_write('h300 + 8 * node, thresh);
+    apb_write('h304 + 8 * node, (depth << 16) | rate);
+    gx_bound_set_regulator(node, rate, depth);
+  endtask
+
+  function automatic int flit_size();
+    return $clog2(Cfg.FlitWidth / 8);
+  endfunction
+
+  // An aligned INCR burst of `beats` network beats in one piece
+  function automatic gx_txn_t piece_txn(int node, int target, bit write, int beats, int qos,
+                                        int id_index);
+    gx_txn_t txn;
+    int z;
+    txn = make_burst(node, Nodes, write, mapped_pages[target][$urandom_range(15)],
+                     port_bytes(Cfg.InitWidth[node]), id_map[node][id_index]);
+    txn.burst = BurstIncr;
+    txn.size = Cfg.InitWidth[node] + 3 < flit_size() ? Cfg.InitWidth[node] + 3 : flit_size();
+    z = 1 << txn.size;
+    txn.len = beats - 1;
+    txn.addr = (txn.addr & ~longint'('hFFF)) + longint'($urandom_range(4096 / (16 * z) - 1) * 16 * z);
+    txn.lock = 0;
+    txn.qos = 4'(qos);
+    txn.strobe_mode = 0;
+    return txn;
+  endfunction
+
+  // The bound run: regulated critical flows from several nodes while every other initiator
+  // saturates one DDR-port target with 17-flit reads and writes
+
+  task automatic run_bound();
+    int critical[$];
+    int others[$];
+    int ddr;
+    int rate;
+    int beats;
+    int packet_goal;
+    int result;
+    longint start;
+    bit is_critical[gx_tb_pkg::MaxNodes];
+
+    if (!$value$plusargs("packets=%d", packet_goal)) packet_goal = 100000;
+    if (!$value$plusargs("rate=%d", rate)) rate = 1;
+    beats = 4;
+    if (Nodes == 16) begin
+      ddr = 5;
+      critical = '{0, 9, 14};
+      others = '{10, 13, 2};
+    end else begin
+      ddr = 1;
+      critical = '{2};
+      others = '{2};
+    end
+    program_plain_map();
+    qos_start();
+    qos_calibrate();
+
+    // Subordinates keep to the figures that the bound assumes
+    gx_bound_init(Cfg.MeshX, Cfg.MeshY, Cfg.FlitWidth, Cfg.LinkStages);
+    for (int node = 0; node < Nodes; node++) begin
+      is_critical[node] = 0;
+      ready_limit[node] = 3;
+      read_time_limit[node] = 200;
+      write_time_limit[node] = 120;
+      gx_bound_set_target(node, port_bytes(Cfg.TgtWidth[node]) * 8, 3, 3, 3, 200, 120);
+    end
+    crit_first = 1;
+    r_gap_pct = 0;
+    interleave_pct = 0;
+    latency_min = 10;
+    latency_max = 60;
+    error_pct = 0;
+    exokay_pct = 0;
+    ar_ready_pct = 60;
+    aw_ready_pct = 60;
+    w_ready_pct = 70;
+    request_gap_pct = 0;
+
+    foreach (critical[k]) begin
+      is_critical[critical[k]] = 1;
+      set_regulator(critical[k], 8, rate, 18);
+      void'(gx_bound_add_flow(critical[k], ddr, 0, beats, beats));
+      void'(gx_bound_add_flow(critical[k], ddr, 1, beats, beats));
+      if (others[k] != ddr) void'(gx_bound_add_flow(critical[k], others[k], 0, beats, beats));
+    end
+    result = gx_bound_solve();
+    if (result != 0) fail($sformatf("bound: %s", gx_bound_message()));
+    $display("bound: %s; DDR-port target %0d, critical nodes %p at rate %0d/1024 and depth 18",
+             gx_bound_message(), ddr, critical, rate);
+    for (int flow = 0; flow < gx_bound_flows(); flow++) $display("  %s", gx_bound_flow_text(flow));
+
+    // Traffic until the goal, every queue topped up each cycle
+    qos_check_bound = 1;
+    start = qos_packets;
+    while (qos_packets - start < packet_goal) begin
+      @(posedge clk);
+      for (int node = 0; node < Nodes; node++) begin
+        if (is_critical[node]) begin
+          int k;
+          int pick;
+          foreach (critical[i]) if (critical[i] == node) k = i;
+          if (read_queue[node].size() == 0) begin
+            pick = $urandom_range(1);
+            read_queue[node].push_back(piece_txn(node, pick && others[k] != ddr ? others[k] : ddr, 0,
+                                                 beats, 15, 2 + pick));
+          end
+          if (write_queue[node].size() == 0) write_queue[node].push_back(piece_txn(node, ddr, 1, beats, 15, 2));
+        end else begin
+          if (read_queue[node].size() < 2) read_queue[node].push_back(piece_txn(node, ddr, 0, 16, 0, $urandom_range(1)));
+          if (write_queue[node].size() < 2) write_queue[node].push_back(piece_txn(node, ddr, 1, 16, 0, $urandom_range(1)));
+        end
+      end
+    end
+    for (int node = 0; node < Nodes; node++) begin
+      read_queue[node].delete();
+      write_queue[node].delete();
+    end
+    wait_idle("bound run");
+    qos_check_bound = 0;
+
+    $display("bound run: %0d packets, %0d of them critical, in %0d mesh cycles", qos_packets - start,
+             qos_crit_packets, mesh_cycle);
+    for (int flow = 0; flow < gx_bound_flows(); flow++) $display("  %s", gx_bound_flow_text(flow));
+    if (qos_over_bound != 0) fail($sformatf("bound: %0d critical packets over their flow's bound", qos_over_bound));
+    if (qos_crit_packets == 0) fail("bound: no critical packet was measured");
+    lat_compare("bound run");
+  endtask
+
+  // Critical flits between the data flits of bulk writes, on an injection link and a mesh link
+  task automatic run_preempt();
+    int source;
+    int neighbour;
+    int far;
+    int near;
+    program_plain_map();
+    qos_start();
+    qos_calibrate();
+    source = 1;
+    neighbour = 0;
+    near = 2;
+    far = Cfg.MeshX - 1;
+    if (far == near || far == source) far = near;
+    set_regulator(source, 8, 1024, 18);
+    set_regulator(neighbour, 8, 1024, 18);
+    request_gap_pct = 0;
+    $display("preemption: node %0d writes bulk to target %0d and reads critical from target %0d, node %0d reads critical from target %0d",
+             source, far, near, neighbour, near);
+    for (int round = 0; round < rounds; round++) begin
+      for (int index = 0; index < txns_per_node; index++) begin
+        write_queue[source].push_back(piece_txn(source, far, 1, 16, 0, 0));
+        read_queue[source].push_back(piece_txn(source, near, 0, 1 + $urandom_range(3), 15, 1));
+        read_queue[neighbour].push_back(piece_txn(neighbour, near, 0, 1 + $urandom_range(3), 15, 1));
+        if (index % 4 == 0) write_queue[neighbour].push_back(piece_txn(neighbour, far, 1, 16, 0, 0));
+      end
+      wait_idle($sformatf("preemption round %0d", round));
+    end
+    $display("preemption: %0d critical flits between two data flits of a bulk packet on mesh links, %0d on injection links",
+             preempt_mesh, preempt_inject);
+    if (preempt_mesh == 0 || preempt_inject == 0) fail("preemption: a critical flit never passed between the data flits of a bulk packet on both kinds of link");
+    lat_compare("preemption");
+  endtask
+
+  // The design review's R7: a zero rate, then a depth of one, while critical packets wait
+  task automatic run_rate_zero();
+    int source;
+    int target;
+    int done;
+    longint written;
+    longint elapsed;
+    program_plain_map();
+    qos_start();
+    qos_calibrate();
+    source = Nodes - 1;
+    target = 0;
+    request_gap_pct = 0;
+
+    // Six writes of 18 flits with the slowest rate: one leaves, five wait for tokens
+    set_regulator(source, 8, 1, 18);
+    done = writes_done[source];
+    for (int index = 0; index < 6; index++) write_queue[source].push_back(piece_txn(source, target, 1, 16, 15, 0));
+    repeat (1500) @(posedge clk);
+    if (writes_done[source] - done > 1) fail($sformatf("rate 1/1024: %0d of 6 critical writes done after 1500 cycles, at most 1 has tokens",
+                                                       writes_done[source] - done));
+    $display("rate zero: %0d of 6 critical writes done, the rest wait for tokens", writes_done[source] - done);
+    apb_write('h304 + 8 * source, 18 << 16);
+    written = mesh_cycle;
+    while (writes_done[source] - done < 6) begin
+      @(posedge clk);
+      if (mesh_cycle - written > 3000) fail("rate zero: the waiting critical writes were not released");
+    end
+    $display("rate zero: the waiting writes completed %0d cycles after the write", mesh_cycle - written);
+    wait_idle("rate zero");
+
+    // Four more wait at 1/1024, then a depth of one (acting as 18) and a rate of 1/16 flit
+    set_regulator(source, 8, 1, 18);
+    done = writes_done[source];
+    for (int index = 0; index < 4; index++) write_queue[source].push_back(piece_txn(source, target, 1, 16, 15, 0));
+    repeat (1500) @(posedge clk);
+    if (writes_done[source] - done > 1) fail($sformatf("rate 1/1024: %0d of 4 critical writes done after 1500 cycles",
+                                                       writes_done[source] - done));
+    apb_write('h304 + 8 * source, (1 << 16) | 64);
+    written = mesh_cycle;
+    while (writes_done[source] - done < 4) begin
+      @(posedge clk);
+      if (mesh_cycle - written > 8000) fail("depth one: the waiting critical writes never got their 18 tokens");
+    end
+    elapsed = mesh_cycle - written;
+    $display("depth one: the waiting writes completed %0d cycles after the write", elapsed);
+
+    // At least three charges of 18 flits at 1/16 flit a cycle follow the write
+    if (elapsed < 3 * 18 * 16 - 16) fail($sformatf("depth one: done after %0d cycles, the bucket allows no less than %0d",
+                                                   elapsed, 3 * 18 * 16 - 16));
+    wait_idle("depth one");
+    lat_compare("rate zero");
+  endtask
+
+  // Random traffic of both classes with random regulators, errors and backpressure, the capture
+  // registers checked at every idle point and cleared, some of them under traffic
+  task automatic run_qos_random();
+    int data;
+    program_plain_map();
+    qos_start();
+    qos_calibrate();
+    program_random_map();
+    for (int node = 0; node < Nodes; node++) begin
+      for (int cls = 0; cls < QosClasses; cls++) begin
+        lat_read(node, cls, data);
+        if (data != lat_expected(node, cls)) fail($sformatf("LAT register of node %0d after the calibration: 0x%08x", node, data));
+      end
+    end
+    set_error_windows(15);
+    exokay_pct = 2;
+    qos_high_pct = 40;
+    for (int round = 0; round < rounds; round++) begin
+      for (int node = 0; node < Nodes; node++) begin
+        int rate;
+        case ($urandom_range(5))
+          0: rate = 0;
+          1: rate = $urandom_range(128, 32);
+          2: rate = 1024 + $urandom_range(1023);
+          default: rate = $urandom_range(1024, 64);
+        endcase
+        set_regulator(node, $urandom_range(12, 4), rate, $urandom_range(1) ? $urandom_range(17) : $urandom_range(1023));
+      end
+      randomize_anchoring();
+      start_random(txns_per_node);
+      repeat ($urandom_range(600, 200)) @(posedge clk);
+      lat_clear_in_traffic($urandom_range(Nodes - 1));
+      wait_idle($sformatf("mixed QoS round %0d", round));
+      check_error_log($sformatf("mixed QoS round %0d", round));
+      lat_compare($sformatf("mixed QoS round %0d", round));
+      for (int node = 0; node < Nodes; node++) begin
+        for (int cls = 0; cls < QosClasses; cls++) if ($urandom_range(1)) lat_clear(node, cls);
+      end
+      lat_compare($sformatf("mixed QoS round %0d after clears", round));
+      program_random_map();
+    end
+    $display("mixed QoS: %0d packets, %0d critical; %0d capture registers compared, %0d clears",
+             qos_packets, qos_crit_packets, lat_compares, lat_clears);
+    if (qos_crit_packets == 0) fail("mixed QoS: no critical packet");
+  endtask

@@ -1,0 +1,33 @@
+# Critical class at the top: latency bound, preemption, regulator settings and latency capture
+
+QOS_TESTS := \
+  top_bound_short \
+  top_preempt_large \
+  top_rate_zero_large \
+  top_qos_random_small \
+  top_qos_random_large
+
+TESTS += $(QOS_TESTS)
+.PHONY: bound $(addprefix test-,$(QOS_TESTS))
+
+# The full bound run, outside CI: at least 100,000 packets in the large build
+bound:
+	$(call top_sim,top_bound,401,$(TOP_LARGE),+test=bound +packets=100000 +max_cycles=4000000)
+
+# The same run cut short for CI
+test-top_bound_short:
+	$(call top_sim,top_bound_short,402,$(TOP_LARGE),+test=bound +packets=6000)
+
+# A critical flit between two data flits of a bulk packet on a mesh link and an injection link
+test-top_preempt_large:
+	$(call top_sim,top_preempt_large,403,$(TOP_LARGE),+test=preempt +txns=24 +rounds=2)
+
+# Rate written to zero, then depth one, while critical packets wait (the design review, R7)
+test-top_rate_zero_large:
+	$(call top_sim,top_rate_zero_large,404,$(TOP_LARGE),+test=rate_zero)
+
+# Mixed classes with random regulators, errors and backpressure, and the capture registers
+test-top_qos_random_small:
+	$(call top_sim,top_qos_random_small,405,$(TOP_SMALL),+test=qos_random +txns=40 +rounds=3 +zero_load_check=1)
+test-top_qos_random_large:
+	$(call top_sim,top_qos_random_large,406,$(TOP_LARGE),+test=qos_random +txns=12 +rounds=2 +zero_load_check=1)
