@@ -359,185 +359,249 @@ the destination router. At zero load it is ``2H + n + 1`` for a packet of
 Latency bound
 ~~~~~~~~~~~~~
 
-The bound below covers every critical packet, request or response, from the
-cycle it is ready to inject (its timestamp, taken after the regulator) to
-the cycle its tail leaves the destination router. The reference model
-computes it per packet flow from the XY routes, the regulator settings, the
-critical reserves, the packet sizes and the figures stated for each
-subordinate. We derived it before any measurement. It is meant to be safe
-rather than tight. The argument is a sketch, not a proof, and the bound run
-is its check.
+The bound covers the network latency of every critical packet, request or
+response, exactly as the capture registers define it: from the head's
+timestamp, the cycle the packet is ready to inject with its regulator tokens
+taken, to the cycle its tail leaves the destination router on the local
+output. The testbench measures the same thing at the mesh's local ports, so
+it needs nothing from inside the tiles. Time spent before the timestamp (in
+the regulator, waiting for tags or slots, staging W beats) and at the
+subordinate is outside a packet's latency. The subordinate's time only
+decides how long a transaction keeps flits in the mesh.
 
-We start from a critical packet P on VC ``c`` and ask, in each cycle that P
-has not finished, what holds it up. Either P moves, or P waits for a credit
-or a free VC at the next hop because a packet ahead of it on VC ``c`` holds
-that buffer. That packet in turn moves or waits for the one ahead of it, and
-so on. XY routing has no cycle in its channel graph, so this chain ends, and
-at its end is a flit in one of these states:
+The bound is a derivation that the bound run checks by simulation, not a
+proof. We kept it safe rather than tight, and where a term was hard to argue
+we took the larger one. The reference model computes it per packet flow,
+and the testbench fails on any critical packet over its flow's bound.
 
-a. It is sent in this cycle.
-b. It lost its input port or its link to a flit of the other critical VC,
-   which is sent in this cycle.
-c. It waits for a credit or a flit that is already on its way through the
-   link stages.
-d. It waits for an output VC whose last credits are coming back.
-e. It waits at the ejection of a target that is not taking it.
+Why a critical packet waits
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A ready critical flit never loses to a bulk flit, because the allocator and
-the link scheduler both rank critical first, from registered state. Bulk
-traffic therefore enters the bound only at the targets, in case e. Every
-cycle of P's wait is charged to a flit sent by some critical flow (a to c),
-to a VC reallocation (d) or to a target stall (e). The flows that can appear
-in the chain are those that share a link with P's route, those that share a
-link with any of them, and so on. This transitive set covers the indirect
-blocking, where a packet ahead of P is itself held up by flows that P never
-meets.
+Take a critical packet P and a cycle in which it does not move. Either its
+next flit lost the link or the input port to a flit of the other critical
+VC, or it waits for a credit or a free VC at the next hop, because a packet
+ahead of it on the same VC holds that buffer. That packet in turn moves or
+waits for the one ahead of it, and so on. The channel graph of XY routing
+has no cycle, so the chain ends, and at its end is one of these:
 
-We count each kind of event in turn:
+a. a critical flit that is sent in this cycle,
+b. a VC waiting for the last credits of the packet that used it before,
+   because reallocation is atomic (the design review, S4),
+c. a critical write at the ejection of its target, which has no room in the
+   critical write staging because the previous critical write is still
+   waiting for the W channel (S5 and R2),
+d. a bulk flit that was granted the link in the cycle before P's flit
+   arrived.
 
-* A flit holds the chain for its own cycle, up to ``LinkStages`` cycles in
-  the link stages and up to ``1 + LinkStages`` cycles while its credit
-  returns, so ``K = 2 + 2 * LinkStages`` cycles. We count each flit once.
-  P follows the packets ahead of it as a pipeline, and when P finds the same
-  flit ahead again at a later hop, it is because that flit was itself held
-  up, and those cycles are charged to whatever held it.
-* A packet reallocates one VC at every link of its route, and each
-  reallocation waits at most the credit loop, ``Tc = 4 + 2 * LinkStages``
-  cycles, before the next packet can have the VC. A transaction has two
-  packets.
-* A critical write request can wait at its target's ejection for ``S_w(d)``
-  cycles (below). A critical read request never waits there, because the
-  target moves it at once into its critical read queue.
-* The flits that move while P is in the network belong to charges that
-  their initiator took during P's lifetime or at most ``delta_i`` cycles
-  before it, where ``delta_i`` is the longest time from a charge to the
-  ejection of its response tail. The token bucket lets initiator ``i`` take
-  at most ``sigma_i + rho_i * t`` flits of charges in any ``t`` cycles, and
-  a charge of ``g`` flits is one transaction.
-* We keep one cycle per router as margin, as the plan's accounting did for
-  a bulk flit granted in the same cycle. By the allocation rules a bulk
-  flit cannot take the link from a ready critical flit, so this is margin
-  only.
+The allocator and every link scheduler rank a ready critical flit above any
+bulk flit, so bulk traffic reaches P only through d, once per link, and
+through the W channel of a target in c. A chain can run through packets that
+never share a link with P. A packet ahead of P can itself wait for a third
+flow that P never meets, and so on. We therefore count every critical flow
+that is connected to P's flow by shared links, followed transitively. That
+covers the indirect blocking.
 
-Inputs of the computation:
+Inputs
+^^^^^^
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
+============  ==============================================================
+symbol        meaning
+============  ==============================================================
+``rho_i``     ``min(RATE, 1024) / 1024`` of initiator ``i``, flits per cycle
+``sigma_i``   ``max(DEPTH, 18)`` of initiator ``i``, flits
+``H``         links between routers on the XY route of a packet flow
+``bmin_f``,   fewest and most network beats in a piece of critical flow
+``bmax_f``    ``f``
+``ar_d``,     most consecutive cycles that subordinate ``d`` holds ARREADY,
+``aw_d``,     AWREADY or WREADY low while VALID is high
+``w_d``
+``lr_d``      most cycles from a critical AR handshake to its RLAST
+              handshake at port ``d``
+``lb_d``      most cycles from a critical WLAST handshake to its BVALID
+``k_d``       port beats per network beat at port ``d``,
+              ``max(1, FlitWidth / port width)``
+``K``         ``2 + 2 * LinkStages``, cycles one critical flit can hold a
+              chain
+``Tc``        ``4 + 2 * LinkStages``, the credit loop
+============  ==============================================================
 
-   * - symbol
-     - meaning
-   * - ``rho_i``
-     - ``min(RATE, 1024) / 1024`` of initiator ``i``, flits per cycle
-   * - ``sigma_i``
-     - ``max(DEPTH, 18)`` of initiator ``i``, flits
-   * - ``bmin_f``, ``bmax_f``
-     - fewest and most beats in a packet of flow ``f``, counting the short
-       pieces of split bursts
-   * - ``ar_d``, ``aw_d``, ``w_d``
-     - most consecutive cycles that subordinate ``d`` holds ARREADY, AWREADY
-       or WREADY low while VALID is high
-   * - ``lr_d``
-     - most cycles from an AR handshake to the handshake of that burst's
-       RLAST at port ``d``
-   * - ``lb_d``
-     - most cycles from a WLAST handshake to BVALID at port ``d``
-   * - ``k_d``
-     - ``max(1, FlitWidth / width of target port d)``, port beats per
-       network beat
+The subordinate figures are counted in mesh cycles at the target port. They
+are properties of the SoC, and the bound holds only while every subordinate
+keeps them and follows AXI4. A critical flow ``f`` is an initiator ``i``, a
+target ``d`` and a direction, with a request packet flow (VC 0, ``i`` to
+``d``) and a response packet flow (VC 2, ``d`` to ``i``). A read request has
+1 flit, a write request ``1 + bmax_f``, a read response ``1 + bmax_f`` and a
+write response 1. A packet flow crosses ``H + 2`` links: the injection link
+at its source, ``H`` mesh links and the ejection link at its destination.
 
-A critical flow ``f`` is an initiator ``i``, a target ``d`` and a direction.
-It has a request packet flow (VC 0, ``i`` to ``d``) and a response packet
-flow (VC 2, ``d`` to ``i``). A read request has 1 flit, a write request ``1
-+ bmax_f``, a read response ``1 + bmax_f`` and a write response 1. The links
-of a packet flow are the injection link at its source, its ``H`` links
-between routers and the ejection link at its destination.
+Target terms
+^^^^^^^^^^^^
 
-Target terms. For each target ``d`` with critical writes, ``bmax_w`` being
-the most beats of a critical write to ``d``:
+A critical write holds the ejection of VC 0 at target ``d`` for at most
 
 ::
 
    S_w(d) = 2 * (aw_d + 1) + (16 + bmax_w) * k_d * (w_d + 1) + 4
 
-The AW waits for a bulk AW already presented and then for its own handshake.
-Its W beats follow at most one complete bulk W burst, because the target
-presents a bulk AW only when no earlier W burst is unfinished. The next
-critical write waits until this one's beats have left the critical staging
-share, which holds one full packet.
+where ``bmax_w`` is the most beats of a critical write to ``d``. Its AW first
+waits for a bulk AW that is already presented and then for its own
+handshake. Its W beats then follow at most one complete bulk W burst of 16
+network beats, because a bulk AW is only presented when no W burst is
+unfinished, and every write is staged whole before its AW, so that burst
+stalls only on WREADY (R2). Until its beats have left the critical staging
+share, which holds one packet, the next critical write cannot eject.
 
-For each target ``d`` with critical reads, the time a read spends between
-its ejection and its AR handshake is at most
-
-::
-
-   N_d    = sum over initiators i with critical reads to d of
-            ceil((sigma_i + rho_i * delta_i) / g_i)
-   Q_r(d) = 2 * (ar_d + 1)
-            + ceil(bmax_r * N_d / 16) * (2 * (ar_d + 1) + lr_d + 4 + Bresp_d)
-
-``N_d`` bounds the critical reads alive at ``d`` at once, ``bmax_r`` is the
-most beats of a critical read to ``d`` and ``Bresp_d`` the largest bound of
-the critical read response flows from ``d``. The read waits for a presented
-bulk AR and its own handshake, and for room in the 16 critical response
-staging slots, which turn over once per response round trip.
-
-Per flow and initiator. For each packet flow ``p``:
-
-* ``J_p`` is the smallest set of critical packet flows that holds ``p`` and
-  every flow that shares a link with a member, on either critical VC.
-* ``I_p`` is the set of initiators whose flows are in ``J_p``.
-* For each ``i`` in ``I_p``, ``h_i`` is the largest ``H + 2`` of its packet
-  flows in ``J_p``, ``g_i`` the smallest ``bmin_f + 2`` of its flows in
-  ``J_p``, and ``s_i`` the largest ``S_w(d)`` of its write flows in ``J_p``
-  (zero without any).
-* ``delta_f`` is ``B(request) + Q_r(d) + lr_d + 4 + B(response)`` for a read
-  flow and ``B(request) + S_w(d) + lb_d + 4 + B(response)`` for a write
-  flow, and ``delta_i`` the largest ``delta_f`` of the flows of ``i`` in
-  ``J_p``.
-
-With ``L0_p = 2 * H_p + n_p + 1`` and
+A critical read leaves VC 0 at once for the critical read queue. There it
+waits for its AR handshake and for room in the 16 response staging slots
+reserved for critical reads. With ``N_d`` critical reads alive at ``d`` at
+once (below), ``bmax_r`` their most beats and ``Bresp_d`` the largest bound
+of a critical read response flow from ``d``, the time from ejection to the
+AR handshake is at most
 
 ::
 
-   w_i = K + (2 * Tc * h_i + s_i) / g_i
+   Q_r(d) = (N_d + 1) * (ar_d + 1) + (ceil(bmax_r * N_d / 16) - 1) * (lr_d + 4 + Bresp_d)
 
-the bound of packet flow ``p`` is the smallest ``B_p`` with
+The second term is zero when all those reads fit in the reserved slots at
+once. Otherwise each extra round waits for earlier reads to return and
+their response packets to leave.
+
+Per packet flow
+^^^^^^^^^^^^^^^
+
+For packet flow ``p`` let ``J_p`` be the set of critical packet flows
+connected to ``p`` through shared links on either critical VC, followed
+transitively, and ``I_p`` the initiators of the flows in ``J_p``.
+
+A critical transaction of flow ``f`` is charged ``bmin_f + 2`` flits or more,
+and it sends that many flits. While P is in the mesh each of those flits
+costs P's chain at most ``K`` cycles, each of its two packets reallocates
+one VC at each of its ``H_f + 2`` links for at most ``Tc`` cycles, and a
+write can hold its target for ``S_w(d)``. Per flit of charge that is
 
 ::
 
-   B_p = L0_p + (H_p + 1) + sum over i in I_p of  w_i * (sigma_i + rho_i * (B_p + delta_i))
+   c_f = K + (2 * Tc * (H_f + 2) + s_f) / (bmin_f + 2)
+
+with ``s_f = S_w(d)`` for a write flow and zero for a read flow. We charge
+every flit of initiator ``i`` at ``w_i``, the largest ``c_f`` of its flows
+in ``J_p``.
+
+The flits that P can meet belong to charges taken at most ``delta_i``
+cycles before P's timestamp or during its life. ``delta_i`` is the longest
+time from a charge to the ejection of its response's tail, the largest over
+the flows of ``i`` of
+
+::
+
+   read:   delta_f = B_req + Q_r(d) + lr_d + 4 + B_resp
+   write:  delta_f = B_req + S_w(d) + lb_d + 4 + B_resp
+
+where 4 cycles cover building the response packet. By the token bucket,
+initiator ``i`` takes at most ``sigma_i + rho_i * (B_p + delta_i)`` flits of
+charges in that window, and the critical reads alive at target ``d`` are at
+most
+
+::
+
+   N_d = sum over initiators i with critical reads to d of ceil((sigma_i + rho_i * delta_i) / (bmin + 2))
+
+With the zero-load latency ``L0_p = 2 * H_p + n_p + 1`` for a packet of
+``n_p`` flits and one bulk flit per link, the bound is the smallest ``B_p``
+with
+
+::
+
+   B_p = L0_p + (H_p + 2) + sum over i in I_p of w_i * (sigma_i + rho_i * (B_p + delta_i))
 
 which is
 
 ::
 
-   B_p = ceil( (L0_p + H_p + 1 + sum w_i * (sigma_i + rho_i * delta_i)) / (1 - sum w_i * rho_i) )
+   B_p = ceil( (L0_p + H_p + 2 + sum w_i * (sigma_i + rho_i * delta_i)) / (1 - sum w_i * rho_i) )
 
-``Q_r`` and ``delta_i`` depend on the bounds of other flows, so the model
-iterates. It starts with ``B_p = L0_p + H_p + 1`` for every flow and
-``delta_i = 0``, computes the target terms, ``delta_i`` and ``w_i`` from the
-current values, recomputes every ``B_p`` and repeats until nothing changes.
-All terms only grow, so the iteration either settles or grows without limit.
-A setting has no bound, and must not be used in a bound test, when ``sum w_i
-* Rho_i`` reaches 1 for some flow or a bound passes 65,535 cycles, the range
-of the capture registers. The bound is loose, and it settles only for light
-critical traffic, which is what the critical class is for.
+``delta_i``, ``N_d`` and ``Q_r`` depend on the bounds, so the model iterates.
+It starts from ``B_p = L0_p + H_p + 2`` and ``delta_i = 0``, computes the
+target terms, ``delta_i`` and ``w_i``, recomputes every ``B_p``, keeps the
+larger of the old and new value, and repeats until nothing changes. A
+setting has no bound, and must not be used where a bound is needed, when
+``sum w_i * rho_i`` reaches 1 for some flow, a bound passes 65,535 cycles
+(the range of the capture registers), ``N_d`` exceeds ``RetIdShare`` (the
+critical read queue would fill) or the iteration does not settle in 10,000
+rounds.
 
-The bound holds under these conditions, which the model checks and the test
-must keep:
+The bound also assumes that at every target the critical (source, AXI ID)
+pairs in flight in one direction are at most ``RetIdShare``, so that no
+critical request waits for a return-ID entry, and that no reset and no
+regulator write happen during the measurement. The initiator adds nothing,
+because a response is only requested with reorder buffer room reserved for
+it, so the ejection into the initiator never stalls.
 
-* Every subordinate keeps to its stated figures and to AXI4.
-* At every target, the critical (source, AXI ID) pairs in flight at once in
-  one direction are at most ``RetIdShare``, so a critical request never
-  waits for a return-ID entry.
-* ``N_d`` is at most ``RetIdShare`` at every target, so the critical read
-  queue never fills.
-* No reset and no change of the regulator settings during the measurement.
+Example
+^^^^^^^
 
-The initiator end adds nothing, because a response is only ever requested
-with ROB room reserved for it, so the ejection into the initiator never
-stalls.
+The bound run of the large build has three critical initiators, 0, 9 and
+14, each at ``RATE`` 1 and ``DEPTH`` 18, so ``rho = 1/1024`` and ``sigma =
+18``. Each reads and writes 4-beat pieces at target 5, whose port is
+saturated by the bulk traffic of the other 13 nodes, and reads 4-beat
+pieces at one more target (10, 13 and 2). Every subordinate keeps ``ar = aw
+= w = 3``, ``lr = 200`` and ``lb = 120``, and the targets are 256-bit ports
+on the mesh clock (``k = 1``). With no link stages ``K = 2`` and ``Tc =
+4``. All 18 packet flows share links with each other, so ``J_p`` holds all of
+them.
+
+We take the read request of node 9 to target 5, one flit over one link, so
+``L0 = 2 + 1 + 1 = 4`` and ``H + 2 = 3``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 65 15
+
+   * - term
+     - computation
+     - value
+   * - ``S_w(5)``
+     - ``2 * 4 + (16 + 4) * 1 * 4 + 4``
+     - 92
+   * - ``w_0``
+     - write 0 to 5, 2 links: ``2 + (8 * 4 + 92) / 6``
+     - 22.67
+   * - ``w_9``
+     - write 9 to 5, 1 link: ``2 + (8 * 3 + 92) / 6``
+     - 21.33
+   * - ``w_14``
+     - write 14 to 5, 3 links: ``2 + (8 * 5 + 92) / 6``
+     - 24.00
+   * - ``N_5``
+     - ``3 * ceil((18 + 11.4) / 6)``
+     - 15
+   * - ``Q_r(5)``
+     - ``16 * 4 + (ceil(4 * 15 / 16) - 1) * (200 + 4 + 2160)``, with ``Bresp_5 = 2160`` (5 to 14)
+     - 7156
+   * - ``delta_9``
+     - read 9 to 5: ``2149 + 7156 + 200 + 4 + 2153``
+     - 11662
+   * - ``delta_0``, ``delta_14``
+     - the same for their flows
+     - 11669, 11675
+   * - ``sum w_i * rho_i``
+     - ``(22.67 + 21.33 + 24.00) / 1024``
+     - 0.0664
+   * - load
+     - ``sum w_i * (18 + delta_i / 1024)``
+     - 1998.9
+   * - ``B``
+     - ``ceil((4 + 3 + 1998.9) / (1 - 0.0664))``
+     - 2149
+
+The value comes back as the ``B_req`` used for ``delta_9``, so the iteration
+has settled. The bounds of all 18 packet flows lie between 2149 and 2163
+cycles. The measured worst latencies of that run are in the README, from
+``make bound``. They are tens of cycles, so the bound is loose by two orders
+of magnitude. Most of it comes from the credit loop charged at every link of
+every interfering packet and from the response staging rounds at the
+saturated target, which feed back through ``delta_i``. A tighter method
+would let higher critical rates have a bound, and is left for later.
 
 Budgets
 -------
