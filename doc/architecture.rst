@@ -542,9 +542,10 @@ Example
 
 The bound run of the large build has three critical initiators, 0, 9 and
 14, each at ``RATE`` 1 and ``DEPTH`` 18, so ``rho = 1/1024`` and ``sigma =
-18``. Each reads and writes 4-beat pieces at target 5, whose port is
-saturated by the bulk traffic of the other 13 nodes, and reads 4-beat
-pieces at one more target (10, 13 and 2). Every subordinate keeps ``ar = aw
+18``. Each reads and writes 4-beat pieces at target 5 and reads 4-beat
+pieces at one more target (10, 13 and 2). The other 13 nodes are bulk
+initiators, and each saturates one of the DDR-port targets 5, 7, 8 and 10
+with 16-beat reads and writes. Every subordinate keeps ``ar = aw
 = w = 3``, ``lr = 200`` and ``lb = 120``, and the targets are 256-bit ports
 on the mesh clock (``k = 1``). With no link stages ``K = 2`` and ``Tc =
 4``. All 18 packet flows share links with each other, so ``J_p`` holds all of

@@ -1,4 +1,4 @@
-// Worst-case network latency of critical packet bound_flows, computed as the architecture document's
+// Worst-case network latency of critical packet flows, computed as the architecture document's
 // section "Latency bound" derives it, and the margins that the testbench measured against it
 
 #include <math.h>
@@ -155,7 +155,7 @@ static int bound_find(int packet) {
   return packet;
 }
 
-// Packet bound_flows that share a link, followed transitively, form one bound_component
+// Packet flows that share a link, followed transitively, form one component
 static void bound_build_components(void) {
   int owner[BOUND_LINKS];
   int links[2 * BOUND_NODES + 2];
@@ -259,7 +259,7 @@ int gx_bound_solve(void) {
       if (time > bound_delta[flow->initiator]) bound_delta[flow->initiator] = time;
     }
 
-    // Every packet flow against the initiators of its bound_component
+    // Every packet flow against the initiators of its component
     changed = 0;
     for (int packet = 0; packet < 2 * bound_num_flows; packet++) {
       double load = 0;
@@ -313,7 +313,7 @@ int gx_bound_solve(void) {
     }
   }
   for (int packet = 0; packet < 2 * bound_num_flows; packet++) bound_worst_margin[packet] = bound[packet];
-  snprintf(bound_message, sizeof(bound_message), "%d bound_flows settled after %d rounds", bound_num_flows, round);
+  snprintf(bound_message, sizeof(bound_message), "%d flows settled after %d rounds", bound_num_flows, round);
   bound_solved = 1;
   return 0;
 }
@@ -351,7 +351,7 @@ int gx_bound_flows(void) { return 2 * bound_num_flows; }
 
 const char *gx_bound_flow_text(int packet) {
   const bound_flow_t *flow = &bound_flows[packet / 2];
-  snprintf(bound_text, sizeof(bound_text), "%-14s %2d -> %2d: %7lld bound_packets, bound %5lld, worst %5lld, margin %5lld",
+  snprintf(bound_text, sizeof(bound_text), "%-14s %2d -> %2d: %7lld packets, bound %5lld, worst %5lld, margin %5lld",
            bound_packet_names[2 * (packet % 2) + flow->write], bound_source_of(packet), bound_destination_of(packet),
            (long long)bound_packets[packet], (long long)bound[packet], (long long)bound_worst_latency[packet],
            (long long)bound_worst_margin[packet]);

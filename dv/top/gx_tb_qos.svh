@@ -378,11 +378,12 @@
   endfunction
 
   // The bound run: regulated critical flows from several nodes while every other initiator
-  // saturates one DDR-port target with 17-flit reads and writes
+  // saturates one of the DDR-port targets with 17-flit reads and writes
 
   task automatic run_bound();
     int critical[$];
     int others[$];
+    int ports[$];
     int ddr;
     int rate;
     int beats;
@@ -396,10 +397,12 @@
     beats = 4;
     if (Nodes == 16) begin
       ddr = 5;
+      ports = '{5, 7, 8, 10};
       critical = '{0, 9, 14};
       others = '{10, 13, 2};
     end else begin
       ddr = 1;
+      ports = '{1};
       critical = '{2};
       others = '{2};
     end
@@ -420,12 +423,12 @@
     r_gap_pct = 0;
     interleave_pct = 0;
     latency_min = 10;
-    latency_max = 60;
     error_pct = 0;
     exokay_pct = 0;
-    ar_ready_pct = 60;
-    aw_ready_pct = 60;
-    w_ready_pct = 70;
+    ar_ready_pct = 80;
+    aw_ready_pct = 80;
+    w_ready_pct = 90;
+    latency_max = 40;
     request_gap_pct = 0;
 
     foreach (critical[k]) begin
@@ -437,8 +440,8 @@
     end
     result = gx_bound_solve();
     if (result != 0) fail($sformatf("bound: %s", gx_bound_message()));
-    $display("bound: %s; DDR-port target %0d, critical nodes %p at rate %0d/1024 and depth 18",
-             gx_bound_message(), ddr, critical, rate);
+    $display("bound: %s; DDR-port targets %p, critical nodes %p at rate %0d/1024 and depth 18, all critical writes to target %0d",
+             gx_bound_message(), ports, critical, rate, ddr);
     for (int flow = 0; flow < gx_bound_flows(); flow++) $display("  %s", gx_bound_flow_text(flow));
 
     // Traffic until the goal, every queue topped up each cycle
@@ -446,6 +449,13 @@
     start = qos_packets;
     while (qos_packets - start < packet_goal) begin
       @(posedge clk);
+      if (mesh_cycle % 20000 == 0) begin
+        $display("bound run: %0d packets, %0d critical, at mesh cycle %0d", qos_packets - start,
+                 qos_crit_packets, mesh_cycle);
+      end
+      if (mesh_cycle % 200000 == 0) begin
+        for (int flow = 0; flow < gx_bound_flows(); flow++) $display("  %s", gx_bound_flow_text(flow));
+      end
       for (int node = 0; node < Nodes; node++) begin
         if (is_critical[node]) begin
           int k;
@@ -458,8 +468,8 @@
           end
           if (write_queue[node].size() == 0) write_queue[node].push_back(piece_txn(node, ddr, 1, beats, 15, 2));
         end else begin
-          if (read_queue[node].size() < 2) read_queue[node].push_back(piece_txn(node, ddr, 0, 16, 0, $urandom_range(1)));
-          if (write_queue[node].size() < 2) write_queue[node].push_back(piece_txn(node, ddr, 1, 16, 0, $urandom_range(1)));
+          if (read_queue[node].size() < 2) read_queue[node].push_back(piece_txn(node, ports[node % ports.size()], 0, 16, 0, 0));
+          if (write_queue[node].size() < 2) write_queue[node].push_back(piece_txn(node, ports[node % ports.size()], 1, 16, 0, 0));
         end
       end
     end

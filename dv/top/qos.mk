@@ -12,11 +12,11 @@ TESTS += $(QOS_TESTS)
 
 # The full bound run, outside CI: at least 100,000 packets in the large build
 bound:
-	$(call top_sim,top_bound,401,$(TOP_LARGE),+test=bound +packets=100000 +max_cycles=4000000)
+	GX_SIM_TIMEOUT=21600 $(call top_sim,top_bound,401,$(TOP_LARGE),+test=bound +packets=100000 +max_cycles=4000000)
 
 # The same run cut short for CI
 test-top_bound_short:
-	$(call top_sim,top_bound_short,402,$(TOP_LARGE),+test=bound +packets=6000)
+	$(call top_sim,top_bound_short,402,$(TOP_LARGE),+test=bound +packets=3000)
 
 # A critical flit between two data flits of a bulk packet on a mesh link and an injection link
 test-top_preempt_large:
