@@ -457,7 +457,8 @@
         for (int flow = 0; flow < gx_bound_flows(); flow++) $display("  %s", gx_bound_flow_text(flow));
       end
       for (int node = 0; node < Nodes; node++) begin
-        if (is_critical[node]) begin
+        // Critical managers keep only a few transactions waiting for tokens, so the run drains
+        if (is_critical[node] && gx_model_outstanding(node) < 2) begin
           int k;
           int pick;
           foreach (critical[i]) if (critical[i] == node) k = i;
@@ -467,7 +468,7 @@
                                                  beats, 15, 2 + pick));
           end
           if (write_queue[node].size() == 0) write_queue[node].push_back(piece_txn(node, ddr, 1, beats, 15, 2));
-        end else begin
+        end else if (!is_critical[node]) begin
           if (read_queue[node].size() < 2) read_queue[node].push_back(piece_txn(node, ports[node % ports.size()], 0, 16, 0, 0));
           if (write_queue[node].size() < 2) write_queue[node].push_back(piece_txn(node, ports[node % ports.size()], 1, 16, 0, 0));
         end

@@ -16,7 +16,7 @@ bound:
 
 # The same run cut short for CI
 test-top_bound_short:
-	$(call top_sim,top_bound_short,402,$(TOP_LARGE),+test=bound +packets=3000)
+	$(call top_sim,top_bound_short,402,$(TOP_LARGE),+test=bound +packets=6000)
 
 # A critical flit between two data flits of a bulk packet on a mesh link and an injection link
 test-top_preempt_large:
