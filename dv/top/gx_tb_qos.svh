@@ -583,6 +583,7 @@
     int data;
     program_plain_map();
     qos_start();
+    lat_compare("after reset");
     qos_calibrate();
     program_random_map();
     for (int node = 0; node < Nodes; node++) begin
