@@ -597,9 +597,20 @@ We take the read request of node 9 to target 5, one flit over one link, so
 
 The value comes back as the ``B_req`` used for ``delta_9``, so the iteration
 has settled. The bounds of all 18 packet flows lie between 2149 and 2163
-cycles. The measured worst latencies of that run are in the README, from
-``make bound``. They are tens of cycles, so the bound is loose by two orders
-of magnitude. Most of it comes from the credit loop charged at every link of
+cycles. ``make bound`` runs this setting in the large build until 100,000
+packets have left the mesh:
+
+=====================================  ======================================
+figure                                 ``make bound``
+=====================================  ======================================
+packets                                100,436 in 228,643 mesh cycles
+critical packets                       240, in all 18 packet flows
+worst critical latency                 29 cycles (read response, 10 to 0)
+smallest margin of a flow              2129 cycles (read request, 14 to 5)
+=====================================  ======================================
+
+The measured latencies are tens of cycles, so the bound is loose by two
+orders of magnitude. Most of it comes from the credit loop charged at every link of
 every interfering packet and from the response staging rounds at the
 saturated target, which feed back through ``delta_i``. A tighter method
 would let higher critical rates have a bound, and is left for later.

@@ -1468,6 +1468,7 @@ module gx_noc_tb;
       "preempt": run_preempt();
       "rate_zero": run_rate_zero();
       "qos_random": run_qos_random();
+      "crit_behind_bulk": run_crit_behind_bulk();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 

@@ -199,6 +199,7 @@ package gx_tb_pkg;
   int read_time_limit[MaxNodes];
   int write_time_limit[MaxNodes];
   bit crit_first;
+  longint crit_wlast_cycle[MaxNodes][$];  // mesh cycle of each critical WLAST handshake
 
   // Address pages: every page the region table names, and a few that it leaves unmapped
   longint mapped_pages[MaxNodes][$];
@@ -261,6 +262,7 @@ package gx_tb_pkg;
       ready_limit[node] = -1;
       read_time_limit[node] = -1;
       write_time_limit[node] = -1;
+      crit_wlast_cycle[node].delete();
       ar_handshake_cycle[node] = 0;
       ar_present_cycle[node] = 0;
       ar_present_count[node] = 0;

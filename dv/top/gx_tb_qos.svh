@@ -67,6 +67,9 @@
   int          preempt_mesh;
   int          preempt_inject;
 
+  // Mesh cycle in which each critical write request left the mesh, per target
+  longint      crit_write_ejected[gx_tb_pkg::MaxNodes][$];
+
   function automatic int node_of(int x, int y);
     return y * Cfg.MeshX + x;
   endfunction
@@ -117,6 +120,7 @@
     end
 
     qos_packets++;
+    if (packet.crit && packet.msg == 1) crit_write_ejected[node].push_back(mesh_cycle);
     cls = packet.crit ? 0 : 1;
     if (packet.crit) qos_crit_packets++;
     if (!lat_valid[node][cls] || latency > lat_worst[node][cls]) begin
@@ -218,6 +222,7 @@
     preempt_inject = 0;
     lat_reset();
     for (int node = 0; node < gx_tb_pkg::MaxNodes; node++) begin
+      crit_write_ejected[node].delete();
       for (int vc = 0; vc < NumVcs; vc++) qos_open[node][vc].open = 0;
       for (int link = 0; link <= NumPorts; link++) begin
         bulk_middle[node][link] = '{0, 0};
@@ -622,4 +627,78 @@
     $display("mixed QoS: %0d packets, %0d critical; %0d capture registers compared, %0d clears",
              qos_packets, qos_crit_packets, lat_compares, lat_clears);
     if (qos_crit_packets == 0) fail("mixed QoS: no critical packet");
+  endtask
+
+  // The design review's R2: critical writes reach a target whose bulk write staging is full, with
+  // more bulk writes queued on VC 1 and their tails still in the mesh. A critical write must
+  // cross the mesh as if no bulk traffic were there, and its WLAST must follow its ejection
+  // within S_w of the latency bound.
+  task automatic run_crit_behind_bulk();
+    int target;
+    int critical;
+    int writers[$];
+    int beats;
+    int stall;
+    int worst_wait;
+    int worst_latency;
+    int limit;
+    int hops;
+    int done;
+    program_plain_map();
+    qos_start();
+    qos_calibrate();
+    target = Nodes == 16 ? 5 : 1;
+    critical = Nodes == 16 ? 9 : 3;
+    writers = Nodes == 16 ? '{4, 6, 1, 13} : '{0, 2};
+    beats = 4;
+    ready_limit[target] = 3;
+    aw_ready_pct = 30;
+    w_ready_pct = 30;
+    latency_min = 10;
+    latency_max = 40;
+    request_gap_pct = 0;
+    set_regulator(critical, 8, 1024, 18);
+    stall = 2 * (3 + 1) + (16 + beats) * 1 * (3 + 1) + 4;
+    hops = gx_model_hops(critical, target);
+    limit = 2 * hops + beats + 2 + hops + 2;
+    worst_wait = 0;
+    worst_latency = 0;
+    if (Cfg.TgtWidth[target] != flit_size() - 3 || Cfg.TgtAsync[target]) fail("R2: the target must be a mesh-clock port at the flit width");
+
+    for (int round = 0; round < rounds; round++) begin
+      foreach (writers[i]) begin
+        for (int index = 0; index < 6; index++) write_queue[writers[i]].push_back(piece_txn(writers[i], target, 1, 16, 0, 0));
+      end
+      repeat (400) @(posedge clk);
+      for (int index = 0; index < 6; index++) begin
+        done = writes_done[critical];
+        write_queue[critical].push_back(piece_txn(critical, target, 1, beats, 15, 1));
+        while (writes_done[critical] == done) @(posedge clk);
+        repeat ($urandom_range(60, 20)) @(posedge clk);
+      end
+      wait_idle($sformatf("critical behind bulk round %0d", round));
+    end
+
+    // Every critical write, its ejection and its WLAST, in order
+    if (crit_write_ejected[target].size() != crit_wlast_cycle[target].size()) begin
+      fail($sformatf("R2: %0d critical writes ejected at target %0d and %0d critical WLAST handshakes",
+                     crit_write_ejected[target].size(), target, crit_wlast_cycle[target].size()));
+    end
+    for (int i = 0; i < crit_write_ejected[target].size(); i++) begin
+      int wait_cycles;
+      wait_cycles = int'(crit_wlast_cycle[target][i] - crit_write_ejected[target][i]);
+      if (wait_cycles > worst_wait) worst_wait = wait_cycles;
+      if (wait_cycles > stall) begin
+        late_fail("R2", $sformatf("R2: critical write %0d at target %0d: WLAST %0d cycles after its ejection, S_w is %0d",
+                                  i, target, wait_cycles, stall));
+      end
+    end
+    if (lat_worst[target][0] > limit) begin
+      late_fail("R2", $sformatf("R2: a critical write request took %0d cycles to target %0d, above %0d with no other critical traffic",
+                                lat_worst[target][0], target, limit));
+    end
+    $display("R2: %0d critical writes behind bulk writes at target %0d, worst network latency %0d (limit %0d), worst ejection to WLAST %0d cycles (S_w %0d)",
+             crit_write_ejected[target].size(), target, lat_worst[target][0], limit, worst_wait, stall);
+    if (crit_write_ejected[target].size() == 0) fail("R2: no critical write reached the target");
+    lat_compare("critical behind bulk");
   endtask

@@ -167,6 +167,7 @@ module gx_tb_subordinate
       if (req.w.last) begin
         writes[slot].w_done = 1;
         writes[slot].limit_cycle = cycle;
+        if (writes[slot].id >= IdShare) crit_wlast_cycle[Node].push_back(mesh_cycle);
         writes[slot].ready_cycle = cycle + longint'(latency());
         void'(w_order.pop_front());
       end

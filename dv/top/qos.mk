@@ -4,6 +4,7 @@ QOS_TESTS := \
   top_bound_short \
   top_preempt_large \
   top_rate_zero_large \
+  top_crit_behind_bulk_large \
   top_qos_random_small \
   top_qos_random_large
 
@@ -25,6 +26,10 @@ test-top_preempt_large:
 # Rate written to zero, then depth one, while critical packets wait (the design review, R7)
 test-top_rate_zero_large:
 	$(call top_sim,top_rate_zero_large,404,$(TOP_LARGE),+test=rate_zero)
+
+# Critical writes behind bulk writes held in the mesh at a full target (the design review, R2)
+test-top_crit_behind_bulk_large:
+	$(call top_sim,top_crit_behind_bulk_large,407,$(TOP_LARGE),+test=crit_behind_bulk +rounds=2)
 
 # Mixed classes with random regulators, errors and backpressure, and the capture registers
 test-top_qos_random_small:
