@@ -644,6 +644,7 @@
     int limit;
     int hops;
     int done;
+    int behind;
     program_plain_map();
     qos_start();
     qos_calibrate();
@@ -663,6 +664,7 @@
     limit = 2 * hops + beats + 2 + hops + 2;
     worst_wait = 0;
     worst_latency = 0;
+    behind = 0;
     if (Cfg.TgtWidth[target] != flit_size() - 3 || Cfg.TgtAsync[target]) fail("R2: the target must be a mesh-clock port at the flit width");
 
     for (int round = 0; round < rounds; round++) begin
@@ -688,6 +690,9 @@
       int wait_cycles;
       wait_cycles = int'(crit_wlast_cycle[target][i] - crit_write_ejected[target][i]);
       if (wait_cycles > worst_wait) worst_wait = wait_cycles;
+
+      // Longer than its own AW and beats at the stated stalls, so a bulk W burst went first
+      if (wait_cycles > 2 * (3 + 1) + beats * (3 + 1) + 4) behind++;
       if (wait_cycles > stall) begin
         late_fail("R2", $sformatf("R2: critical write %0d at target %0d: WLAST %0d cycles after its ejection, S_w is %0d",
                                   i, target, wait_cycles, stall));
@@ -697,8 +702,9 @@
       late_fail("R2", $sformatf("R2: a critical write request took %0d cycles to target %0d, above %0d with no other critical traffic",
                                 lat_worst[target][0], target, limit));
     end
-    $display("R2: %0d critical writes behind bulk writes at target %0d, worst network latency %0d (limit %0d), worst ejection to WLAST %0d cycles (S_w %0d)",
-             crit_write_ejected[target].size(), target, lat_worst[target][0], limit, worst_wait, stall);
-    if (crit_write_ejected[target].size() == 0) fail("R2: no critical write reached the target");
+    $display("R2: %0d critical writes at target %0d, %0d of them after a bulk W burst, worst network latency %0d (limit %0d), worst ejection to WLAST %0d cycles (S_w %0d)",
+             crit_write_ejected[target].size(), target, behind, lat_worst[target][0], limit, worst_wait,
+             stall);
+    if (behind == 0) fail("R2: no critical write waited for a bulk W burst");
     lat_compare("critical behind bulk");
   endtask
