@@ -530,8 +530,8 @@ The class of a burst is decided when its AR or AW is accepted. It is
 critical when the regulator rate of that initiator (``QOS_REG(n).RATE``) is
 not zero and AxQOS is at least ``QOS_THRESH(n).THRESH``. Otherwise it is
 bulk. Every piece of a burst has the class of the burst, and AxQOS is
-forwarded unchanged. A threshold of 15 with AxQOS below 15, or a zero rate,
-makes every burst of that initiator bulk.
+forwarded unchanged. A zero rate, which is the reset value, makes every
+burst of that initiator bulk.
 
 Token bucket
 ~~~~~~~~~~~~
@@ -551,28 +551,33 @@ tokens. A packet is never demoted to bulk while it waits.
 
 Critical reads take tokens in the order they were accepted, and so do
 critical write pieces. When a read and a write both wait, the one of the
-other kind than the packet that last took tokens goes first (a read after
-reset). The packet that goes first waits for its charge, and the other
-waits behind it.
+other kind than the packet released last goes first (a read after reset).
+The packet that goes first waits for its charge, and the other waits behind
+it. A packet can leave in the cycle it takes its tokens.
 
-When ``RATE`` is zero nothing is metered. Every critical packet that waits,
-or arrives at the regulator later, leaves without taking tokens, and the
-level does not change.
+When ``RATE`` is zero nothing is metered. The critical packets that wait, or
+arrive at the regulator later, are released one per cycle without taking
+tokens, and the level does not change.
 
 Waiting for tokens
 ~~~~~~~~~~~~~~~~~~
 
-A critical read waits for tokens after it has its read tag and its reorder
-buffer slots, in a critical read queue of 4 packets. A critical write piece
-waits after all its W beats are staged, at the front of the critical
+A mapped critical read burst is taken from the AR channel into a held
+register of the initiator, one burst at a time. Each of its pieces waits
+there for its tokens and only then takes its read tag and reorder buffer
+slots, so a waiting read holds no reorder buffer room. A critical write
+piece waits after all its W beats are staged, at the front of the critical
 staged queue. A bulk packet never waits in either place, which gives the
 following order rules for one initiator.
 
 =================================  ==============================================
 pair                               order
 =================================  ==============================================
-bulk read after a waiting          may leave first, unless the AR channel is held
-critical read                      because the critical read queue is full
+bulk read after a waiting          may leave first
+critical read
+critical read after a waiting      held on the AR channel until every piece of
+critical read                      the held burst has its tokens, and the ARs
+                                   behind it wait with it
 bulk write after a waiting         may leave first while its W beats fit in the
 critical write                     write staging and the staged queue of its class
                                    has room. Staging slots are freed in order,
@@ -594,9 +599,10 @@ A settings write is in effect from the cycle after its APB access ends
 * A new threshold changes nothing. The packet keeps its class.
 * A new non-zero rate gives the new gain from that cycle. The packet takes
   tokens once the level reaches its charge.
-* A new depth cuts the level to the new size in that cycle if it is lower,
-  and never raises it. Because the size is at least 18, a waiting packet can
-  always be served.
+* The bucket rule uses the size in effect in each cycle, so a lower depth
+  cuts the level at the end of its first cycle and a higher one never raises
+  it. Because the size is at least 18, a waiting packet can always be
+  served.
 * A zero rate releases the packet without tokens from that cycle on, still
   in the critical class (the design review, R7).
 
@@ -610,7 +616,9 @@ sampled high at edge ``2R + 3``, where ``R`` is the number of routers on the
 XY route (``R = H + 1`` for ``H`` links between routers). This holds for
 every port width. For a read from a node to its own target port it is edge
 5. The requirement is 2 cycles per hop plus at most 3 of injection and 2 of
-ejection, which is the same figure.
+ejection, which is the same figure. A critical read whose charge is in the
+bucket spends one more cycle in the held register, so its ARVALID rises at
+edge ``2R + 4``.
 
 The bound for critical packets is derived in the architecture document,
 section "Latency bound".

@@ -39,7 +39,9 @@ R output queue                             3       3
 
 The critical share of slots is a quarter of ``RobSlots`` but at least 16, so
 that one critical packet of 16 beats never waits for bulk data. The tag
-shares are an eighth of the tag counts.
+shares are an eighth of the tag counts. A critical read piece asks for its
+tag and slots only after the regulator has paid it, so a read that waits
+for tokens holds nothing here.
 
 Ports
 -----

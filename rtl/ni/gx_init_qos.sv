@@ -1,11 +1,11 @@
 // QoS regulator of one initiator
 //
 // AxQOS is compared with the threshold to pick the class of each new burst.
-// Critical reads wait in their own queue, and critical write pieces at the
-// front of the critical staged queue, until a token bucket in 1/1024 flit
-// pays their charge, so bulk packets behind them carry on. One waiting packet
-// is paid per cycle, reads and writes taking turns when both wait, and a zero
-// rate pays everything at once without metering.
+// The next piece of the held critical read burst, and the critical write piece
+// at the front of the critical staged queue, wait until a token bucket in
+// 1/1024 flit pays their charge, so bulk packets behind them carry on. One
+// waiting piece is released per cycle, reads and writes taking turns when both
+// wait, and a zero rate releases them without metering.
 module gx_init_qos
   import gx_pkg::*;
 #(
@@ -24,21 +24,18 @@ module gx_init_qos
   input  logic     [            3:0] aw_qos,
   output logic                       ar_crit,
   output logic                       aw_crit,
-  // critical read heads, reserved and granted
-  input  logic                       read_push,
-  input  gx_head_t                   read_push_head,
-  output logic                       read_room,
-  output logic                       read_valid,
-  output gx_head_t                   read_head,
+  // next piece of the held critical read burst
+  input  logic                       read_valid,
+  input  logic     [            3:0] read_beats_m1,
+  output logic                       read_paid,
   input  logic                       read_pop,
   // critical write piece at the front of the staged queue
   input  logic                       write_valid,
-  input  logic     [            3:0] write_beats_m1,
+  input  gx_head_t                   write_head,
   output logic                       write_paid,
   input  logic                       write_pop
 );
 
-  localparam int unsigned ReadDepth = 4;
   localparam int unsigned FracWidth = 10;
   localparam int unsigned ChargeWidth = 5;
   localparam int unsigned LevelWidth = DepthWidth + 1;
@@ -54,28 +51,6 @@ module gx_init_qos
   assign metered = qos_rate != '0;
   assign ar_crit = metered && ar_qos >= qos_thresh;
   assign aw_crit = metered && aw_qos >= qos_thresh;
-
-  // Critical read queue
-  logic read_front_valid;
-  logic read_full;
-  logic [$clog2(ReadDepth+1)-1:0] read_count;
-
-  gx_fifo #(
-    .Depth(ReadDepth),
-    .Width(HeadWidth)
-  ) u_reads (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push     (read_push),
-    .push_data(read_push_head),
-    .pop      (read_pop),
-    .valid    (read_front_valid),
-    .front    (read_head),
-    .full     (read_full),
-    .count    (read_count)
-  );
-
-  assign read_room = !read_full;
 
   // Settings as used by the bucket
   logic [DepthWidth-1:0] size;
@@ -97,11 +72,11 @@ module gx_init_qos
   logic    pay;
   logic    take;
 
-  assign read_wait = read_front_valid && !read_paid_q;
+  assign read_wait = read_valid && !read_paid_q;
   assign write_wait = write_valid && !write_paid_q;
   assign pick_write = write_wait && (!read_wait || write_turn_q);
-  assign read_charge = charge_t'(read_head.beats_m1) + charge_t'(3);
-  assign write_charge = charge_t'(write_beats_m1) + charge_t'(3);
+  assign read_charge = charge_t'(read_beats_m1) + charge_t'(3);
+  assign write_charge = charge_t'(write_head.beats_m1) + charge_t'(3);
   assign charge = pick_write ? write_charge : read_charge;
 
   // Bucket level, whole flits and 1/1024 flit
@@ -154,59 +129,77 @@ module gx_init_qos
     end
   end
 
-  assign read_valid = read_front_valid && read_paid_q;
-  assign write_paid = write_paid_q;
-
-  logic unused_count;
-  assign unused_count = ^read_count;
+  // A front may leave in the cycle it is paid
+  assign read_paid  = read_paid_q || (pay && !pick_write);
+  assign write_paid = write_paid_q || (pay && pick_write);
 
 `ifndef SYNTHESIS
-  level_within_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      whole_q < level_t'(size) || (whole_q == level_t'(size) && frac_q == '0) ||
-      $changed(
-      size
-  ));
+  // Bucket rule in 1/1024 flit, min(L - c + g, S) in every cycle
+  localparam int unsigned FineWidth = LevelWidth + FracWidth + 1;
 
-  level_within_register :
-  assert property (@(posedge clk) disable iff (!rst_n) whole_q <= level_t'((1 << DepthWidth) - 1));
+  typedef logic [FineWidth-1:0] fine_t;
 
-  paid_only_with_tokens :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> whole_q >= level_t'(charge));
+  fine_t level_fine;
+  fine_t size_fine;
+  fine_t expected_fine;
+  fine_t expected_q;
+  logic  expected_valid_q;
 
-  unmetered_takes_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n) !metered |-> !take);
+  assign level_fine = fine_t'({whole_q, frac_q});
+  assign size_fine  = fine_t'(size) << FracWidth;
 
-  charge_fits_bucket :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pay |-> charge >= charge_t'(3) && charge <= charge_t'(MaxPacketBeats + 2));
+  always_comb begin
+    expected_fine = level_fine + fine_t'(gain) - (take ? fine_t'(charge) << FracWidth : '0);
+    if (expected_fine > size_fine) expected_fine = size_fine;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_valid_q <= 1'b0;
+      expected_q       <= '0;
+    end else begin
+      expected_valid_q <= 1'b1;
+      expected_q       <= expected_fine;
+    end
+  end
+
+  // verilog_format: off
+  level_follows_rule : assert property (@(posedge clk) disable iff (!rst_n)
+    expected_valid_q |-> level_fine == expected_q);
+
+  level_within_size : assert property (@(posedge clk) disable iff (!rst_n)
+    level_fine <= size_fine || $changed(size));
+
+  paid_only_with_tokens : assert property (@(posedge clk) disable iff (!rst_n)
+    pay && metered |-> level_fine >= fine_t'(charge) << FracWidth);
+
+  released_only_when_paid : assert property (@(posedge clk) disable iff (!rst_n)
+    (read_pop && !read_paid_q) || (write_pop && !write_paid_q) |-> pay);
+
+  charge_within_size : assert property (@(posedge clk) disable iff (!rst_n)
+    pay |-> charge >= charge_t'(3) && charge <= charge_t'(MaxPacketBeats + 2));
+
+  waiting_read_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    read_valid && !read_pop |=> read_valid && $stable(read_beats_m1));
+
+  waiting_write_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && !write_pop |=> write_valid && $stable(write_head));
+  // verilog_format: on
+
+  write_critical :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> write_head.crit);
 
   read_pop_paid :
-  assert property (@(posedge clk) disable iff (!rst_n) read_pop |-> read_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) read_pop |-> read_valid && read_paid);
 
   write_pop_paid :
-  assert property (@(posedge clk) disable iff (!rst_n) write_pop |-> write_valid && write_paid_q);
-
-  read_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) read_push |-> read_room);
-
-  read_critical :
-  assert property (@(posedge clk) disable iff (!rst_n) read_front_valid |-> read_head.crit);
-
-  waiting_read_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_front_valid && !read_pop |=> read_front_valid && $stable(
-      read_head
-  ));
-
-  waiting_write_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid && !write_pop |=> write_valid && $stable(
-      write_beats_m1
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) write_pop |-> write_valid && write_paid);
 
   paid_read_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid && !read_pop |=> read_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) read_paid && !read_pop |=> read_paid);
+
+  paid_write_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) write_paid && !write_pop |=> write_paid);
 `endif
 
 endmodule
