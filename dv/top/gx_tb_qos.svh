@@ -38,7 +38,7 @@
   } qos_event_t;
 
   // Packets at the mesh's local ports, in the testbench's own cycle count
-  bit          qos_running;
+  bit          qos_running = 0;
   longint      qos_cycle;
   int          qos_offset;
   bit          qos_calibrating;
