@@ -603,10 +603,10 @@ packets have left the mesh:
 =====================================  ======================================
 figure                                 ``make bound``
 =====================================  ======================================
-packets                                100,436 in 228,643 mesh cycles
+packets                                100,432 in 228,625 mesh cycles
 critical packets                       240, in all 18 packet flows
-worst critical latency                 29 cycles (read response, 10 to 0)
-smallest margin of a flow              2129 cycles (read request, 14 to 5)
+worst critical latency                 32 cycles (read response, 10 to 0)
+smallest margin of a flow              2129 cycles (write request, 14 to 5)
 =====================================  ======================================
 
 The measured latencies are tens of cycles, so the bound is loose by two

@@ -457,6 +457,7 @@
       if (mesh_cycle % 20000 == 0) begin
         $display("bound run: %0d packets, %0d critical, at mesh cycle %0d", qos_packets - start,
                  qos_crit_packets, mesh_cycle);
+        gx_model_collect();
       end
       if (mesh_cycle % 200000 == 0) begin
         for (int flow = 0; flow < gx_bound_flows(); flow++) $display("  %s", gx_bound_flow_text(flow));
