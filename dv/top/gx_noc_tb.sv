@@ -1476,6 +1476,8 @@ module gx_noc_tb;
     end
   endtask
 
+`include "gx_tb_qos.svh"
+
   // Main
   // Every reset is asserted by an edge just after time zero, as at power-on
   initial begin
@@ -1541,6 +1543,11 @@ module gx_noc_tb;
       "reset_mesh": run_mesh_resets();
       "settings": run_settings();
       "qos_pass": run_qos_pass();
+      "bound": run_bound();
+      "preempt": run_preempt();
+      "rate_zero": run_rate_zero();
+      "qos_random": run_qos_random();
+      "crit_behind_bulk": run_crit_behind_bulk();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 
