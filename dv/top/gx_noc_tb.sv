@@ -89,12 +89,28 @@ module gx_noc_tb;
     return 8 << code;
   endfunction
 
+  // Port clocks drawn by the clock spread tests, zero otherwise
+  int  spread_init_ps[Nodes] = '{default: 0};
+  int  spread_tgt_ps[Nodes] = '{default: 0};
+  int  jitter_pct = 0;
+  bit  clocks_drawn = 0;
+
   function automatic int init_period_ps(int node);
+    if (spread_init_ps[node] != 0) return spread_init_ps[node];
     return Cfg.InitAsync[node] ? 2300 + (node * 137 + 61) % 601 : MeshPeriodPs;
   endfunction
 
   function automatic int tgt_period_ps(int node);
+    if (spread_tgt_ps[node] != 0) return spread_tgt_ps[node];
     return Cfg.TgtAsync[node] ? 2300 + (node * 271 + 379) % 601 : MeshPeriodPs;
+  endfunction
+
+  // One half period, in ns, varied by up to jitter_pct percent either way
+  function automatic real half_period(int period_ps);
+    int swing;
+    if (jitter_pct == 0) return period_ps / 2000.0;
+    swing = period_ps * jitter_pct / 200;
+    return (period_ps / 2 + $urandom_range(2 * swing) - swing) / 1000.0;
   endfunction
 
   // DUT
@@ -148,14 +164,16 @@ module gx_noc_tb;
   for (genvar n = 0; n < Nodes; n++) begin : g_node
     initial begin
       init_osc[n] = 1'b0;
+      if ($test$plusargs("clock_spread")) wait (clocks_drawn);
       #($urandom_range(999) / 1000.0);
-      forever #(init_period_ps(n) / 2000.0) init_osc[n] = ~init_osc[n];
+      forever #(half_period(init_period_ps(n))) init_osc[n] = ~init_osc[n];
     end
 
     initial begin
       tgt_osc[n] = 1'b0;
+      if ($test$plusargs("clock_spread")) wait (clocks_drawn);
       #($urandom_range(999) / 1000.0);
-      forever #(tgt_period_ps(n) / 2000.0) tgt_osc[n] = ~tgt_osc[n];
+      forever #(half_period(tgt_period_ps(n))) tgt_osc[n] = ~tgt_osc[n];
     end
 
     assign init_clk[n] = Cfg.InitAsync[n] ? init_osc[n] : clk;
@@ -1398,6 +1416,8 @@ module gx_noc_tb;
     end
   endtask
 
+`include "gx_tb_port.svh"
+
   // Main
   // Every reset is asserted by an edge just after time zero, as at power-on
   initial begin
@@ -1430,13 +1450,15 @@ module gx_noc_tb;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     if (!$value$plusargs("stall_limit=%d", stall_limit)) stall_limit = 20000;
 
+    if ($test$plusargs("clock_spread")) draw_port_clocks();
     gx_model_init(Cfg.MeshX, Cfg.MeshY, Cfg.FlitWidth, Cfg.NumRegions, Cfg.RetIdShare,
                   Cfg.InitAsync == '0 && Cfg.TgtAsync == '0);
     for (int node = 0; node < Nodes; node++) begin
       gx_model_set_port(node, port_bytes(Cfg.InitWidth[node]) * 8,
                         port_bytes(Cfg.TgtWidth[node]) * 8, Cfg.InitAsync[node],
                         Cfg.TgtAsync[node]);
-      gx_model_set_periods(MeshPeriodPs, node, init_period_ps(node), tgt_period_ps(node));
+      gx_model_set_periods(MeshPeriodPs, node, init_period_ps(node) * (100 + jitter_pct) / 100,
+                           tgt_period_ps(node) * (100 + jitter_pct) / 100);
     end
     $display("gx_noc test %s (%s build, %0dx%0d mesh)", target_name, BuildName, Cfg.MeshX,
              Cfg.MeshY);
@@ -1462,6 +1484,12 @@ module gx_noc_tb;
       "reset_initiator": run_initiator_resets();
       "reset_mesh": run_mesh_resets();
       "settings": run_settings();
+      "narrow_wrap": run_narrow_wrap();
+      "saturation": run_saturation();
+      "clock_spread": run_clock_spread();
+      "s3_mesh_reset": run_s3_mesh_reset();
+      "read_latency": run_read_latency();
+      "random_fill": run_random_fill();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 

@@ -29,6 +29,8 @@ module gx_tb_manager
   w_burst_t w_queue[$];
   int       reads_out;
   int       writes_out;
+  longint   aw_taken;
+  longint   w_bursts_taken;
 
   function automatic bit idle();
     return !ar_busy && !aw_busy && !w_busy && w_queue.size() == 0 && reads_out == 0
@@ -115,6 +117,8 @@ module gx_tb_manager
     w_queue.delete();
     reads_out = 0;
     writes_out = 0;
+    aw_taken = 0;
+    w_bursts_taken = 0;
     req <= '0;
   endfunction
 
@@ -162,7 +166,7 @@ module gx_tb_manager
     if (!next_write(txn)) return;
     aw_txn = txn;
     aw_busy = 1;
-    aw_delay = percent(w_lead_pct) ? $urandom_range(4, 1) : 0;
+    aw_delay = percent(w_lead_pct) ? $urandom_range(w_lead_max, 1) : 0;
     w_queue.push_back('{txn: txn, beat: 0});
   endfunction
 
@@ -183,6 +187,7 @@ module gx_tb_manager
       if (edges_since_reset <= 2) fail($sformatf("initiator %0d: AW taken %0d cycles after its reset",
                                                  Node, edges_since_reset));
       void'(model_request(aw_txn));
+      aw_taken++;
       writes_out++;
       aw_busy = 0;
       req.aw_valid <= 1'b0;
@@ -191,10 +196,18 @@ module gx_tb_manager
     if (req.w_valid && rsp.w_ready) begin
       if (edges_since_reset <= 2) fail($sformatf("initiator %0d: W taken %0d cycles after its reset",
                                                  Node, edges_since_reset));
+      // The AW of this beat's burst is taken in this cycle at the latest
+      if (aw_taken <= w_bursts_taken) begin
+        fail($sformatf("initiator %0d: W beat %0d of burst %0d taken before its AW", Node,
+                       w_queue[0].beat, w_bursts_taken));
+      end
       result = gx_model_wbeat(Node, req.w.data, req.w.strb, int'(req.w.last));
       model_check(result, $sformatf("initiator %0d W", Node));
       w_queue[0].beat++;
-      if (req.w.last) void'(w_queue.pop_front());
+      if (req.w.last) begin
+        void'(w_queue.pop_front());
+        w_bursts_taken++;
+      end
       w_busy = 0;
       req.w_valid <= 1'b0;
       progress_cycle = mesh_cycle;

@@ -1,5 +1,6 @@
 -f rtl/gx_noc.f
 -f dv/models/models.f
++incdir+dv/top
 dv/top/gx_tb_pkg.sv
 dv/top/gx_tb_axi_check.sv
 dv/top/gx_tb_vc_monitor.sv
