@@ -877,7 +877,13 @@ int gx_model_req(int node, int write, int id, int64_t addr, int len, int size, i
     return fail("node %d: %s accepted after the port reset while %d of its old pieces are still owed at targets", node,
                 write ? "AW" : "AR", orphans_owed[node]);
   }
-  for (int d = 0; d < 2; d++)
+  // Taken while the reset crosses into the port's clock, so answered with SLVERR like the rest
+  if (in_mesh_reset) {
+    txn->mesh_hit = 1;
+    txn->target = -1;
+    stats[GX_STAT_MESH_HIT]++;
+  }
+  for (int d = 0; d < 2 && !in_mesh_reset; d++)
     for (int other = 0; other < MAX_IDS; other++)
       if (queue_head[node][d][other] >= 0 && txns[queue_head[node][d][other]].mesh_hit) {
         return fail("node %d: %s accepted before the completions owed since the mesh reset were taken", node,
@@ -897,8 +903,10 @@ int gx_model_req(int node, int write, int id, int64_t addr, int len, int size, i
     stats[GX_STAT_READS]++;
   }
   if (txn->target < 0) {
-    log_event(1, node, write, txn->crit, addr);
-    stats[GX_STAT_UNMAPPED]++;
+    if (!txn->mesh_hit) {
+      log_event(1, node, write, txn->crit, addr);
+      stats[GX_STAT_UNMAPPED]++;
+    }
   } else {
     split(txn);
     stats[GX_STAT_PIECES] += txn->pieces;

@@ -436,6 +436,11 @@
     end
     wait_idle(name);
     measuring = 0;
+    foreach (sources[i]) begin
+      if ((write ? init_count[sources[i]].w_beats : init_count[sources[i]].r_beats) == 0) begin
+        fail($sformatf("%s: no data beat at initiator %0d", name, sources[i]));
+      end
+    end
   endtask
 
   task automatic run_saturation();
@@ -488,9 +493,6 @@
     $display("saturation: 512-bit target %0d reads from %0d initiators: %.2f flits per response packet (%0d packets), %.2f bytes per port cycle, %.2f GB/s at 384 MHz",
              wide, sources.size(), per_packet(inj_flits[wide][3], inj_heads[wide][3]),
              inj_heads[wide][3], per_cycle(count.r_bytes, count), per_cycle(count.r_bytes, count) * 0.384);
-    if (inj_heads[narrow][1] == 0 || ej_heads[wide][1] == 0 || tgt_count[wide].r_beats == 0) begin
-      fail("saturation: a phase moved no packets");
-    end
   endtask
 
   // Random traffic with the port clocks spread
@@ -585,7 +587,9 @@
       rst_n = 1'b1;
       gx_model_mesh_reset(0, now_ps());
 
-      // More writes led by their W beats right after the release
+      // More writes led by their W beats, once the region table is back
+      repeat (8) @(posedge clk);
+      program_plain_map();
       for (int node = 0; node < Nodes; node++) random_writes[node] = txns_per_node / 2;
       wait_idle($sformatf("S3 round %0d", round));
       check_error_log($sformatf("S3 round %0d", round));

@@ -25,3 +25,38 @@ test-top_clock_spread_large:
 # W driven ahead of AW at the initiators across mesh resets (the design review, S3)
 test-top_s3_mesh_reset:
 	$(call top_sim,top_s3_mesh_reset,405,$(TOP_SMALL),+test=s3_mesh_reset +txns=24 +rounds=4)
+
+# Figures outside CI: flits per packet and bandwidth at saturation, and the R11 read run
+SATURATION := saturation_small saturation_large
+saturation: $(addprefix check-test-,$(SATURATION))
+	@$(call summary,$(addprefix test-,$(SATURATION)))
+	@grep -h "^saturation:" $(patsubst %,build/tests/%.log,$(SATURATION))
+test-saturation_small:
+	$(call top_sim,saturation_small,406,$(TOP_SMALL) +define+GX_SAME_CLK,+test=saturation)
+test-saturation_large:
+	$(call top_sim,saturation_large,407,$(TOP_LARGE) +define+GX_SAME_CLK,+test=saturation)
+
+read_latency: check-test-read_latency_large
+	@$(call summary,test-read_latency_large)
+	@grep -h "^read latency:" build/tests/read_latency_large.log
+test-read_latency_large:
+	$(call top_sim,read_latency_large,408,$(TOP_LARGE) +define+GX_SAME_CLK,+test=read_latency +txns=24 +latency=100)
+
+# Clock spread sweep outside CI: random seeds, then every asynchronous port at one ratio
+CLOCK_SWEEP_SEEDS := $(shell seq 421 430)
+CLOCK_SWEEP_PERIODS := 2600 2167 1857 1625 1444 1300
+CLOCK_SWEEP := $(addprefix clock_small_,$(CLOCK_SWEEP_SEEDS)) \
+  $(addprefix clock_large_,$(wordlist 1,4,$(CLOCK_SWEEP_SEEDS))) \
+  $(addprefix clock_period_small_,$(CLOCK_SWEEP_PERIODS)) \
+  $(addprefix clock_period_large_,$(CLOCK_SWEEP_PERIODS))
+clock_sweep: $(addprefix check-test-,$(CLOCK_SWEEP))
+	@$(call summary,$(addprefix test-,$(CLOCK_SWEEP)))
+	@grep -h "^clock spread: target" $(patsubst %,build/tests/%.log,$(CLOCK_SWEEP)) | sort | uniq -c | sort -rn | head -40
+test-clock_small_%:
+	$(call top_sim,clock_small_$*,$*,$(TOP_SMALL),+test=clock_spread +clock_spread +txns=60)
+test-clock_large_%:
+	$(call top_sim,clock_large_$*,$*,$(TOP_LARGE),+test=clock_spread +clock_spread +txns=16)
+test-clock_period_small_%:
+	$(call top_sim,clock_period_small_$*,431,$(TOP_SMALL),+test=clock_spread +clock_spread +port_period=$* +txns=60)
+test-clock_period_large_%:
+	$(call top_sim,clock_period_large_$*,432,$(TOP_LARGE),+test=clock_spread +clock_spread +port_period=$* +txns=16)
