@@ -27,6 +27,11 @@ RESET_SWEEP := \
 reset_sweep: $(addprefix check-test-,$(RESET_SWEEP))
 	@$(call summary,$(addprefix test-,$(RESET_SWEEP)))
 
+# One part of the sweep at a time
+reset_sweep_%:
+	@$(MAKE) --no-print-directory $(addprefix check-test-,$(filter sweep_reset_$*_%,$(RESET_SWEEP)))
+	@$(call summary,$(addprefix test-,$(filter sweep_reset_$*_%,$(RESET_SWEEP))))
+
 sweep_domain = $(word $(1),$(subst _, ,$(2)))
 sweep_test = $(patsubst init,reset_initiator,$(patsubst tgt,reset_target,$(patsubst mesh,reset_mesh,$(1))))
 sweep_unit = $(patsubst init,initiator,$(patsubst tgt,target,$(1)))

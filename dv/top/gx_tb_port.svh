@@ -600,6 +600,20 @@
 
   // Bulk reads from every initiator into one target whose subordinate answers after 100 cycles
 
+  longint r_beat_cycles[$];
+
+  task automatic record_r_beats(int node);
+    longint cycle;
+    cycle = 0;
+    forever begin
+      @(posedge tgt_clk[node]);
+      cycle++;
+      if (measuring && tgt_rst_n[node] && tgt_rsp[node].r_valid && tgt_req[node].r_ready) begin
+        r_beat_cycles.push_back(cycle);
+      end
+    end
+  endtask
+
   task automatic run_read_latency();
     int target;
     int latency;
@@ -617,6 +631,14 @@
       if ((8 << Cfg.TgtWidth[node]) == Cfg.FlitWidth / 8 && !Cfg.TgtAsync[node]) target = node;
     end
     for (int node = 0; node < Nodes; node++) sources.push_back(node);
+    r_beat_cycles.delete();
+    fork
+      begin
+        fork
+          record_r_beats(target);
+        join_none
+      end
+    join
     clear_counts();
     measuring = 1;
     foreach (sources[i]) begin
@@ -643,21 +665,46 @@
     $display("read latency: target %0d, subordinate latency %0d cycles, %0d R beats in %0d port cycles: %.3f R beats per port cycle, %.2f flits per response packet",
              target, latency, count.r_beats, window, real'(count.r_beats) / window,
              per_packet(inj_flits[target][3], inj_heads[target][3]));
-    if (count.r_beats < 16 * Nodes) fail("read latency: too few R beats to measure");
+    if (count.r_beats < 16 * Nodes || r_beat_cycles.size() != count.r_beats) begin
+      fail($sformatf("read latency: %0d R beats counted, %0d recorded", count.r_beats,
+                     r_beat_cycles.size()));
+    end
+
+    // Steady state: the middle 80% of the beats, away from the start and the drain
+    begin
+      int low;
+      int high;
+      low = r_beat_cycles.size() / 10;
+      high = r_beat_cycles.size() - 1 - r_beat_cycles.size() / 10;
+      $display("read latency: target %0d, subordinate latency %0d cycles, steady state %.3f R beats per port cycle (beats %0d to %0d)",
+               target, latency, real'(high - low) / (r_beat_cycles[high] - r_beat_cycles[low]), low,
+               high);
+    end
   endtask
 
   // Random traffic that fills the reorder buffers and the return-ID tables
 
   task automatic run_random_fill();
     string text;
+    int outstanding;
+    int wanted;
+    int fills[Nodes];
     int least;
+    if ($value$plusargs("max_out=%d", outstanding)) begin
+      max_reads_out = outstanding;
+      max_writes_out = outstanding;
+    end
+    if (!$value$plusargs("min_fills=%d", wanted)) wanted = 0;
     start_monitors();
     run_random();
+
+    // A fill counts once on the way up, and again only after dropping to half
     text = "";
     least = 1 << 30;
     for (int node = 0; node < Nodes; node++) begin
-      text = {text, $sformatf(" %0d", rob_fills[node] / 2 + rob_fills[node] % 2)};
-      if (rob_fills[node] / 2 + rob_fills[node] % 2 < least) least = rob_fills[node] / 2 + rob_fills[node] % 2;
+      fills[node] = (rob_fills[node] + 1) / 2;
+      text = {text, $sformatf(" %0d", fills[node])};
+      if (fills[node] < least) least = fills[node];
     end
     $display("random fill: times per initiator that accepted reads not yet returned reached %0d flit-width beats:%s",
              Cfg.RobSlots, text);
@@ -667,4 +714,5 @@
     end
     $display("random fill: times per target that %0d bulk read/write IDs were in flight at the port:%s",
              Cfg.RetIdShare, text);
+    if (least < wanted) fail($sformatf("random fill: an initiator filled %0d times, fewer than %0d", least, wanted));
   endtask

@@ -36,11 +36,12 @@ test-saturation_small:
 test-saturation_large:
 	$(call top_sim,saturation_large,407,$(TOP_LARGE) +define+GX_SAME_CLK,+test=saturation)
 
-read_latency: check-test-read_latency_large
-	@$(call summary,test-read_latency_large)
-	@grep -h "^read latency:" build/tests/read_latency_large.log
-test-read_latency_large:
-	$(call top_sim,read_latency_large,408,$(TOP_LARGE) +define+GX_SAME_CLK,+test=read_latency +txns=24 +latency=100)
+READ_LATENCIES := 100 25 50 75 125
+read_latency: $(addprefix check-test-read_latency_large_,$(READ_LATENCIES))
+	@$(call summary,$(addprefix test-read_latency_large_,$(READ_LATENCIES)))
+	@grep -h "^read latency:" $(patsubst %,build/tests/read_latency_large_%.log,$(READ_LATENCIES))
+test-read_latency_large_%:
+	$(call top_sim,read_latency_large_$*,408,$(TOP_LARGE) +define+GX_SAME_CLK,+test=read_latency +txns=24 +latency=$*)
 
 # Clock spread sweep outside CI: random seeds, then every asynchronous port at one ratio
 CLOCK_SWEEP_SEEDS := $(shell seq 421 430)
