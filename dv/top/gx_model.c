@@ -146,6 +146,12 @@ static uint32_t count_decode;
 static uint32_t count_sub;
 static uint32_t count_proto;
 static int log_events;
+// An unmapped request still in the clock-crossing FIFO when its initiator port is reset is
+// dropped before it is decoded, so it may or may not have been logged
+static int decode_unsure_count;
+static int decode_unsure_first;
+static int decode_unsure_irq;
+static int first_log_txn = -1;
 static uint32_t log_info;
 static int64_t log_addr;
 static int in_mesh_reset;
@@ -328,6 +334,10 @@ static void reset_registers(void) {
   log_events = 0;
   log_info = 0;
   log_addr = 0;
+  decode_unsure_count = 0;
+  decode_unsure_first = 0;
+  decode_unsure_irq = 0;
+  first_log_txn = -1;
 }
 
 void gx_model_init(int x, int y, int flit_bits, int regions, int share, int same) {
@@ -533,14 +543,18 @@ int gx_model_apb_write(int addr, int data, int strb) {
   } else if (kind == 2) {
     uint32_t clear = with_strobes(0, (uint32_t)data, strb, mask);
     irq_status &= ~clear;
+    if (offset == 0x020 && (clear & 1)) decode_unsure_irq = 0;
   } else if (kind == 3) {
     uint32_t clear = with_strobes(0, (uint32_t)data, strb, 0x3);
     if (clear & 1) {
       log_events = 0;
       log_info = 0;
       log_addr = 0;
+      decode_unsure_first = 0;
+      first_log_txn = -1;
     }
     if (clear & 2) {
+      decode_unsure_count = 0;
       count_decode = 0;
       count_sub = 0;
       count_proto = 0;
@@ -565,12 +579,15 @@ int gx_model_apb_read(int addr, int *data, int *mask) {
     case 1:
     case 2:
       *data = (int)*slot;
+      if (offset == 0x020 && decode_unsure_irq) *mask = ~1;
       break;
     case 3:
       *data = 0;
       break;
     case 4:
-      if (offset == 0x030) {
+      if (decode_unsure_first && offset <= 0x038) {
+        *mask = 0;
+      } else if (offset == 0x030) {
         if (log_events == 1) {
           *data = (int)log_info;
         } else {
@@ -582,6 +599,7 @@ int gx_model_apb_read(int addr, int *data, int *mask) {
         if (log_events != 1) *mask = 0;
       } else if (offset == 0x03C) {
         *data = (int)count_decode;
+        if (decode_unsure_count) *mask = 0;
       } else if (offset == 0x040) {
         *data = (int)count_sub;
       } else {
@@ -905,6 +923,7 @@ int gx_model_req(int node, int write, int id, int64_t addr, int len, int size, i
   if (txn->target < 0) {
     if (!txn->mesh_hit) {
       log_event(1, node, write, txn->crit, addr);
+      if (log_events == 1) first_log_txn = handle;
       stats[GX_STAT_UNMAPPED]++;
     }
   } else {
@@ -1613,6 +1632,11 @@ void gx_model_init_reset(int node) {
   for (int d = 0; d < 2; d++) {
     for (int id = 0; id < MAX_IDS; id++) {
       for (int h = queue_head[node][d][id]; h >= 0; h = txns[h].next) {
+        if (init_async[node] && txns[h].target < 0 && !txns[h].mesh_hit) {
+          decode_unsure_count = 1;
+          decode_unsure_irq = 1;
+          if (h == first_log_txn) decode_unsure_first = 1;
+        }
         txns[h].orphan = 1;
         txns[h].done = 1;
         stats[GX_STAT_ORPHANED]++;

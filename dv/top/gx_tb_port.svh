@@ -601,16 +601,34 @@
   // Bulk reads from every initiator into one target whose subordinate answers after 100 cycles
 
   longint r_beat_cycles[$];
+  longint port_cycles;
+  longint rvalid_low;
+  longint rready_low;
+  longint reads_at_port;
+  longint reads_at_port_sum;
 
+  // R beats, and the reads between AR and RLAST at the port in each cycle
   task automatic record_r_beats(int node);
     longint cycle;
     cycle = 0;
+    port_cycles = 0;
+    rvalid_low = 0;
+    rready_low = 0;
+    reads_at_port = 0;
+    reads_at_port_sum = 0;
     forever begin
       @(posedge tgt_clk[node]);
       cycle++;
-      if (measuring && tgt_rst_n[node] && tgt_rsp[node].r_valid && tgt_req[node].r_ready) begin
-        r_beat_cycles.push_back(cycle);
-      end
+      if (!tgt_rst_n[node]) continue;
+      if (tgt_req[node].ar_valid && tgt_rsp[node].ar_ready) reads_at_port++;
+      if (tgt_rsp[node].r_valid && tgt_req[node].r_ready && tgt_rsp[node].r.last) reads_at_port--;
+      if (!measuring) continue;
+      if (r_beat_cycles.size() == 0 && !(tgt_rsp[node].r_valid && tgt_req[node].r_ready)) continue;
+      port_cycles++;
+      reads_at_port_sum += reads_at_port;
+      if (!tgt_rsp[node].r_valid) rvalid_low++;
+      else if (!tgt_req[node].r_ready) rready_low++;
+      if (tgt_rsp[node].r_valid && tgt_req[node].r_ready) r_beat_cycles.push_back(cycle);
     end
   endtask
 
@@ -679,6 +697,9 @@
       $display("read latency: target %0d, subordinate latency %0d cycles, steady state %.3f R beats per port cycle (beats %0d to %0d)",
                target, latency, real'(high - low) / (r_beat_cycles[high] - r_beat_cycles[low]), low,
                high);
+      $display("read latency: from the first R beat, RVALID low in %.1f%% and RREADY low in %.1f%% of %0d port cycles, %.1f reads between AR and RLAST on average",
+               100.0 * rvalid_low / port_cycles, 100.0 * rready_low / port_cycles, port_cycles,
+               real'(reads_at_port_sum) / port_cycles);
     end
   endtask
 
