@@ -47,6 +47,7 @@ typedef struct {
   int manager_beat;  // first manager beat, FIXED pieces
   int beats;
   int zt;
+  int zn;  // network beat size
   int state;
   int target_id;
   int next;  // in the presentation queue of its flow
@@ -702,7 +703,7 @@ static void target_beat(const piece_t *piece, int t, int64_t *start, int64_t *en
     *end = aligned + zt;
   } else {
     *start = t == 0 ? piece->addr : aligned + t * zt;
-    *end = aligned + (t + 1) * zt;
+    *end = min64(aligned + (t + 1) * zt, piece->end);
   }
 }
 
@@ -772,33 +773,57 @@ static void finish_piece(piece_t *piece) {
   piece->beat_seen = calloc((size_t)piece->beats, 1);
 }
 
-static void add_incr_piece(txn_t *txn, int64_t start, int64_t end, int zt, int manager_beat) {
+// Port beat size of an INCR piece. A wide asynchronous target port takes modifiable writes of
+// flit-width network beats in its own beat size.
+static int incr_port_beat(const txn_t *txn, int zn) {
+  int port = tgt_bytes[txn->target];
+  if (port > flit_bytes && zn == flit_bytes && txn->write && (txn->cache & 2) && tgt_async[txn->target]) {
+    return port;
+  }
+  return zn < port ? zn : port;
+}
+
+// An INCR piece covers whole network beats from its start, so its port beats run to the end of
+// the network beat that holds its last byte
+static void add_incr_piece(txn_t *txn, int64_t start, int64_t end, int zn, int manager_beat) {
   int handle = new_piece(txn);
   piece_t *piece = &pieces[handle];
+  int zt = incr_port_beat(txn, zn);
+  int64_t covered = align_down(end + zn - 1, zn);
   piece->addr = start;
   piece->start = start;
   piece->end = end;
+  piece->zn = zn;
   piece->zt = zt;
   piece->size = log2_int(zt);
   piece->burst = BURST_INCR;
-  piece->len = (int)((end - align_down(start, zt)) / zt) - 1;
+  piece->len = (int)((covered - align_down(start, zt) + zt - 1) / zt) - 1;
   piece->manager_beat = manager_beat;
   finish_piece(piece);
 }
 
-static void add_segment(txn_t *txn, int64_t start, int64_t end, int zn, int zt) {
+static void add_segment(txn_t *txn, int64_t start, int64_t end, int zn) {
   int64_t span = 16 * (int64_t)zn;
   for (int64_t base = align_down(start, zn); base < end; base += span) {
-    add_incr_piece(txn, max64(start, base), min64(end, base + span), zt, 0);
+    add_incr_piece(txn, max64(start, base), min64(end, base + span), zn, 0);
   }
+}
+
+// A manager port narrower than the flit packs a modifiable INCR or WRAP burst into flit-width
+// beats when the packed form is a legal burst
+static int packs(const txn_t *txn) {
+  int64_t window = (int64_t)(txn->len + 1) * beat_bytes(txn);
+  if (init_bytes[txn->node] >= flit_bytes || !(txn->cache & 2)) return 0;
+  if (txn->burst == BURST_INCR) return 1;
+  return txn->burst == BURST_WRAP && (window <= flit_bytes || txn->addr % flit_bytes == 0);
 }
 
 static void split(txn_t *txn) {
   int z = beat_bytes(txn);
   int zn = z < flit_bytes ? z : flit_bytes;
   int port = tgt_bytes[txn->target];
-  int zt = zn < port ? zn : port;
   int beats = txn->len + 1;
+  if (packs(txn)) zn = flit_bytes;
   txn->first_piece = piece_count;
   txn->pieces = 0;
   if (txn->burst == BURST_FIXED) {
@@ -810,6 +835,7 @@ static void split(txn_t *txn) {
         piece->start = txn->addr;
         piece->end = align_down(txn->addr, z) + z;
         piece->zt = z;
+        piece->zn = z;
         piece->size = txn->size;
         piece->burst = BURST_FIXED;
         piece->len = (beats - first > 16 ? 16 : beats - first) - 1;
@@ -818,15 +844,20 @@ static void split(txn_t *txn) {
       }
     } else {
       for (int j = 0; j < beats; j++) {
-        add_incr_piece(txn, txn->addr, align_down(txn->addr, z) + z, zt, j);
+        add_incr_piece(txn, txn->addr, align_down(txn->addr, z) + z, zn, j);
       }
     }
   } else if (txn->burst == BURST_WRAP) {
     int64_t base = wrap_base(txn);
-    add_segment(txn, txn->addr, base + (int64_t)beats * z, zn, zt);
-    if (txn->addr != base) add_segment(txn, base, txn->addr, zn, zt);
+    if (zn == flit_bytes && (int64_t)beats * z <= flit_bytes) {
+      // Wraps inside one flit: one beat at the start of the window
+      add_incr_piece(txn, base, base + (int64_t)beats * z, zn, 0);
+    } else {
+      add_segment(txn, txn->addr, base + (int64_t)beats * z, zn);
+      if (txn->addr != base) add_segment(txn, base, txn->addr, zn);
+    }
   } else {
-    add_segment(txn, txn->addr, align_down(txn->addr, z) + (int64_t)beats * z, zn, zt);
+    add_segment(txn, txn->addr, align_down(txn->addr, z) + (int64_t)beats * z, zn);
   }
   for (int p = txn->first_piece; p < txn->first_piece + txn->pieces; p++) {
     piece_t *piece = &pieces[p];
@@ -1006,6 +1037,26 @@ static int reset_eligible(const piece_t *piece) {
   return 0;
 }
 
+// RRESP of the network beat that holds byte x: the worst of the port beats of the piece that
+// fall in it, including port beats past the burst's last byte
+static int network_beat_resp(const piece_t *piece, int beat, int64_t x) {
+  int64_t low;
+  int64_t high;
+  int64_t aligned;
+  int resp = RESP_OKAY;
+  if (piece->burst == BURST_FIXED) return piece->beat_resp[beat];
+  low = align_down(x, piece->zn);
+  high = low + piece->zn;
+  aligned = align_down(piece->addr, piece->zt);
+  for (int t = 0; t < piece->beats; t++) {
+    int64_t start = t == 0 ? piece->addr : aligned + (int64_t)t * piece->zt;
+    int64_t end = aligned + (int64_t)(t + 1) * piece->zt;
+    if (end <= low || start >= high || !piece->beat_seen[t]) continue;
+    resp = worse(resp, piece->beat_resp[t]);
+  }
+  return resp;
+}
+
 // Expected bytes and RRESP of manager beat j; returns -1 when the data is not there yet
 static int expected_read_beat(txn_t *txn, int j, uint8_t *bytes, uint8_t *valid, int *resp, char *why,
                               size_t why_size) {
@@ -1036,7 +1087,7 @@ static int expected_read_beat(txn_t *txn, int j, uint8_t *bytes, uint8_t *valid,
     valid[lane] = 1;
     if (piece->beat_seen[beat]) {
       bytes[lane] = piece->data[beat * MAX_LANES + x % tgt_bytes[piece->target]];
-      *resp = worse(*resp, piece->beat_resp[beat]);
+      *resp = worse(*resp, network_beat_resp(piece, beat, x));
     } else if (piece->state == PIECE_RESET_HIT || piece->state == PIECE_MADE_UP) {
       bytes[lane] = 0;
       *resp = worse(*resp, RESP_SLVERR);

@@ -1451,6 +1451,7 @@ module gx_noc_tb;
     if (!$value$plusargs("stall_limit=%d", stall_limit)) stall_limit = 20000;
 
     if ($test$plusargs("clock_spread")) draw_port_clocks();
+    set_rready_rule();
     gx_model_init(Cfg.MeshX, Cfg.MeshY, Cfg.FlitWidth, Cfg.NumRegions, Cfg.RetIdShare,
                   Cfg.InitAsync == '0 && Cfg.TgtAsync == '0);
     for (int node = 0; node < Nodes; node++) begin

@@ -61,6 +61,17 @@
     clocks_drawn = 1;
   endfunction
 
+  // The R crossing of 16 entries gains 1 - m/p entries a port cycle at a port clock p above the
+  // mesh clock m. We take the fastest period the jitter allows and four entries off for the
+  // pointer synchronizer, so RREADY may drop after 12 / (1 - m/p) back-to-back beats.
+  function automatic void set_rready_rule();
+    for (int node = 0; node < Nodes; node++) begin
+      real ratio;
+      ratio = real'(tgt_period_ps(node)) * (100 - jitter_pct) / 100 / MeshPeriodPs;
+      rready_drop_after[node] = Cfg.TgtAsync[node] && ratio < 1.0 ? int'($floor(12.0 / (1.0 - ratio))) : -1;
+    end
+  endfunction
+
   function automatic void report_port_clocks();
     for (int node = 0; node < Nodes; node++) begin
       if (!Cfg.InitAsync[node] && !Cfg.TgtAsync[node]) continue;

@@ -29,6 +29,7 @@ module gx_tb_subordinate
 
   longint cycle;
   int     edges_since_reset;
+  int     r_run;
 
   // Presented but not yet accepted requests
   bit     ar_seen;
@@ -66,6 +67,7 @@ module gx_tb_subordinate
     w_mid_burst = 0;
     r_busy = 0;
     r_current = -1;
+    r_run = 0;
     b_busy = 0;
     stray_busy = 0;
     rsp <= '0;
@@ -206,10 +208,14 @@ module gx_tb_subordinate
       progress_cycle = mesh_cycle;
     end
 
-    // A registered READY may rise one edge after the port leaves reset
-    if (edges_since_reset > 3 && (!req.r_ready || !req.b_ready)) begin
-      late_fail("RREADY BREADY", $sformatf("target %0d: RREADY %0b BREADY %0b at edge %0d after reset",
-                                           Node, req.r_ready, req.b_ready, edges_since_reset));
+    // A registered READY may rise one edge after the port leaves reset. RREADY may drop at a port
+    // clocked above the mesh once a stream of back-to-back beats has filled the R crossing.
+    if (!rsp.r_valid) r_run = 0;
+    else if (req.r_ready) r_run++;
+    if (edges_since_reset > 3 && (!req.b_ready || !req.r_ready && !(rready_drop_after[Node] >= 0
+                                                                    && r_run >= rready_drop_after[Node]))) begin
+      late_fail("RREADY BREADY", $sformatf("target %0d: RREADY %0b BREADY %0b at edge %0d after reset, %0d R beats back to back",
+                                           Node, req.r_ready, req.b_ready, edges_since_reset, r_run));
     end
   endfunction
 

@@ -34,7 +34,7 @@ saturation: $(addprefix check-test-,$(SATURATION))
 test-saturation_small:
 	$(call top_sim,saturation_small,406,$(TOP_SMALL) +define+GX_SAME_CLK,+test=saturation)
 test-saturation_large:
-	$(call top_sim,saturation_large,407,$(TOP_LARGE) +define+GX_SAME_CLK,+test=saturation)
+	$(call top_sim,saturation_large,407,$(TOP_LARGE),+test=saturation)
 
 READ_LATENCIES := 100 25 50 75 125
 read_latency: $(addprefix check-test-read_latency_large_,$(READ_LATENCIES))
