@@ -192,7 +192,7 @@ package gx_tb_pkg;
   int error_high[MaxNodes];
   int force_resp[MaxNodes];
   bit ready_hold[MaxNodes];
-  int rready_drop_after[MaxNodes];  // back-to-back R beats before RREADY may drop, -1 never
+  real rready_drain[MaxNodes];  // R crossing drain per port cycle where RREADY may drop, else -1
   int stray_b[MaxNodes];
   int stray_r[MaxNodes];
 
@@ -247,7 +247,7 @@ package gx_tb_pkg;
       rready_hold[node] = 0;
       bready_hold[node] = 0;
       ready_hold[node] = 0;
-      rready_drop_after[node] = -1;
+      rready_drain[node] = -1.0;
       manager_idle[node] = 1;
       subordinate_idle[node] = 1;
       error_low[node] = 0;

@@ -24,11 +24,11 @@
   longint      spread_bubbles[Nodes];
   longint      spread_ready_low[Nodes];
 
-  // Fill counts of the large random test
+  // Fill counts of the large random test, [node][initiator or target][read or write]
   int          read_beats_out[Nodes];
   int          rob_fills[Nodes];
   int          ids_out[Nodes][2][2];
-  int          table_fills[Nodes][2][2];
+  int          id_fills[Nodes][2][2];
 
   // Port clocks
 
@@ -61,14 +61,14 @@
     clocks_drawn = 1;
   endfunction
 
-  // The R crossing of 16 entries gains 1 - m/p entries a port cycle at a port clock p above the
-  // mesh clock m. We take the fastest period the jitter allows and four entries off for the
-  // pointer synchronizer, so RREADY may drop after 12 / (1 - m/p) back-to-back beats.
+  // The mesh side drains the R crossing of a target port by one beat a mesh cycle, which is
+  // m/p beats a port cycle at a port clock p above the mesh clock m. We take the slowest period
+  // the jitter allows, so the subordinate's estimate of the crossing never runs high.
   function automatic void set_rready_rule();
     for (int node = 0; node < Nodes; node++) begin
       real ratio;
-      ratio = real'(tgt_period_ps(node)) * (100 - jitter_pct) / 100 / MeshPeriodPs;
-      rready_drop_after[node] = Cfg.TgtAsync[node] && ratio < 1.0 ? int'($floor(12.0 / (1.0 - ratio))) : -1;
+      ratio = real'(tgt_period_ps(node)) * (100 + jitter_pct) / 100 / MeshPeriodPs;
+      rready_drain[node] = Cfg.TgtAsync[node] && ratio < 1.0 ? ratio : -1.0;
     end
   endfunction
 
@@ -105,21 +105,41 @@
     return count;
   endfunction
 
-  // Flit-width beats that one manager beat of 2**size bytes takes without packing
-  function automatic int flit_beats(int size);
-    int z;
-    z = 1 << size;
-    return z > Cfg.FlitWidth / 8 ? z / (Cfg.FlitWidth / 8) : 1;
+  // Network beats of a manager burst, packed as the interface specification says for a
+  // modifiable burst from a port narrower than the flit
+  function automatic int network_beats(gx_axi_ax_t ax, int port_bytes);
+    longint flit;
+    longint z;
+    longint beats;
+    longint window;
+    longint stop;
+    flit = Cfg.FlitWidth / 8;
+    z = longint'(1) << ax.size;
+    beats = longint'(ax.len) + 1;
+    window = beats * z;
+    if (port_bytes < flit && ax.cache[1] && ax.burst == 2'(BurstIncr)) begin
+      stop = ax.addr - ax.addr % z + window;
+      return int'((stop - 1) / flit - longint'(ax.addr) / flit + 1);
+    end
+    if (port_bytes < flit && ax.cache[1] && ax.burst == 2'(BurstWrap)) begin
+      if (window <= flit) return 1;
+      if (ax.addr % flit == 0) return int'(window / flit);
+    end
+    return int'(beats * (z > flit ? z / flit : 1));
+  endfunction
+
+  // A fill counts once on the way up to the limit, and again only after dropping to half
+  function automatic void count_fill(int level, int limit, ref int fills);
+    if (fills % 2 == 0 && level >= limit) fills++;
+    else if (fills % 2 == 1 && level < limit / 2) fills++;
   endfunction
 
   // Data beats and bytes at one port, in its own clock cycles
   task automatic watch_port(int node, bit target);
     int     sizes[int][$];
-    bit     ids[int];
+    int     beats[int][$];
     longint cycle;
     int     port_bytes;
-    int     crit;
-    int     id;
     gx_axi_req512_t req;
     gx_axi_rsp512_t rsp;
     port_count_t count;
@@ -133,7 +153,7 @@
       rsp = target ? tgt_rsp[node] : init_rsp[node];
       if (!(target ? tgt_rst_n[node] : init_rst_n[node])) begin
         sizes.delete();
-        ids.delete();
+        beats.delete();
         if (!target) read_beats_out[node] = 0;
         continue;
       end
@@ -141,18 +161,21 @@
 
       if (req.ar_valid && rsp.ar_ready) begin
         sizes[int'(req.ar.id)].push_back(int'(req.ar.size));
-        if (!target) read_beats_out[node] += (int'(req.ar.len) + 1) * flit_beats(int'(req.ar.size));
+        beats[int'(req.ar.id)].push_back(network_beats(req.ar, port_bytes));
+        if (!target) read_beats_out[node] += beats[int'(req.ar.id)][$];
       end
       if (rsp.r_valid && req.r_ready && sizes.exists(int'(rsp.r.id))
           && sizes[int'(rsp.r.id)].size() != 0) begin
-        if (!target) read_beats_out[node] -= flit_beats(sizes[int'(rsp.r.id)][0]);
         if (measuring) begin
           count.r_beats++;
           count.r_bytes += 1 << sizes[int'(rsp.r.id)][0];
           if (count.first == 0) count.first = cycle;
           count.last = cycle;
         end
-        if (rsp.r.last) void'(sizes[int'(rsp.r.id)].pop_front());
+        if (rsp.r.last) begin
+          void'(sizes[int'(rsp.r.id)].pop_front());
+          if (!target) read_beats_out[node] -= beats[int'(rsp.r.id)].pop_front();
+        end
       end
       if (req.w_valid && rsp.w_ready && measuring) begin
         count.w_beats++;
@@ -165,59 +188,49 @@
         else init_count[node] = count;
       end
 
-      // Return IDs in flight at a target port, per direction and class
-      if (target) begin
-        if (req.ar_valid && rsp.ar_ready) begin
-          id = int'(req.ar.id);
-          crit = id >= Cfg.RetIdShare;
-          if (!ids.exists(id)) begin
-            ids[id] = 1;
-            ids_out[node][0][crit]++;
-            if (ids_out[node][0][crit] == Cfg.RetIdShare) table_fills[node][0][crit]++;
-          end
-        end
-        if (rsp.r_valid && req.r_ready && rsp.r.last && ids.exists(int'(rsp.r.id))
-            && sizes[int'(rsp.r.id)].size() == 0) begin
-          id = int'(rsp.r.id);
-          ids.delete(id);
-          ids_out[node][0][id >= Cfg.RetIdShare]--;
-        end
-      end else if (read_beats_out[node] >= Cfg.RobSlots && rob_fills[node] % 2 == 0) begin
-        rob_fills[node]++;
-      end else if (read_beats_out[node] < Cfg.RobSlots / 2 && rob_fills[node] % 2 == 1) begin
-        rob_fills[node]++;
-      end
+      if (!target) count_fill(read_beats_out[node], Cfg.RobSlots, rob_fills[node]);
     end
   endtask
 
-  // Write IDs in flight at a target port, kept apart from the read side
-  task automatic watch_write_ids(int node);
+  // Distinct IDs in flight at a port in one direction, bulk only at a target port. The
+  // initiator's ID table holds NumIds of them, and a target's return-ID table RetIdShare.
+  task automatic watch_ids(int node, bit target, bit write);
     int count[int];
     int id;
+    int limit;
+    bit request;
+    bit response;
+    gx_axi_req512_t req;
+    gx_axi_rsp512_t rsp;
+    limit = target ? Cfg.RetIdShare : Cfg.NumIds;
     forever begin
-      @(posedge tgt_clk[node]);
-      if (!tgt_rst_n[node]) begin
+      if (target) @(posedge tgt_clk[node]);
+      else @(posedge init_clk[node]);
+      req = target ? tgt_req[node] : init_req[node];
+      rsp = target ? tgt_rsp[node] : init_rsp[node];
+      if (!(target ? tgt_rst_n[node] : init_rst_n[node])) begin
         count.delete();
+        ids_out[node][target][write] = 0;
         continue;
       end
-      if (tgt_req[node].aw_valid && tgt_rsp[node].aw_ready) begin
-        id = int'(tgt_req[node].aw.id);
-        if (!count.exists(id) || count[id] == 0) begin
-          count[id] = 0;
-          ids_out[node][1][id >= Cfg.RetIdShare]++;
-          if (ids_out[node][1][id >= Cfg.RetIdShare] == Cfg.RetIdShare) begin
-            table_fills[node][1][id >= Cfg.RetIdShare]++;
-          end
+      request = write ? req.aw_valid && rsp.aw_ready : req.ar_valid && rsp.ar_ready;
+      response = write ? rsp.b_valid && req.b_ready : rsp.r_valid && req.r_ready && rsp.r.last;
+      if (request) begin
+        id = int'(write ? req.aw.id : req.ar.id);
+        if (!target || id < Cfg.RetIdShare) begin
+          if (!count.exists(id)) count[id] = 0;
+          if (count[id] == 0) ids_out[node][target][write]++;
+          count[id]++;
         end
-        count[id]++;
       end
-      if (tgt_rsp[node].b_valid && tgt_req[node].b_ready) begin
-        id = int'(tgt_rsp[node].b.id);
+      if (response) begin
+        id = int'(write ? rsp.b.id : rsp.r.id);
         if (count.exists(id) && count[id] > 0) begin
           count[id]--;
-          if (count[id] == 0) ids_out[node][1][id >= Cfg.RetIdShare]--;
+          if (count[id] == 0) ids_out[node][target][write]--;
         end
       end
+      count_fill(ids_out[node][target][write], limit, id_fills[node][target][write]);
     end
   endtask
 
@@ -249,10 +262,10 @@
     for (int node = 0; node < Nodes; node++) begin
       read_beats_out[node] = 0;
       rob_fills[node] = 0;
-      for (int dir = 0; dir < 2; dir++) begin
-        for (int crit = 0; crit < 2; crit++) begin
-          ids_out[node][dir][crit] = 0;
-          table_fills[node][dir][crit] = 0;
+      for (int side = 0; side < 2; side++) begin
+        for (int write = 0; write < 2; write++) begin
+          ids_out[node][side][write] = 0;
+          id_fills[node][side][write] = 0;
         end
       end
     end
@@ -264,7 +277,10 @@
             automatic int n = node;
             watch_port(n, 0);
             watch_port(n, 1);
-            watch_write_ids(n);
+            watch_ids(n, 0, 0);
+            watch_ids(n, 0, 1);
+            watch_ids(n, 1, 0);
+            watch_ids(n, 1, 1);
           join_none
         end
         fork
@@ -716,35 +732,48 @@
 
   // Random traffic that fills the reorder buffers and the return-ID tables
 
+  function automatic string fill_list(int side, int write);
+    string text;
+    text = "";
+    for (int node = 0; node < Nodes; node++) text = {text, $sformatf(" %0d", (id_fills[node][side][write] + 1) / 2)};
+    return text;
+  endfunction
+
   task automatic run_random_fill();
     string text;
-    int outstanding;
+    int value;
     int wanted;
-    int fills[Nodes];
     int least;
-    if ($value$plusargs("max_out=%d", outstanding)) begin
-      max_reads_out = outstanding;
-      max_writes_out = outstanding;
+    if ($value$plusargs("max_out=%d", value)) begin
+      max_reads_out = value;
+      max_writes_out = value;
     end
+    if ($value$plusargs("id_pool=%d", value)) id_pool = value;
+    if ($value$plusargs("long_pct=%d", value)) long_pct = value;
     if (!$value$plusargs("min_fills=%d", wanted)) wanted = 0;
     start_monitors();
     run_random();
 
-    // A fill counts once on the way up, and again only after dropping to half
     text = "";
     least = 1 << 30;
     for (int node = 0; node < Nodes; node++) begin
-      fills[node] = (rob_fills[node] + 1) / 2;
-      text = {text, $sformatf(" %0d", fills[node])};
-      if (fills[node] < least) least = fills[node];
+      int fills;
+      fills = (rob_fills[node] + 1) / 2;
+      text = {text, $sformatf(" %0d", fills)};
+      if (fills < least) least = fills;
     end
-    $display("random fill: times per initiator that accepted reads not yet returned reached %0d flit-width beats:%s",
+    $display("random fill: times per initiator that reads accepted and not yet returned reached %0d network beats:%s",
              Cfg.RobSlots, text);
-    text = "";
-    for (int node = 0; node < Nodes; node++) begin
-      text = {text, $sformatf(" %0d/%0d", table_fills[node][0][0], table_fills[node][1][0])};
+    $display("random fill: times per initiator that %0d read IDs were in flight:%s", Cfg.NumIds,
+             fill_list(0, 0));
+    $display("random fill: times per initiator that %0d write IDs were in flight:%s", Cfg.NumIds,
+             fill_list(0, 1));
+    $display("random fill: times per target port that %0d bulk read IDs were in flight:%s",
+             Cfg.RetIdShare, fill_list(1, 0));
+    $display("random fill: times per target port that %0d bulk write IDs were in flight:%s",
+             Cfg.RetIdShare, fill_list(1, 1));
+    if (least < wanted) begin
+      fail($sformatf("random fill: an initiator's reorder buffer filled %0d times, fewer than %0d", least,
+                     wanted));
     end
-    $display("random fill: times per target that %0d bulk read/write IDs were in flight at the port:%s",
-             Cfg.RetIdShare, text);
-    if (least < wanted) fail($sformatf("random fill: an initiator filled %0d times, fewer than %0d", least, wanted));
   endtask

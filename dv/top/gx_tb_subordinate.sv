@@ -29,7 +29,7 @@ module gx_tb_subordinate
 
   longint cycle;
   int     edges_since_reset;
-  int     r_run;
+  real    r_fill;
 
   // Presented but not yet accepted requests
   bit     ar_seen;
@@ -67,7 +67,7 @@ module gx_tb_subordinate
     w_mid_burst = 0;
     r_busy = 0;
     r_current = -1;
-    r_run = 0;
+    r_fill = 0.0;
     b_busy = 0;
     stray_busy = 0;
     rsp <= '0;
@@ -209,13 +209,15 @@ module gx_tb_subordinate
     end
 
     // A registered READY may rise one edge after the port leaves reset. RREADY may drop at a port
-    // clocked above the mesh once a stream of back-to-back beats has filled the R crossing.
-    if (!rsp.r_valid) r_run = 0;
-    else if (req.r_ready) r_run++;
-    if (edges_since_reset > 3 && (!req.b_ready || !req.r_ready && !(rready_drop_after[Node] >= 0
-                                                                    && r_run >= rready_drop_after[Node]))) begin
-      late_fail("RREADY BREADY", $sformatf("target %0d: RREADY %0b BREADY %0b at edge %0d after reset, %0d R beats back to back",
-                                           Node, req.r_ready, req.b_ready, edges_since_reset, r_run));
+    // clocked above the mesh once the 16-beat R crossing can be nearly full. The estimate drains
+    // from the first beat, where the hardware waits for its pointer synchronizers, so it runs low
+    // and we allow the drop seven beats early.
+    if (rsp.r_valid && req.r_ready) r_fill += 1.0;
+    r_fill = rready_drain[Node] < 0.0 || r_fill < rready_drain[Node] ? 0.0 : r_fill - rready_drain[Node];
+    if (edges_since_reset > 3 && (!req.b_ready || !req.r_ready && !(rready_drain[Node] >= 0.0
+                                                                    && r_fill >= 9.0))) begin
+      late_fail("RREADY BREADY", $sformatf("target %0d: RREADY %0b BREADY %0b at edge %0d after reset, R crossing estimate %.1f beats",
+                                           Node, req.r_ready, req.b_ready, edges_since_reset, r_fill));
     end
   endfunction
 
