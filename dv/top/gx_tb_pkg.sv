@@ -193,6 +193,7 @@ package gx_tb_pkg;
   int force_resp[MaxNodes];
   bit ready_hold[MaxNodes];
   real rready_drain[MaxNodes];  // R crossing drain per port cycle where RREADY may drop, else -1
+  int  rready_lag[MaxNodes];    // port cycles before the mesh side sees an R beat
   int stray_b[MaxNodes];
   int stray_r[MaxNodes];
 
@@ -248,6 +249,7 @@ package gx_tb_pkg;
       bready_hold[node] = 0;
       ready_hold[node] = 0;
       rready_drain[node] = -1.0;
+      rready_lag[node] = 0;
       manager_idle[node] = 1;
       subordinate_idle[node] = 1;
       error_low[node] = 0;

@@ -62,13 +62,15 @@
   endfunction
 
   // The mesh side drains the R crossing of a target port by one beat a mesh cycle, which is
-  // m/p beats a port cycle at a port clock p above the mesh clock m. We take the slowest period
-  // the jitter allows, so the subordinate's estimate of the crossing never runs high.
+  // m/p beats a port cycle at a port clock p above the mesh clock m, and sees a beat only once
+  // its pointer has crossed, which we bound by four mesh cycles. We take the fastest period the
+  // jitter allows, so the subordinate's estimate of the crossing never runs low.
   function automatic void set_rready_rule();
     for (int node = 0; node < Nodes; node++) begin
       real ratio;
-      ratio = real'(tgt_period_ps(node)) * (100 + jitter_pct) / 100 / MeshPeriodPs;
+      ratio = real'(tgt_period_ps(node)) * (100 - jitter_pct) / 100 / MeshPeriodPs;
       rready_drain[node] = Cfg.TgtAsync[node] && ratio < 1.0 ? ratio : -1.0;
+      rready_lag[node] = int'($ceil(4.0 / ratio));
     end
   endfunction
 

@@ -29,7 +29,8 @@ module gx_tb_subordinate
 
   longint cycle;
   int     edges_since_reset;
-  real    r_fill;
+  longint r_entered[$];  // port cycles of the R beats still counted in the crossing estimate
+  real    r_credit;
 
   // Presented but not yet accepted requests
   bit     ar_seen;
@@ -67,7 +68,8 @@ module gx_tb_subordinate
     w_mid_burst = 0;
     r_busy = 0;
     r_current = -1;
-    r_fill = 0.0;
+    r_entered.delete();
+    r_credit = 0.0;
     b_busy = 0;
     stray_busy = 0;
     rsp <= '0;
@@ -209,15 +211,22 @@ module gx_tb_subordinate
     end
 
     // A registered READY may rise one edge after the port leaves reset. RREADY may drop at a port
-    // clocked above the mesh once the 16-beat R crossing can be nearly full. The estimate drains
-    // from the first beat, where the hardware waits for its pointer synchronizers, so it runs low
-    // and we allow the drop seven beats early.
-    if (rsp.r_valid && req.r_ready) r_fill += 1.0;
-    r_fill = rready_drain[Node] < 0.0 || r_fill < rready_drain[Node] ? 0.0 : r_fill - rready_drain[Node];
+    // clocked above the mesh once the 16-beat R crossing can be nearly full. The port side sees
+    // the mesh side's reads up to three port cycles late, so we allow the drop at 13 beats.
+    if (rready_drain[Node] >= 0.0) begin
+      if (rsp.r_valid && req.r_ready) r_entered.push_back(cycle);
+      r_credit += rready_drain[Node];
+      if (r_credit > 1.0) r_credit = 1.0;
+      if (r_credit >= 1.0 && r_entered.size() != 0 && cycle - r_entered[0] >= rready_lag[Node]) begin
+        void'(r_entered.pop_front());
+        r_credit -= 1.0;
+      end
+    end
     if (edges_since_reset > 3 && (!req.b_ready || !req.r_ready && !(rready_drain[Node] >= 0.0
-                                                                    && r_fill >= 9.0))) begin
-      late_fail("RREADY BREADY", $sformatf("target %0d: RREADY %0b BREADY %0b at edge %0d after reset, R crossing estimate %.1f beats",
-                                           Node, req.r_ready, req.b_ready, edges_since_reset, r_fill));
+                                                                    && r_entered.size() >= 13))) begin
+      late_fail("RREADY BREADY", $sformatf("target %0d: RREADY %0b BREADY %0b at edge %0d after reset, R crossing estimate %0d beats",
+                                           Node, req.r_ready, req.b_ready, edges_since_reset,
+                                           r_entered.size()));
     end
   endfunction
 
