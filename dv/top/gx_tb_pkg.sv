@@ -158,6 +158,7 @@ package gx_tb_pkg;
   int request_gap_pct;
   int w_gap_pct;
   int w_lead_pct;
+  int w_lead_max;
   int rready_pct;
   int bready_pct;
   bit rready_hold[MaxNodes];
@@ -191,6 +192,8 @@ package gx_tb_pkg;
   int error_high[MaxNodes];
   int force_resp[MaxNodes];
   bit ready_hold[MaxNodes];
+  real rready_drain[MaxNodes];  // R crossing drain per port cycle where RREADY may drop, else -1
+  int  rready_lag[MaxNodes];    // port cycles before the mesh side sees an R beat
   int stray_b[MaxNodes];
   int stray_r[MaxNodes];
 
@@ -211,6 +214,7 @@ package gx_tb_pkg;
     request_gap_pct = 30;
     w_gap_pct = 20;
     w_lead_pct = 30;
+    w_lead_max = 4;
     rready_pct = 80;
     bready_pct = 80;
     id_pool = 5;
@@ -252,6 +256,8 @@ package gx_tb_pkg;
       rready_hold[node] = 0;
       bready_hold[node] = 0;
       ready_hold[node] = 0;
+      rready_drain[node] = -1.0;
+      rready_lag[node] = 0;
       manager_idle[node] = 1;
       subordinate_idle[node] = 1;
       error_low[node] = 0;
