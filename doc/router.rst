@@ -131,7 +131,10 @@ The grant sets ``active`` at the input and ownership at the output even if
 the head loses switch allocation in that cycle.
 
 The input stage of port ``i`` picks one VC among its requesters, the highest
-key first, and round robin among equal keys. The output stage of port
+key first, and round robin among equal keys. The requesters of one key are
+all of one class, and each class has its own pointer. With a single pointer,
+critical grants in between bulk picks could send every bulk pick to the same
+bulk VC for as long as the critical traffic lasted. The output stage of port
 ``p`` sees at most one candidate per output VC: each input stage pick that
 targets ``p``, where a speculative pick counts only if it also won VC
 allocation of ``(p, v)`` in this cycle. The link scheduler of ``p`` grants
@@ -145,8 +148,9 @@ upwards from the next index, wraps around, and grants the first eligible
 index. The pointers are these, all reset to the highest index so that index
 0 goes first after reset:
 
-* each input stage, over the four VCs, updated only when its pick is granted
-  by the output stage;
+* each input stage, one pointer per class, over VC 0 and VC 2 for critical
+  picks and over VC 1 and VC 3 for bulk picks, updated only when a pick of
+  that class is granted by the output stage;
 * each output VC's VC allocator, over the five input ports, updated on every
   VC allocation grant;
 * each link scheduler's critical arbiter, over VC 0 and VC 2, updated on a

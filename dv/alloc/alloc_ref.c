@@ -32,7 +32,7 @@ enum {
 };
 
 typedef struct {
-  int input_ptr[PORTS];
+  int input_ptr[PORTS][2];
   int va_ptr[PORTS][VCS];
   int crit_ptr[PORTS];
   int last_vc[PORTS];
@@ -70,7 +70,8 @@ static int round_robin(int ptr, int size, const int *eligible) {
 void alloc_ref_reset(void) {
   memset(&now, 0, sizeof now);
   for (int p = 0; p < PORTS; p++) {
-    now.input_ptr[p] = VCS - 1;
+    now.input_ptr[p][0] = 1;
+    now.input_ptr[p][1] = 1;
     for (int v = 0; v < VCS; v++) now.va_ptr[p][v] = PORTS - 1;
     now.crit_ptr[p] = 1;
     now.last_vc[p] = VCS - 1;
@@ -164,8 +165,14 @@ int alloc_ref_eval(unsigned in_valid, unsigned in_head, unsigned in_tail, unsign
     int eligible[VCS];
     for (int v = 0; v < VCS; v++)
       if (key[i][v] > best) best = key[i][v];
+    // One pointer per class over its two VCs, index 1 being VC 2 or VC 3
+    int bulk = best != KEY_CRIT;
+    int pair[2];
     for (int v = 0; v < VCS; v++) eligible[v] = best != NONE && key[i][v] == best;
-    pick[i] = best == NONE ? NONE : round_robin(now.input_ptr[i], VCS, eligible);
+    pair[0] = eligible[bulk];
+    pair[1] = eligible[2 + bulk];
+    int index = best == NONE ? NONE : round_robin(now.input_ptr[i][bulk], 2, pair);
+    pick[i] = index == NONE ? NONE : 2 * index + bulk;
   }
 
   // Output stage candidates, at most one per output VC
@@ -203,7 +210,7 @@ int alloc_ref_eval(unsigned in_valid, unsigned in_head, unsigned in_tail, unsign
 
     int i = cand[p][chosen];
     grant_key[p] = key[i][chosen];
-    next.input_ptr[i] = chosen;
+    next.input_ptr[i][chosen & 1] = chosen >> 1;
     *sw_grant_valid |= 1u << i;
     *sw_grant_vc |= (unsigned)chosen << (2 * i);
     *out_grant_valid |= 1u << p;

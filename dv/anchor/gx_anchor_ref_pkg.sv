@@ -86,7 +86,7 @@ package gx_anchor_ref_pkg;
     bit     active[NumPorts][NumVcs];
     int     open_dst[NumPorts][NumVcs];
     longint open_packet[NumPorts][NumVcs];
-    int     input_last[NumPorts];
+    int     input_last[NumPorts][2];
 
     // Output units
     int credit[NumPorts][NumVcs];
@@ -117,7 +117,8 @@ package gx_anchor_ref_pkg;
 
     function void reset();
       for (int port = 0; port < NumPorts; port++) begin
-        input_last[port] = NumVcs - 1;
+        input_last[port][0] = 2;
+        input_last[port][1] = 3;
         critical_last[port] = 2;
         last_vc[port] = NumVcs - 1;
         anchor[port] = NoVc;
@@ -170,10 +171,10 @@ package gx_anchor_ref_pkg;
       string text;
       text = $sformatf("router %0d reference state:", node);
       for (int port = 0; port < NumPorts; port++) begin
-        text = {text, $sformatf("\n  port %0d: anchor %0d last %0d stall %0d blocked %0d%0d last_vc %0d input_last %0d",
+        text = {text, $sformatf("\n  port %0d: anchor %0d last %0d stall %0d blocked %0d%0d last_vc %0d input_last %0d %0d",
                                 port, anchor[port], last_anchor[port], stall[port],
                                 blocked[port][1], blocked[port][0], last_vc[port],
-                                input_last[port])};
+                                input_last[port][0], input_last[port][1])};
         for (int vc = 0; vc < NumVcs; vc++) begin
           text = {text, $sformatf("\n    vc %0d: in %0d flits%s active %0d | out credit %0d owned %0d owner %0d head_sent %0d",
                                   vc, buffer[port][vc].size(),
@@ -272,7 +273,9 @@ package gx_anchor_ref_pkg;
           key = input_key(port, v, nonspec[port][v]);
           eligible[v] = key == best;
         end
-        pick = round_robin(input_last[port], NumVcs, eligible);
+        // Keys above the bulk ones are critical, and each class keeps its own pointer
+        pick = round_robin(input_last[port][best < 4], NumVcs,
+                           eligible & (best < 4 ? 8'b1010 : 8'b0101));
         if (nonspec[port][pick] || vc_alloc_winner[route[port][pick]][pick] == port) begin
           candidate[route[port][pick]][pick] = port;
         end
@@ -376,7 +379,7 @@ package gx_anchor_ref_pkg;
         sent_flit[port] = flit;
         credit[port][vc]--;
         credit_out[input_port][vc] = 1'b1;
-        input_last[input_port] = vc;
+        input_last[input_port][vc % 2] = vc;
         if (gx_vc_is_crit(gx_vc_t'(vc))) critical_last[port] = vc;
         else if (grant_by_rr[port]) last_vc[port] = vc;
         if (flit.head) head_sent[port][vc] = 1;

@@ -112,6 +112,7 @@ module gx_anchor_tb;
   // Ejectors
   int     ej_fill[NumNodes][NumVcs];
   bit     ej_hold[NumNodes][NumVcs];
+  bit     ej_odd_only[NumNodes][NumVcs];
   bit     ej_open[NumNodes][NumVcs];
   longint ej_packet[NumNodes][NumVcs];
   int     ej_index[NumNodes][NumVcs];
@@ -270,6 +271,7 @@ module gx_anchor_tb;
         inj_index[node][vc] = 0;
         ej_fill[node][vc] = 0;
         ej_hold[node][vc] = 0;
+        ej_odd_only[node][vc] = 0;
         ej_open[node][vc] = 0;
         ej_index[node][vc] = 0;
         for (int dst = 0; dst < NumNodes; dst++) expected[node][dst][vc].delete();
@@ -615,6 +617,7 @@ module gx_anchor_tb;
     end
     for (int vc = 0; vc < NumVcs; vc++) begin
       if (ej_fill[node][vc] == 0 || ej_hold[node][vc]) continue;
+      if (ej_odd_only[node][vc] && cycle % 2 == 0) continue;
       if (backpressure != 0 && $urandom_range(99) >= ej_rate[node]) continue;
       credit[vc] = 1'b1;
       ej_fill[node][vc]--;
@@ -1599,6 +1602,42 @@ module gx_anchor_tb;
     $display("ANC-%0d: every expected cycle seen", number);
   endtask
 
+  // Both bulk VCs of one input move while critical flits take every other cycle. A
+  // critical stream from N1 to N3, ejected every other cycle, shares the west input of N2
+  // with a VC 1 stream from N0 and a VC 3 stream from N1.
+  task automatic test_class_pointer();
+    longint start;
+    longint window_end;
+    int moved[NumVcs];
+
+    void'(set_all_enables(0));
+    ej_odd_only[3][VcReqCrit] = 1;
+    for (int index = 0; index < 60; index++) begin
+      void'(send(1, 3, int'(VcReqCrit), MaxPacketFlits));
+      void'(send(0, 3, int'(VcReqBulk), MaxPacketFlits));
+      void'(send(1, 3, int'(VcRespBulk), MaxPacketFlits));
+    end
+
+    run_for(200);
+    start = cycle;
+    window_end = start + 600;
+    foreach (moved[vc]) moved[vc] = 0;
+    while (cycle < window_end) begin
+      step();
+      if (dut.link_sent_ctl[2][East].valid) moved[dut.link_sent_ctl[2][East].vc]++;
+    end
+    $display("class_pointer: N2 east in %0d cycles under critical load: VC 0 %0d flits, VC 1 %0d, VC 3 %0d",
+             window_end - start, moved[0], moved[1], moved[3]);
+    if (moved[0] < 200) fail($sformatf("class_pointer: critical stream took only %0d cycles", moved[0]));
+    // Round robin inside the class gives each bulk VC half of the bulk cycles
+    if (5 * moved[1] < 2 * (moved[1] + moved[3]) || 5 * moved[3] < 2 * (moved[1] + moved[3])) begin
+      fail($sformatf("class_pointer: a bulk VC starved beside critical flits (VC 1 %0d, VC 3 %0d flits)",
+                     moved[1], moved[3]));
+    end
+    drain("class_pointer", 20000);
+    void'(set_all_enables(1));
+  endtask
+
   // Mixed traffic with backpressure, every wire checked against the references
   task automatic test_random();
     int toggle;
@@ -1776,6 +1815,7 @@ module gx_anchor_tb;
       "toggle": test_toggle();
       "reset": test_reset();
       "random": test_random();
+      "class_pointer": test_class_pointer();
       "target": test_target();
       "model_case": begin
         if (!$value$plusargs("case=%d", case_number)) fail("+case= missing");

@@ -14,6 +14,7 @@ ANCHOR_TESTS := \
   anchor_reset \
   anchor_random \
   anchor_random_bulk \
+  anchor_class_pointer \
   anchor_anc1 \
   anchor_anc2 \
   anchor_anc3 \
@@ -50,6 +51,10 @@ test-anchor_random:
 	$(call anchor_sim,anchor_random,209,+test=random +backpressure=1 +toggle=300 +packets=150)
 test-anchor_random_bulk:
 	$(call anchor_sim,anchor_random_bulk,210,+test=random +bulk_only +backpressure=1 +toggle=300 +packets=150)
+
+# Both bulk VCs of one input move while critical flits take every other cycle
+test-anchor_class_pointer:
+	$(call anchor_sim,anchor_class_pointer,211,+test=class_pointer)
 
 # Cases of the anchor protocol model, numbered as in the anchor test cases
 $(foreach number,1 2 3 4 5 6 7,$(eval test-anchor_anc$(number): ; \

@@ -64,15 +64,6 @@ module gx_allocator
     return gx_port_e'(index);
   endfunction
 
-  function automatic gx_vc_t vc_index(vc_mask_t onehot);
-    gx_vc_t index;
-    index = '0;
-    for (int k = 0; k < NumVcs; k++) begin
-      if (onehot[k]) index |= gx_vc_t'(k);
-    end
-    return index;
-  endfunction
-
   // Route decode, [input port][vc][output port]
   logic [NumPorts-1:0][NumVcs-1:0][NumPorts-1:0] route_hot;
 
@@ -113,8 +104,11 @@ module gx_allocator
     end
   end
 
-  // Input stage, highest key first, then round robin
-  gx_vc_t   [NumPorts-1:0] input_last_q;
+  // Input stage, highest key first, then round robin within the class
+  // Each class has its own pointer. With one pointer over all four VCs, critical grants in
+  // between bulk picks would keep sending the bulk pick back to the same bulk VC.
+  logic     [NumPorts-1:0] crit_last_q;
+  logic     [NumPorts-1:0] bulk_last_q;
   vc_mask_t [NumPorts-1:0] pick_hot;
   gx_vc_t   [NumPorts-1:0] pick_vc;
   logic     [NumPorts-1:0] pick_spec;
@@ -124,16 +118,23 @@ module gx_allocator
       vc_mask_t request;
       vc_mask_t critical;
       vc_mask_t level;
+      logic     class_crit;
+      logic     upper;
       request = req_nonspec[i] | req_spec[i];
       for (int v = 0; v < NumVcs; v++) begin
         critical[v] = request[v] && gx_vc_is_crit(gx_vc_t'(v));
       end
-      if (|critical) level = critical;
+      class_crit = |critical;
+      if (class_crit) level = critical;
       else if (|key_anchored[i]) level = key_anchored[i];
       else if (|req_nonspec[i]) level = req_nonspec[i];
       else level = req_spec[i];
-      pick_hot[i]  = vc_mask_t'(rr_pick(port_mask_t'(level), gx_port_e'(input_last_q[i])));
-      pick_vc[i]   = vc_index(pick_hot[i]);
+
+      // Two VCs per class, the upper one is VC 2 or VC 3
+      if (class_crit) upper = level[VcRespCrit] && (!level[VcReqCrit] || !crit_last_q[i]);
+      else upper = level[VcRespBulk] && (!level[VcReqBulk] || !bulk_last_q[i]);
+      pick_vc[i]   = {upper, !class_crit};
+      pick_hot[i]  = (|level) ? vc_mask_t'(1) << pick_vc[i] : '0;
       pick_spec[i] = |(pick_hot[i] & req_spec[i]);
     end
   end
@@ -264,11 +265,13 @@ module gx_allocator
   // Round-robin pointers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      input_last_q <= {NumPorts{gx_vc_t'(NumVcs - 1)}};
-      va_last_q    <= {(NumPorts * NumVcs) {PortLocal}};
+      crit_last_q <= '1;
+      bulk_last_q <= '1;
+      va_last_q   <= {(NumPorts * NumVcs) {PortLocal}};
     end else begin
       for (int i = 0; i < NumPorts; i++) begin
-        if (sw_grant_valid[i]) input_last_q[i] <= pick_vc[i];
+        if (sw_grant_valid[i] && gx_vc_is_crit(pick_vc[i])) crit_last_q[i] <= pick_vc[i][1];
+        if (sw_grant_valid[i] && !gx_vc_is_crit(pick_vc[i])) bulk_last_q[i] <= pick_vc[i][1];
       end
       for (int p = 0; p < NumPorts; p++) begin
         for (int v = 0; v < NumVcs; v++) begin
