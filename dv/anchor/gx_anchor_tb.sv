@@ -2,6 +2,7 @@
 module gx_anchor_tb;
   import gx_pkg::*;
   import gx_anchor_ref_pkg::*;
+  import gx_link_attrib_pkg::*;
 
   // Build under test
 `ifdef GX_LARGE
@@ -126,6 +127,11 @@ module gx_anchor_tb;
   longint tail_event[longint];
   logic [NumNodes*NumPorts*NumBulkVcs-1:0] request_trace[$];
   longint request_cycles;
+
+  // Lost cycles of late packets, per link and reason
+  gx_link_attrib #(PayloadWidth) attrib;
+  longint attrib_late[$];
+  string attrib_text[longint];
 
   // Router references
   router_ref_t model[NumNodes];
@@ -756,6 +762,33 @@ module gx_anchor_tb;
     return tail_on(id, packet.dst, Local) >= 0;
   endfunction
 
+  // Link attribution of the cycle just sampled
+  function automatic void attribute_links();
+    gx_attrib_packet_t packet;
+    for (int node = 0; node < NumNodes; node++) begin
+      attrib.inj_ctl[node] = inj_ctl[node];
+      attrib.inj_payload[node] = inj_payload[node];
+      attrib.inj_credit_in[node] = inj_rev[node].credit;
+      for (int port = 0; port < NumPorts; port++) begin
+        attrib.out_ctl[node][port] = dut.link_ctl[node][port];
+        attrib.out_payload[node][port] = dut.link_payload[node][port];
+        attrib.out_credit_in[node][port] = dut.link_rev[node][port].credit;
+        attrib.anchored[node][port] = dut.link_anchored[node][port];
+      end
+    end
+    attrib.step();
+    if (attrib.errors.size() != 0) fail(attrib.errors[0]);
+    while (attrib.finished.size() != 0) begin
+      packet = attrib.finished.pop_front();
+      if (!packets.exists(packet.address) || !packets[packet.address].measured) continue;
+      if (packet.len != MaxPacketFlits) continue;
+      attrib.account(packet, 19);
+      if (packet.eject_tail - packet.eject_head > 19) begin
+        attrib_text[packet.address] = attrib.describe(packet);
+      end
+    end
+  endfunction
+
   // One clock cycle, sampled at the rising edge
   bit env_active;
 
@@ -766,11 +799,13 @@ module gx_anchor_tb;
     if (!rst_n) begin
       check_quiet();
       clear_monitors();
+      attrib.reset();
       request_trace.push_back('0);
     end else begin
       compare_models();
       monitor_links();
       for (int node = 0; node < NumNodes; node++) eject_arrival(node);
+      attribute_links();
       step_models();
       if (outstanding() != 0 && cycle - last_eject_cycle > stall_limit) begin
         fail($sformatf("no flit ejected for %0d cycles, %0d packets outstanding", stall_limit,
@@ -1728,7 +1763,17 @@ module gx_anchor_tb;
       $display("%s: late packet %0d from %0d to %0d vc %0d, head to tail per link: %s",
                target_name, measured_late[index], packets[measured_late[index]].src,
                packets[measured_late[index]].dst, packets[measured_late[index]].vc, text);
+      if (!attrib_text.exists(measured_late[index])) begin
+        fail($sformatf("target: late packet %0d has no lost cycles attributed", measured_late[index]));
+      end
+      $display("%s: late packet %0d lost cycles %s", target_name, measured_late[index],
+               attrib_text[measured_late[index]]);
     end
+    if (attrib.late != measured_late.size()) begin
+      fail($sformatf("target: attribution counted %0d late packets, the scoreboard %0d", attrib.late,
+                     measured_late.size()));
+    end
+    attrib.report(target_name);
     $display("%s: late packets first spread past 19 cycles on the injection link %0d, between routers %0d, on the ejection link %0d",
              target_name, late_where[0], late_where[1], late_where[2]);
     if (spans.size() == 0) fail("target: no packet measured");
@@ -1782,6 +1827,7 @@ module gx_anchor_tb;
       model[node] = new(node, MeshX, MeshY, Depth);
       generated[node] = 0;
     end
+    attrib = new(MeshX, MeshY, Depth);
     request_trace.delete();
     request_trace.push_back('0);
 

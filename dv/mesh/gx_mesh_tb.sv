@@ -118,7 +118,8 @@ module gx_mesh_tb;
   packet_t inj_packet[NumNodes][NumVcs];
   int      inj_index[NumNodes][NumVcs];
   logic [5:0] inj_history[NumNodes][NumVcs];
-  int      inj_last_vc[NumNodes];
+  int      inj_critical_last[NumNodes];
+  int      inj_bulk_last[NumNodes];
 
   // Scoreboard
   packet_t expected[NumNodes][NumNodes][NumVcs][$];
@@ -339,7 +340,8 @@ module gx_mesh_tb;
     inflight.delete();
     outstanding = 0;
     for (int node = 0; node < NumNodes; node++) begin
-      inj_last_vc[node] = NumVcs - 1;
+      inj_critical_last[node] = 2;
+      inj_bulk_last[node] = 3;
       ej_rate[node] = 100;
       ej_rate_until[node] = 0;
       ej_stall_until[node] = 0;
@@ -723,6 +725,9 @@ module gx_mesh_tb;
       end
     end
 
+    // Injection rule of the local link: critical flits by round robin, then the bulk packet
+    // in progress (VC 3 first), then a new bulk head. A VC 1 head waits for any VC 3 packet,
+    // and a VC 3 head waits for a VC 1 packet in progress unless that one has no credit.
     ctl = '0;
     word = '0;
     ready = '0;
@@ -731,12 +736,27 @@ module gx_mesh_tb;
       else ready[candidate] = source_queue[node][candidate].size() > 0
                               && inj_credit[node][candidate] == Depth;
     end
-    if (ready != '0 && !(inject_gap_permille > 0 && $urandom_range(999) < inject_gap_permille))
-    begin
-      vc = (inj_last_vc[node] + 1 + $urandom_range(NumVcs - 1)) % NumVcs;
-      while (!ready[vc]) vc = (vc + 1) % NumVcs;
-      inj_last_vc[node] = vc;
-
+    if (inject_gap_permille > 0 && $urandom_range(999) < inject_gap_permille) ready = '0;
+    vc = -1;
+    if (ready[0] || ready[2]) begin
+      vc = (ready[0] && ready[2]) ? 2 - inj_critical_last[node] : (ready[0] ? 0 : 2);
+      inj_critical_last[node] = vc;
+    end else if (inj_busy[node][3] && ready[3]) begin
+      vc = 3;
+    end else if (inj_busy[node][1] && ready[1]) begin
+      vc = 1;
+    end else begin
+      bit start_request;
+      bit start_response;
+      start_request = !inj_busy[node][1] && ready[1] && !inj_busy[node][3];
+      start_response = !inj_busy[node][3] && ready[3]
+          && (!inj_busy[node][1] || inj_credit[node][1] == 0);
+      if (start_request && start_response) vc = inj_bulk_last[node] == 1 ? 3 : 1;
+      else if (start_request) vc = 1;
+      else if (start_response) vc = 3;
+      if (vc >= 0) inj_bulk_last[node] = vc;
+    end
+    if (vc >= 0) begin
       if (!inj_busy[node][vc]) begin
         packet = source_queue[node][vc].pop_front();
         packet.inject_cycle = cycle;

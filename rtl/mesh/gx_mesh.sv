@@ -25,9 +25,9 @@ module gx_mesh
 
   if (Cfg.VcDepth < 4 + 2 * Cfg.LinkStages) begin : g_depth_check
     $error(
-      "VcDepth %0d is below 4 + 2 * LinkStages (%0d) and cannot cover the credit loop",
-      Cfg.VcDepth,
-      4 + 2 * Cfg.LinkStages
+        "VcDepth %0d is below 4 + 2 * LinkStages (%0d) and cannot cover the credit loop",
+        Cfg.VcDepth,
+        4 + 2 * Cfg.LinkStages
     );
   end
 
@@ -42,9 +42,10 @@ module gx_mesh
   logic         [NumNodes-1:0][NumPorts-1:0][PayloadWidth-1:0] link_payload;
 
 `ifndef SYNTHESIS
-  // Crossbar outputs and reverse words after the link stages, for monitors
+  // Crossbar outputs, reverse words after the link stages and anchored VCs, for monitors
   gx_flit_ctl_t [NumNodes-1:0][NumPorts-1:0] link_sent_ctl;
   gx_link_rev_t [NumNodes-1:0][NumPorts-1:0] link_rev;
+  logic [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0] link_anchored;
 `endif
 
   for (genvar node = 0; node < NumNodes; node++) begin : g_node
@@ -109,6 +110,7 @@ module gx_mesh
 
 `ifndef SYNTHESIS
     assign link_sent_ctl[node] = u_router.xbar_ctl;
+    assign link_anchored[node] = u_router.u_allocator.anchored;
 
     for (genvar port = 0; port < NumPorts; port++) begin : g_monitor
       assign link_rev[node][port] = u_router.g_out[port].u_output_unit.link_rev;
