@@ -1398,6 +1398,8 @@ module gx_noc_tb;
     end
   endtask
 
+`include "gx_tb_perf.svh"
+
   // Main
   // Every reset is asserted by an edge just after time zero, as at power-on
   initial begin
@@ -1462,6 +1464,7 @@ module gx_noc_tb;
       "reset_initiator": run_initiator_resets();
       "reset_mesh": run_mesh_resets();
       "settings": run_settings();
+      "perf": run_perf();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 
