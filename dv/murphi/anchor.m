@@ -293,6 +293,10 @@ end;
 
 procedure Schedule(var n: state_t; h: port_t);
 var
+  early: array [bulk_t] of boolean;
+  inForce: array [bulk_t] of boolean;
+  body: array [bulk_t] of boolean;
+  f: bulk_t;
   nonspec: array [bulk_t] of boolean;
   spec: array [bulk_t] of boolean;
   cand: array [bulk_t] of boolean;
@@ -309,11 +313,23 @@ var
   credits: 0 .. VcDepth + 1;
 begin
   alias p: s.port[h] do
+    -- anchor in force this cycle: the registered one, or a candidate from registered state
+    held := AnyAnchor(h);
+    for b: bulk_t do
+      early[b] := !held & p.enable & p.vc[b].owned & p.vc[b].headSent & !p.blocked[b]
+                  & (h = 2 | ReqIn(b, h));
+      inForce[b] := p.anchored[b];
+    end;
+    if early[0] | early[1] then
+      f := Rr(early[0], early[1], p.lastAnchor);
+      inForce[f] := true;
+    end;
+
     -- requests from the input VCs
     for b: bulk_t do
       nonspec[b] := OnPath(b, h) & HasFlit(b, h) & p.vc[b].owned & p.vc[b].credits > 0;
       spec[b] := OnPath(b, h) & FrontHead(b, h) & !p.vc[b].owned & p.vc[b].credits = VcDepth;
-      if p.anchored[b] & p.vc[b].owned then
+      if inForce[b] & p.vc[b].owned then
         key[b] := 2;
       elsif nonspec[b] then
         key[b] := 1;
@@ -330,12 +346,16 @@ begin
       end;
     end;
 
-    -- input stage of N2 west, where both VCs share one input port
+    -- input stage of N2 west, where both VCs share one input port. Between two anchored or
+    -- two non-speculative requests a body flit of the VC granted last keeps the input.
     if h = 2 & cand[0] & cand[1] then
       if key[0] > key[1] then
         pick := 0;
       elsif key[1] > key[0] then
         pick := 1;
+      elsif key[0] > 0 & !FrontHead(s.pickLast, h) then
+        pick := s.pickLast;
+        cover "input kept by the VC granted last" true;
       else
         pick := Rr(true, true, s.pickLast);
       end;
@@ -345,12 +365,23 @@ begin
     -- link scheduler: anchored VC, then round robin
     grant := cand[0] | cand[1];
     if grant then
-      if p.anchored[0] & cand[0] then
+      if inForce[0] & cand[0] then
         g := 0;
-      elsif p.anchored[1] & cand[1] then
+      elsif inForce[1] & cand[1] then
         g := 1;
       else
-        g := Rr(cand[0], cand[1], p.lastVc);
+        -- body flits of packets in progress before new heads
+        for b: bulk_t do
+          body[b] := cand[b] & !FrontHead(b, h);
+        end;
+        if body[0] | body[1] then
+          if cand[0] & cand[1] then
+            cover "body flit goes before a new head" !(body[0] & body[1]);
+          end;
+          g := Rr(body[0], body[1], p.lastVc);
+        else
+          g := Rr(cand[0], cand[1], p.lastVc);
+        end;
         if h = 1 then
           n.port[h].lastVc := g;
         end;
@@ -405,13 +436,25 @@ begin
       end;
     end;
 
-    -- anchor set
-    held := AnyAnchor(h);
+    -- an in-force VC with a flit and a credit is served
+    for b: bulk_t do
+      if inForce[b] & HasFlit(b, h) & p.vc[b].credits > 0 then
+        assert "in-force VC with a flit and a credit not granted" grant & g = b;
+        if !p.anchored[b] then
+          cover "anchor in force in the cycle its request arrives" h < 2;
+        end;
+      end;
+    end;
+
+    -- anchor set, on the last hop also in the cycle the head is granted
     if !held then
       for b: bulk_t do
-        elig[b] := p.enable & p.vc[b].owned & p.vc[b].headSent & !p.blocked[b]
-                   & !(cand[b] & FrontTail(b, h))
-                   & (h = 2 | ReqIn(b, h));
+        elig[b] := (early[b]
+                    | h = 2 & p.enable & !p.blocked[b] & grant & g = b & FrontHead(b, h))
+                   & !(cand[b] & FrontTail(b, h));
+        if h = 2 & grant & g = b & FrontHead(b, h) & elig[b] then
+          cover "last hop anchored in the cycle its head is granted" true;
+        end;
         if h < 2 & ReqIn(b, h) & p.enable & p.vc[b].owned & p.vc[b].headSent
            & !p.blocked[b] & cand[b] & FrontTail(b, h) then
           cover "request meets the departing tail" true;
