@@ -82,6 +82,21 @@ void alloc_ref_reset(void) {
   memset(pending, 0, sizeof pending);
 }
 
+// Anchor in force at port p in this cycle: the registered one, or else the candidate that
+// registered state alone makes, the one after LastAnchor if both qualify. -1 for none.
+int alloc_ref_in_force(int p, unsigned down_anchor_req, unsigned anchor_en, unsigned vc_owned) {
+  int eligible[BULK_VCS];
+  if (now.anchor[p] != NONE) return now.anchor[p];
+  for (int b = 0; b < BULK_VCS; b++) {
+    int v = 2 * b + 1;
+    int downstream = p == PORT_LOCAL || ((down_anchor_req >> (p * BULK_VCS + b)) & 1);
+    eligible[b] = ((anchor_en >> p) & 1) && bit(vc_owned, p, v) && now.head_sent[p][v] &&
+                  !now.blocked[p][v] && downstream;
+  }
+  int chosen = round_robin(bulk_index(now.last_anchor[p]), BULK_VCS, eligible);
+  return chosen == NONE ? NONE : 2 * chosen + 1;
+}
+
 // Expected outputs of one cycle. The next state is kept until commit.
 // Returns 0, or 1 when the inputs break an invariant the model relies on.
 int alloc_ref_eval(unsigned in_valid, unsigned in_head, unsigned in_tail, unsigned in_active,
@@ -101,6 +116,7 @@ int alloc_ref_eval(unsigned in_valid, unsigned in_head, unsigned in_tail, unsign
   int cand[PORTS][VCS];
   int grant_vc[PORTS];
   int grant_key[PORTS];
+  int in_force[PORTS];
   int error = 0;
 
   next = now;
@@ -116,6 +132,8 @@ int alloc_ref_eval(unsigned in_valid, unsigned in_head, unsigned in_tail, unsign
   *out_grant_head = 0;
   *out_grant_tail = 0;
   *up_anchor_req = 0;
+
+  for (int p = 0; p < PORTS; p++) in_force[p] = alloc_ref_in_force(p, down_anchor_req, anchor_en, vc_owned);
 
   // Requests and keys
   for (int i = 0; i < PORTS; i++) {
@@ -134,7 +152,7 @@ int alloc_ref_eval(unsigned in_valid, unsigned in_head, unsigned in_tail, unsign
       if (!nonspec[i][v] && !spec[i][v]) continue;
       if (is_crit(v))
         key[i][v] = KEY_CRIT;
-      else if (now.anchor[p] == v && bit(in_active, i, v))
+      else if (in_force[p] == v && bit(in_active, i, v))
         key[i][v] = KEY_ANCHORED;
       else if (nonspec[i][v])
         key[i][v] = KEY_NONSPEC;
@@ -172,6 +190,10 @@ int alloc_ref_eval(unsigned in_valid, unsigned in_head, unsigned in_tail, unsign
     pair[0] = eligible[bulk];
     pair[1] = eligible[2 + bulk];
     int index = best == NONE ? NONE : round_robin(now.input_ptr[i][bulk], 2, pair);
+    // An anchored or non-speculative bulk body flit of the VC granted last keeps the input
+    if (bulk && (best == KEY_ANCHORED || best == KEY_NONSPEC) && pair[now.input_ptr[i][1]] &&
+        !bit(in_head, i, 2 * now.input_ptr[i][1] + 1))
+      index = now.input_ptr[i][1];
     pick[i] = index == NONE ? NONE : 2 * index + bulk;
   }
 
@@ -198,10 +220,17 @@ int alloc_ref_eval(unsigned in_valid, unsigned in_head, unsigned in_tail, unsign
     if (crit_index != NONE) {
       chosen = 2 * crit_index;
       next.crit_ptr[p] = crit_index;
-    } else if (now.anchor[p] != NONE && cand[p][now.anchor[p]] != NONE) {
-      chosen = now.anchor[p];
+    } else if (in_force[p] != NONE && cand[p][in_force[p]] != NONE) {
+      chosen = in_force[p];
     } else {
-      chosen = round_robin(now.last_vc[p], VCS, any_eligible);
+      // Body flits of packets in progress before new heads
+      int body_eligible[VCS];
+      int any_body = 0;
+      for (int v = 0; v < VCS; v++) {
+        body_eligible[v] = cand[p][v] != NONE && !bit(in_head, cand[p][v], v);
+        any_body |= body_eligible[v];
+      }
+      chosen = round_robin(now.last_vc[p], VCS, any_body ? body_eligible : any_eligible);
       if (chosen != NONE) next.last_vc[p] = chosen;
     }
     grant_vc[p] = chosen;
@@ -241,8 +270,10 @@ int alloc_ref_eval(unsigned in_valid, unsigned in_head, unsigned in_tail, unsign
         int v = 2 * b + 1;
         int candidate_is_tail = cand[p][v] != NONE && bit(in_tail, cand[p][v], v);
         int downstream = p == PORT_LOCAL || ((down_anchor_req >> (p * BULK_VCS + b)) & 1);
-        eligible[b] = enabled && bit(vc_owned, p, v) && now.head_sent[p][v] &&
-                      !now.blocked[p][v] && !candidate_is_tail && downstream;
+        // On the last hop also a head granted in this cycle
+        int head_now = p == PORT_LOCAL && grant_vc[p] == v && bit(in_head, cand[p][v], v);
+        eligible[b] = enabled && !now.blocked[p][v] && !candidate_is_tail &&
+                      ((bit(vc_owned, p, v) && now.head_sent[p][v] && downstream) || head_now);
       }
       int chosen = round_robin(bulk_index(now.last_anchor[p]), BULK_VCS, eligible);
       if (chosen != NONE) {
@@ -278,7 +309,8 @@ int alloc_ref_eval(unsigned in_valid, unsigned in_head, unsigned in_tail, unsign
     // Upstream request, registered
     for (int b = 0; b < BULK_VCS; b++) {
       int v = 2 * b + 1;
-      int owner = field3(vc_owner, p * VCS + v);
+      // The input VC that takes the output VC in this cycle, if it is allocated now
+      int owner = va_winner[p][v] != NONE ? va_winner[p][v] : field3(vc_owner, p * VCS + v);
       int held = owner < PORTS && bit(in_tail_held, owner, v);
       next.up_anchor[p][v] = next.anchor[p] == v && !held;
     }

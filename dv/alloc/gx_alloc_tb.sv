@@ -32,10 +32,12 @@ module gx_alloc_tb;
 
   // Cycles a request may wait, from the arbitration rules. A critical flit
   // may first wait for the other critical VC of its input to win its own
-  // output (two cycles), then lose once at its own output. Bulk flits have
-  // the same bound while no critical flit and no anchor is present.
+  // output (two cycles), then lose once at its own output. A bulk flit, while
+  // no critical flit and no anchor is present, may wait for the rest of one packet of the
+  // other bulk VC of its input, each of whose grants may wait one round at its
+  // output, and then lose once at its own output.
   localparam int CritWaitLimit = 4;
-  localparam int BulkWaitLimit = 4;
+  localparam int BulkWaitLimit = 2 * MaxPacketFlits + 4;
   localparam int ProgressLimit = 2000;
 
   import "DPI-C" function void alloc_ref_reset();
@@ -67,6 +69,9 @@ module gx_alloc_tb;
   );
   import "DPI-C" function void alloc_ref_commit();
   import "DPI-C" function int alloc_ref_anchor(input int port);
+  import "DPI-C" function int alloc_ref_in_force(input int port, input int unsigned down_anchor_req,
+                                                 input int unsigned anchor_en,
+                                                 input int unsigned vc_owned);
   import "DPI-C" function longint alloc_ref_count(input int which);
 
   // DUT ports
@@ -337,6 +342,11 @@ module gx_alloc_tb;
     end
   endfunction
 
+  // Anchor in force at an output, taken from the model as the anchor state is not a port
+  function automatic int in_force(int p);
+    return alloc_ref_in_force(p, 32'(down_anchor_req), 32'(anchor_en), 32'(out_vc_owned));
+  endfunction
+
   // Requests and keys seen by the checks. The anchored key is the one
   // input they take from the model, as the anchor state is not a port.
   function automatic void classify();
@@ -350,7 +360,7 @@ module gx_alloc_tb;
             env.credit[p][v] == Depth;
         if (!nonspec[i][v] && !spec[i][v]) key[i][v] = KeyNone;
         else if (v % 2 == 0) key[i][v] = KeyCrit;
-        else if (nonspec[i][v] && alloc_ref_anchor(p) == v) key[i][v] = KeyAnchored;
+        else if (nonspec[i][v] && in_force(p) == v) key[i][v] = KeyAnchored;
         else if (nonspec[i][v]) key[i][v] = KeyNonspec;
         else key[i][v] = KeySpec;
         if (key[i][v] > top_key[i]) top_key[i] = key[i][v];
@@ -461,7 +471,7 @@ module gx_alloc_tb;
             !(out_grant_valid[p] && out_grant_vc[p] % 2 == 0))
           violation($sformatf("output %s did not grant critical %s vc%0d", port_name(p),
                               port_name(i), v));
-        if (key[i][v] == KeyAnchored && top_key[i] == KeyAnchored && v == alloc_ref_anchor(p)) begin
+        if (key[i][v] == KeyAnchored && top_key[i] == KeyAnchored && v == in_force(p)) begin
           bit other_anchored = key[i][v^2] == KeyAnchored;
           if (!other_anchored && !(out_grant_valid[p] &&
                                    (out_grant_vc[p] % 2 == 0 || int'(out_grant_vc[p]) == v)))
@@ -484,10 +494,13 @@ module gx_alloc_tb;
           violation($sformatf("%s vc%0d lost VC allocation of output %s %0d times in a row",
                               port_name(i), v, port_name(p), va_wait[i][v]));
 
+        // Anchored and non-speculative bulk requests stay with the bulk VC granted last, which
+        // keeps them for at most one packet
         if (key[i][v] == KeyNone || key[i][v] != top_key[i] || granted) input_wait[i][v] = 0;
         else if (sw_grant_valid[i]) input_wait[i][v]++;
-        if (input_wait[i][v] > 1)
-          violation($sformatf("input %s passed over vc%0d twice within one key", port_name(i), v));
+        if (input_wait[i][v] > ((v % 2 == 1 && key[i][v] >= KeyNonspec) ? MaxPacketFlits : 1))
+          violation($sformatf("input %s passed over vc%0d %0d times within one key", port_name(i), v,
+                              input_wait[i][v]));
 
         if (v % 2 == 0) begin
           if (!nonspec[i][v] || granted) crit_wait[i][v] = 0;

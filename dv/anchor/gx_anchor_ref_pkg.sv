@@ -194,12 +194,15 @@ package gx_anchor_ref_pkg;
       errors.push_back($sformatf("router %0d: %s", node, message));
     endfunction
 
+    // Anchor in force at each output in this cycle
+    int in_force[NumPorts];
+
     // Input stage key: critical, then anchored, then non-speculative
     function int input_key(int port, int v, bit ready);
       bit critical;
       bit anchored;
       critical = gx_vc_is_crit(gx_vc_t'(v));
-      anchored = active[port][v] && anchor[xy_port(mesh_x, node, buffer[port][v][0].dst)] == v;
+      anchored = active[port][v] && in_force[xy_port(mesh_x, node, buffer[port][v][0].dst)] == v;
       if (critical) return 4;
       return 2 * int'(anchored) + int'(ready);
     endfunction
@@ -226,6 +229,21 @@ package gx_anchor_ref_pkg;
       bit expired;
       flit_t flit;
       gx_head_t head;
+
+      // Anchors in force: the registered one, or a candidate of registered state alone
+      for (int port = 0; port < NumPorts; port++) begin
+        in_force[port] = anchor[port];
+        if (anchor[port] != NoVc) continue;
+        eligible = '0;
+        for (int index = 0; index < NumBulkVcs; index++) begin
+          vc = 2 * index + 1;
+          eligible[index] = enable[port] && owned[port][vc] && head_sent[port][vc]
+              && !blocked[port][index] && (port == Local || request_in[port][index]);
+        end
+        if (eligible[1:0] != '0) begin
+          in_force[port] = 2 * round_robin(bulk_index(last_anchor[port]), NumBulkVcs, eligible) + 1;
+        end
+      end
 
       // Requests from the input VCs
       for (int port = 0; port < NumPorts; port++) begin
@@ -273,9 +291,12 @@ package gx_anchor_ref_pkg;
           key = input_key(port, v, nonspec[port][v]);
           eligible[v] = key == best;
         end
-        // Keys above the bulk ones are critical, and each class keeps its own pointer
-        pick = round_robin(input_last[port][best < 4], NumVcs,
-                           eligible & (best < 4 ? 8'b1010 : 8'b0101));
+        // Keys above the bulk ones are critical, and each class keeps its own pointer.
+        // An anchored or non-speculative bulk body flit of the VC granted last keeps the input.
+        if (best >= 4) pick = round_robin(input_last[port][0], NumVcs, eligible & 8'b0101);
+        else if (best > 0 && eligible[input_last[port][1]]
+                 && !buffer[port][input_last[port][1]][0].head) pick = input_last[port][1];
+        else pick = round_robin(input_last[port][1], NumVcs, eligible & 8'b1010);
         if (nonspec[port][pick] || vc_alloc_winner[route[port][pick]][pick] == port) begin
           candidate[route[port][pick]][pick] = port;
         end
@@ -289,10 +310,16 @@ package gx_anchor_ref_pkg;
         for (int v = 0; v < NumVcs; v++) eligible[v] = candidate[port][v] >= 0;
         if (eligible[0] || eligible[2]) begin
           grant[port] = round_robin(critical_last[port], NumVcs, eligible & 8'b0101);
-        end else if (anchor[port] != NoVc && eligible[anchor[port]]) begin
-          grant[port] = anchor[port];
+        end else if (in_force[port] != NoVc && eligible[in_force[port]]) begin
+          grant[port] = in_force[port];
         end else if (eligible != '0) begin
-          grant[port] = round_robin(last_vc[port], NumVcs, eligible);
+          // Body flits before new heads
+          logic [7:0] body;
+          body = '0;
+          for (int v = 0; v < NumVcs; v++) begin
+            if (eligible[v]) body[v] = !buffer[candidate[port][v]][v][0].head;
+          end
+          grant[port] = round_robin(last_vc[port], NumVcs, body != '0 ? body : eligible);
           grant_by_rr[port] = 1;
         end
       end
@@ -304,10 +331,12 @@ package gx_anchor_ref_pkg;
           eligible = '0;
           for (int index = 0; index < NumBulkVcs; index++) begin
             vc = 2 * index + 1;
-            eligible[index] = enable[port] && owned[port][vc] && head_sent[port][vc]
-                && !blocked[port][index]
-                && !(candidate[port][vc] >= 0 && buffer[candidate[port][vc]][vc][0].tail)
-                && (port == Local || request_in[port][index]);
+            // On the last hop also a head granted in this cycle
+            eligible[index] = enable[port] && !blocked[port][index]
+                && (owned[port][vc] && head_sent[port][vc] && (port == Local || request_in[port][index])
+                    || port == Local && grant[port] == vc && candidate[port][vc] >= 0
+                       && buffer[candidate[port][vc]][vc][0].head)
+                && !(candidate[port][vc] >= 0 && buffer[candidate[port][vc]][vc][0].tail);
           end
           if (eligible[1:0] != '0) begin
             bulk = round_robin(bulk_index(last_anchor[port]), NumBulkVcs, eligible);
@@ -340,6 +369,7 @@ package gx_anchor_ref_pkg;
         vc = next_anchor[port];
         if (vc == NoVc) continue;
         input_port = owner[port][vc];
+        if (input_port < 0) input_port = vc_alloc_winner[port][vc];
         if (input_port < 0) begin
           error($sformatf("port %0d anchors vc %0d that it does not own", port, vc));
           continue;

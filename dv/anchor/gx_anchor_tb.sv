@@ -979,7 +979,7 @@ module gx_anchor_tb;
                      stop - 4 - head, packet.len - 1));
     end
     for (int hop = 0; hop <= last; hop++) begin
-      rise = head + 1 + last - hop;
+      rise = head + last - hop;
       fall = tail_into(id, routers, ports, hop) + 2;
       expect_wire(start, stop, routers[hop], hop_input(routers, ports, hop), packet.vc >> 1, rise,
                   fall, what);
@@ -1086,7 +1086,7 @@ module gx_anchor_tb;
         check_chain(id, $sformatf("tail race, vc %0d, %0d flits", vc, len));
         head = head_on(id, 3, Local);
         for (int hop = 0; hop < last; hop++) begin
-          arrival = head + last - hop;
+          arrival = head + last - hop - 1;
           if (!request_at(arrival, routers[hop+1], hop_input(routers, ports, hop + 1), vc >> 1)) continue;
           if (arrival != tail_on(id, routers[hop], ports[hop]) - 1) continue;
           met[routers[hop]]++;
@@ -1102,10 +1102,10 @@ module gx_anchor_tb;
 
     // The tail is the candidate at N1 east in the request's cycle but loses to a
     // critical head, then goes in the next cycle while the request is still high
-    id = send(0, 3, 1, 8);
+    id = send(0, 3, 1, 7);
     step();
     start = cycle + 1;
-    send_at(start + 9, 1, 2, 0, 1, critical);
+    send_at(start + 8, 1, 2, 0, 1, critical);
     drain("tail race critical", 500);
     check_chain(id, "tail race behind a critical flit", 0);
     reach = first_request(start, start + 40, 2, West, 0, 1);
@@ -1137,9 +1137,16 @@ module gx_anchor_tb;
     prime = send(1, 2, 1, MaxPacketFlits);
     drain("opposite prime", 500);
     check_chain(prime, "opposite prime");
+    // One-flit critical packets from N0 leave gaps in A, so that B's head reaches N1 east
+    // and N2 east while A is in progress there, since body flits go before new heads.
     void'(set_enable(2, East, 0));
     start = cycle;
+    for (int index = 0; index < 8; index++) void'(send(0, 1, 0, 1));
     a = send(0, 3, 1, MaxPacketFlits);
+    while (head_on(a, 1, East) < 0) begin
+      step();
+      if (cycle - start > 100) fail("opposite: A never reached N1 east");
+    end
     b = send(1, 7, 3, MaxPacketFlits);
     while (!(request_now(3, West, 0) && request_now(3, West, 1))) begin
       step();
@@ -1266,7 +1273,7 @@ module gx_anchor_tb;
     if (zero_local < 0 || zero_east < 0) fail($sformatf("%s: credits never ran out", what));
 
     // Released after max(AnchorTimeout, 1) stalled cycles at each hop
-    expect_wire(head, cycle, 3, West, 0, head + 1, zero_local + limit, {what, " N3 local"});
+    expect_wire(head, cycle, 3, West, 0, head, zero_local + limit, {what, " N3 local"});
     expect_wire(zero_east - 1, cycle, 2, West, 0, zero_east - 1, zero_east + limit,
                 {what, " N2 east"});
 
@@ -1308,7 +1315,7 @@ module gx_anchor_tb;
       lost += head_on(critical, 3, Local) <= when && when <= tail_on(critical, 3, Local);
     end
     if (lost < MaxPacketFlits) fail($sformatf("eject stall: anchored packet lost only %0d cycles to the critical packet", lost));
-    expect_wire(head, cycle, 3, West, 0, head + 1, tail_on(a, 2, East) + 2,
+    expect_wire(head, cycle, 3, West, 0, head, tail_on(a, 2, East) + 2,
                 "eject stall, critical flits ahead of the anchored VC");
     $display("eject stall: anchored VC lost %0d cycles in a row to critical flits and kept its anchor",
              lost);
@@ -1328,9 +1335,9 @@ module gx_anchor_tb;
     wait_request(1, West, 0, 1, 100, "toggle");
     run_for(4);
     head = head_on(a, 3, Local);
-    expect_wire(head, cycle, 3, West, 0, head + 1, cycle + 1, "toggle setup N3");
-    expect_wire(head, cycle, 2, West, 0, head + 2, cycle + 1, "toggle setup N2");
-    expect_wire(head, cycle, 1, West, 0, head + 3, cycle + 1, "toggle setup N1");
+    expect_wire(head, cycle, 3, West, 0, head, cycle + 1, "toggle setup N3");
+    expect_wire(head, cycle, 2, West, 0, head + 1, cycle + 1, "toggle setup N2");
+    expect_wire(head, cycle, 1, West, 0, head + 2, cycle + 1, "toggle setup N1");
 
     // A middle hop: only its own request drops, one cycle after the disable
     off = set_enable(2, East, 0);
@@ -1472,20 +1479,20 @@ module gx_anchor_tb;
                          head_on(a, 2, Local) - 1 - c0, tail_on(a, 0, East) - 1 - c0,
                          tail_on(a, 1, East) - 1 - c0, tail_on(a, 2, Local) - 1 - c0));
         end
-        expect_wire(c0, end_cycle, 2, West, 0, c0 + 7, c0 + 22, "ANC-1 N2 local anchors in c6");
-        expect_wire(c0, end_cycle, 1, West, 0, c0 + 8, c0 + 20, "ANC-1 N1 east anchors in c7, low in c20");
-        expect_wire(c0, end_cycle, 0, Local, 0, c0 + 9, c0 + 18, "ANC-1 N0 east anchors in c8");
+        expect_wire(c0, end_cycle, 2, West, 0, c0 + 6, c0 + 22, "ANC-1 N2 local anchors in c5");
+        expect_wire(c0, end_cycle, 1, West, 0, c0 + 7, c0 + 20, "ANC-1 N1 east anchors in c6, low in c20");
+        expect_wire(c0, end_cycle, 0, Local, 0, c0 + 8, c0 + 18, "ANC-1 N0 east anchors in c7");
       end
 
       2: begin
         c0 = cycle + 3;
-        send_at(c0, 0, 2, 1, 5, a);
+        send_at(c0, 0, 2, 1, 4, a);
         drain("ANC-2", 500);
         end_cycle = cycle;
-        if (tail_on(a, 1, East) != c0 + 8 || tail_on(a, 2, Local) != c0 + 10) begin
-          fail("ANC-2: tail not sent by N1 east in c7 and N2 local in c9");
+        if (tail_on(a, 1, East) != c0 + 7 || tail_on(a, 2, Local) != c0 + 9) begin
+          fail("ANC-2: tail not sent by N1 east in c6 and N2 local in c8");
         end
-        expect_wire(c0, end_cycle, 2, West, 0, c0 + 7, c0 + 10, "ANC-2 N2 local");
+        expect_wire(c0, end_cycle, 2, West, 0, c0 + 6, c0 + 9, "ANC-2 N2 local");
         expect_wire(c0, end_cycle, 1, West, 0, 0, 0, "ANC-2 N1 east never anchors");
         expect_wire(c0, end_cycle, 0, Local, 0, 0, 0, "ANC-2 N0 east never anchors");
       end
@@ -1509,11 +1516,11 @@ module gx_anchor_tb;
         drain("ANC-3", 500);
         end_cycle = cycle;
         if (zero_east < 0 || zero_first < 0) fail("ANC-3: upstream credits never ran out");
-        expect_wire(c0, end_cycle, 2, West, 0, c0 + 7, c0 + 11,
+        expect_wire(c0, end_cycle, 2, West, 0, c0 + 6, c0 + 11,
                     "ANC-3 N2 local releases at the end of c10");
-        expect_wire(c0, end_cycle, 1, West, 0, c0 + 8, zero_east + 2,
+        expect_wire(c0, end_cycle, 1, West, 0, c0 + 7, zero_east + 2,
                     "ANC-3 N1 east releases after two cycles without a credit");
-        expect_wire(c0, end_cycle, 0, Local, 0, c0 + 9, zero_first + 2,
+        expect_wire(c0, end_cycle, 0, Local, 0, c0 + 8, zero_first + 2,
                     "ANC-3 N0 east releases after two cycles without a credit");
         $display("ANC-3: credits ran out at N1 east in c%0d and N0 east in c%0d", zero_east - c0,
                  zero_first - c0);
@@ -1536,10 +1543,10 @@ module gx_anchor_tb;
         enable_cycle = set_enable(2, Local, 1);
         wait_delivered(a, 300, "ANC-4");
         end_cycle = cycle;
-        expect_wire(c0, enable_cycle, 2, West, 1, c0 + 5, c0 + 6,
-                    "ANC-4 N2 local anchors B in c4 and releases it in c5");
-        expect_wire(c0, end_cycle, 1, Local, 1, c0 + 6, end_cycle + 1,
-                    "ANC-4 N1 east anchors B in c5 and keeps it");
+        expect_wire(c0, enable_cycle, 2, West, 1, c0 + 4, c0 + 6,
+                    "ANC-4 N2 local anchors B in c3 and releases it in c5");
+        expect_wire(c0, end_cycle, 1, Local, 1, c0 + 5, end_cycle + 1,
+                    "ANC-4 N1 east anchors B in c4 and keeps it");
         expect_wire(enable_cycle, end_cycle, 2, West, 1, 0, 0, "ANC-4 B not anchored at N2 local while A holds it");
         if (!request_at(enable_cycle + 1, 2, West, 0)) begin
           fail("ANC-4: N2 local does not anchor A in the cycle anchor_en is high");
@@ -1558,10 +1565,10 @@ module gx_anchor_tb;
         void'(set_enable(1, East, 1));
         drain("ANC-5", 500);
         end_cycle = cycle;
-        expect_wire(c0, end_cycle, 2, West, 0, c0 + 7, c0 + 22, "ANC-5 N2 local unaffected");
-        expect_wire(c0, c0 + 10, 1, West, 0, c0 + 8, c0 + 11, "ANC-5 N1 east released in c10");
+        expect_wire(c0, end_cycle, 2, West, 0, c0 + 6, c0 + 22, "ANC-5 N2 local unaffected");
+        expect_wire(c0, c0 + 10, 1, West, 0, c0 + 7, c0 + 11, "ANC-5 N1 east released in c10");
         expect_wire(c0 + 11, end_cycle, 1, West, 0, c0 + 12, c0 + 20, "ANC-5 N1 east anchors again in c11");
-        expect_wire(c0, end_cycle, 0, Local, 0, c0 + 9, c0 + 18, "ANC-5 N0 east keeps its anchor");
+        expect_wire(c0, end_cycle, 0, Local, 0, c0 + 8, c0 + 18, "ANC-5 N0 east keeps its anchor");
 
         c0 = cycle + 3;
         send_at(c0, 0, 2, 1, MaxPacketFlits, a);
@@ -1571,10 +1578,10 @@ module gx_anchor_tb;
         void'(set_enable(2, Local, 1));
         drain("ANC-5 second run", 500);
         end_cycle = cycle;
-        expect_wire(c0, c0 + 7, 2, West, 0, c0 + 7, c0 + 8, "ANC-5 N2 local released in c7");
+        expect_wire(c0, c0 + 7, 2, West, 0, c0 + 6, c0 + 8, "ANC-5 N2 local released in c7");
         expect_wire(c0 + 8, end_cycle, 2, West, 0, c0 + 9, c0 + 22, "ANC-5 N2 local anchors again in c8");
-        expect_wire(c0, end_cycle, 1, West, 0, c0 + 8, c0 + 20, "ANC-5 N1 east anchors in c7");
-        expect_wire(c0, end_cycle, 0, Local, 0, c0 + 9, c0 + 18, "ANC-5 N0 east anchors in c8");
+        expect_wire(c0, end_cycle, 1, West, 0, c0 + 7, c0 + 20, "ANC-5 N1 east anchors in c6");
+        expect_wire(c0, end_cycle, 0, Local, 0, c0 + 8, c0 + 18, "ANC-5 N0 east anchors in c7");
       end
 
       6: begin

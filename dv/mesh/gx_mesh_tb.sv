@@ -540,10 +540,9 @@ module gx_mesh_tb;
       vc = 2 * bulk + 1;
       recv_history[node][port][vc] = {recv_history[node][port][vc][4:0],
                                       recv_open[node][port][vc]};
-      if (reverse.anchor_req[bulk]
-          && recv_history[node][port][vc][LinkStages+3-:2] != 2'b11) begin
-        fail($sformatf("node %0d port %0d: anchor request for vc %0d without a packet open on that link VC %0d and %0d cycles earlier",
-                       node, port, vc, LinkStages + 2, LinkStages + 3));
+      if (reverse.anchor_req[bulk] && !recv_history[node][port][vc][LinkStages+2]) begin
+        fail($sformatf("node %0d port %0d: anchor request for vc %0d without a packet open on that link VC %0d cycles earlier",
+                       node, port, vc, LinkStages + 2));
       end
     end
   endfunction
@@ -719,8 +718,8 @@ module gx_mesh_tb;
     for (int bulk = 0; bulk < NumBulkVcs; bulk++) begin
       vc = 2 * bulk + 1;
       inj_history[node][vc] = {inj_history[node][vc][4:0], inj_busy[node][vc]};
-      if (inj_rev[node].anchor_req[bulk] && inj_history[node][vc][3:2] != 2'b11) begin
-        fail($sformatf("node %0d: local input requests an anchor for vc %0d without a packet open there 2 and 3 cycles earlier",
+      if (inj_rev[node].anchor_req[bulk] && !inj_history[node][vc][2]) begin
+        fail($sformatf("node %0d: local input requests an anchor for vc %0d without a packet open there 2 cycles earlier",
                        node, vc));
       end
     end

@@ -115,6 +115,12 @@ module gx_mesh
     for (genvar port = 0; port < NumPorts; port++) begin : g_monitor
       assign link_rev[node][port] = u_router.g_out[port].u_output_unit.link_rev;
 
+      // At most one anchor holder per output link, and only on a bulk VC
+      a_one_bulk_anchor :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          link_anchored[node][port]
+      ) && !link_anchored[node][port][VcReqCrit] && !link_anchored[node][port][VcRespCrit]);
+
       // Credits rebuilt from the link, one cycle behind the allocator
       for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
         int unsigned credits;

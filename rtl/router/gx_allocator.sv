@@ -104,9 +104,11 @@ module gx_allocator
     end
   end
 
-  // Input stage, highest key first, then round robin within the class
+  // Input stage, highest key first, then the class pointer
   // Each class has its own pointer. With one pointer over all four VCs, critical grants in
-  // between bulk picks would keep sending the bulk pick back to the same bulk VC.
+  // between bulk picks would keep sending the bulk pick back to the same bulk VC. Among
+  // anchored or non-speculative bulk requests the input stays with the packet it granted
+  // last, so two packets in progress on one input do not spread each other flit by flit.
   logic     [NumPorts-1:0] crit_last_q;
   logic     [NumPorts-1:0] bulk_last_q;
   vc_mask_t [NumPorts-1:0] pick_hot;
@@ -119,6 +121,7 @@ module gx_allocator
       vc_mask_t critical;
       vc_mask_t level;
       logic     class_crit;
+      logic     keep;
       logic     upper;
       request = req_nonspec[i] | req_spec[i];
       for (int v = 0; v < NumVcs; v++) begin
@@ -130,8 +133,12 @@ module gx_allocator
       else if (|req_nonspec[i]) level = req_nonspec[i];
       else level = req_spec[i];
 
-      // Two VCs per class, the upper one is VC 2 or VC 3
+      // Two VCs per class, the upper one is VC 2 or VC 3. An anchored or non-speculative
+      // bulk body flit of the VC granted last keeps the input.
+      keep = (|(key_anchored[i] | req_nonspec[i])) && level[{bulk_last_q[i], 1'b1}] &&
+          !in_head[i][{bulk_last_q[i], 1'b1}];
       if (class_crit) upper = level[VcRespCrit] && (!level[VcReqCrit] || !crit_last_q[i]);
+      else if (keep) upper = bulk_last_q[i];
       else upper = level[VcRespBulk] && (!level[VcReqBulk] || !bulk_last_q[i]);
       pick_vc[i]   = {upper, !class_crit};
       pick_hot[i]  = (|level) ? vc_mask_t'(1) << pick_vc[i] : '0;
@@ -186,19 +193,21 @@ module gx_allocator
   end
 
   // Owning input VC of each output VC
+  // The tail check of the upstream request looks at the input VC that takes the output VC in
+  // this cycle, because the last hop can anchor a packet in the cycle its VC is allocated.
   vc_mask_t [NumPorts-1:0] owner_valid;
   vc_mask_t [NumPorts-1:0] owner_tail_held;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
+        gx_port_e next_owner;
+        next_owner            = out_vc_alloc[p][v] ? out_vc_alloc_in[p][v] : out_vc_owner[p][v];
         owner_valid[p][v]     = 1'b0;
         owner_tail_held[p][v] = 1'b0;
         for (int i = 0; i < NumPorts; i++) begin
-          if (out_vc_owner[p][v] == gx_port_e'(i)) begin
-            owner_valid[p][v]     = in_valid[i][v];
-            owner_tail_held[p][v] = in_tail_held[i][v];
-          end
+          if (out_vc_owner[p][v] == gx_port_e'(i)) owner_valid[p][v] = in_valid[i][v];
+          if (next_owner == gx_port_e'(i)) owner_tail_held[p][v] = in_tail_held[i][v];
         end
       end
     end

@@ -2,9 +2,11 @@
 //
 // We see at most one candidate per output VC, each with a credit, and grant one of them in
 // the same cycle. A critical candidate wins by a two-way round robin, the anchored bulk VC
-// comes next, and everything else goes by round robin from LastVC. The anchor is taken on a
-// bulk VC that the downstream router asks for (or any sent head on the last hop), is handed
-// upstream as a registered request, and is dropped on the tail, a stall timeout or disable.
+// comes next, and everything else goes by round robin from LastVC, body flits before new
+// heads. A request from the downstream router (or a sent head on the last hop) puts its VC
+// in force at once and sets the anchor at the end of the cycle, the last hop already in the
+// cycle its head is granted. The anchor is handed upstream as a registered request and is
+// dropped on the tail, a stall timeout or disable.
 module gx_link_sched
   import gx_pkg::*;
 #(
@@ -67,7 +69,11 @@ module gx_link_sched
   gx_vc_t last_vc_q;
   gx_vc_t rr_vc;
 
-  assign rr_vc = vc_rr_pick(ready, last_vc_q);
+  // Body flits of packets in progress go before new heads
+  logic [NumVcs-1:0] body_ready;
+
+  assign body_ready = ready & ~ready_head;
+  assign rr_vc = vc_rr_pick((|body_ready) ? body_ready : ready, last_vc_q);
 
   // Bulk VC views, index b is VC 2b+1
   logic [NumBulkVcs-1:0] bulk_ready;
@@ -101,8 +107,25 @@ module gx_link_sched
   gx_vc_t                          anchor_vc;
   logic                            anchor_ready;
 
-  assign anchor_vc    = {anchor_index_q, 1'b1};
-  assign anchor_ready = anchor_valid_q && bulk_ready[anchor_index_q];
+  // Anchor in force this cycle: the registered one, or a candidate from registered state
+  // The tail check of a new anchor is left out here, because it depends on the input stage
+  // picks that this very signal ranks. A tail favoured in its last cycle leaves anyway.
+  logic   [        NumBulkVcs-1:0] early_cand;
+  logic                            anchor_now;
+  logic                            anchor_now_index;
+
+  always_comb begin
+    for (int b = 0; b < NumBulkVcs; b++) begin
+      early_cand[b] = anchor_en && !anchor_valid_q && bulk_owned[b] && head_sent_q[b] &&
+          !blocked_q[b] && (LastHop || down_anchor_req[b]);
+    end
+    anchor_now = anchor_valid_q || (|early_cand);
+    anchor_now_index = anchor_valid_q ? anchor_index_q :
+        early_cand[1] && (!early_cand[0] || !last_anchor_q);
+  end
+
+  assign anchor_vc    = {anchor_now_index, 1'b1};
+  assign anchor_ready = anchor_now && bulk_ready[anchor_now_index];
 
   // Grant
   logic by_crit;
@@ -136,8 +159,8 @@ module gx_link_sched
 
   always_comb begin
     for (int b = 0; b < NumBulkVcs; b++) begin
-      anchor_cand[b] = anchor_en && !anchor_valid_q && bulk_owned[b] && head_sent_q[b] &&
-          !blocked_q[b] && !bulk_tail_pending[b] && (LastHop || down_anchor_req[b]);
+      anchor_cand[b] = (early_cand[b] || (LastHop && anchor_en && !anchor_valid_q &&
+          !blocked_q[b] && bulk_head_sent[b])) && !bulk_tail_pending[b];
     end
     anchor_set       = |anchor_cand;
     anchor_set_index = anchor_cand[1] && (!anchor_cand[0] || !last_anchor_q);
@@ -201,7 +224,7 @@ module gx_link_sched
 
   always_comb begin
     anchored = '0;
-    anchored[anchor_vc] = anchor_valid_q;
+    anchored[anchor_vc] = anchor_now;
   end
 
   assign up_anchor_req = up_anchor_q;
@@ -222,6 +245,10 @@ module gx_link_sched
   a_anchored_next :
   assert property (@(posedge clk) disable iff (!rst_n) anchor_ready && !(|crit_ready) |->
       grant_vc == anchor_vc);
+
+  a_body_before_head :
+  assert property (@(posedge clk) disable iff (!rst_n) by_rr && (|body_ready) |->
+      !ready_head[grant_vc]);
 
   a_anchored_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(anchored));
