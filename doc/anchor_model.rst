@@ -45,7 +45,10 @@ register that drives the link. Each input VC is a count of flits and the
 index of the flit at its front, from which head, tail and ``vc_tail_held``
 follow. Each link stage holds the flit, the credit pulses and the anchor
 request bits. The N2 west input stage keeps its round-robin pointer, because
-both VCs share that input port.
+both VCs share that input port. Between two anchored or two non-speculative
+requests there, a body flit of the VC granted last keeps the input, as in
+the allocator. At N1 east the round robin serves body flits before new
+heads.
 
 The cycle is the specification's:
 
@@ -59,7 +62,9 @@ flit leaves a buffer               credit pulse in t+1, counted upstream at
                                    the end of t+1 (plus one per stage)
 ``Anchor`` set at the end of t     ``UpAnchor`` high in t+1, seen upstream in
                                    t+1 (plus one per stage)
-anchor request seen in t           upstream ``Anchor`` set at the end of t
+anchor request seen in t           the requested VC is in force upstream in
+                                   t, and ``Anchor`` is set at the end of t
+head granted on the last hop in t  ``Anchor`` set there at the end of t
 =================================  =========================================
 
 Sizes
@@ -107,6 +112,7 @@ anchor request for another packet (a request       assertion   never fires
 reaching an owned VC after that VC's previous
 owner sent its tail)
 anchored VC with a flit and a credit not granted   assertion   never fires
+VC in force with a flit and a credit not granted   assertion   never fires
 flit into a full VC, flit after the tail, head or  assertion   never fire
 tail flag out of place, credit beyond
 ``VcDepth``
@@ -140,24 +146,28 @@ run if any is never reached.
 =========================================================  ===============
 cover                                                      hits, 0 stages
 =========================================================  ===============
-two packets collide at the ejection port                   59,528
-request waits at N1 east for the other packet's anchor     18,960
-opposite order, A holds the ejection port and requests     2,532
-N1 east held by B
-opposite order, B holds the ejection port and requests     3,940
-N1 east held by A
-request meets the departing tail                           17,508
-ejection stalls while its packet holds anchors upstream    11,772
-ejection stall times out the last-hop anchor               34,608
-timeout upstream of the last hop                           123,180
-anchoring disabled while an anchor is held                 160,154
-anchoring enabled while another port holds an anchor       165,170
-anchoring disabled at N1 east while the packet is          64,398
+two packets collide at the ejection port                   83,792
+request waits at N1 east for the other packet's anchor     31,808
+opposite order, A holds the ejection port and requests N1  5,392
+east held by B
+opposite order, B holds the ejection port and requests N1  6,424
+east held by A
+request meets the departing tail                           18,096
+ejection stalls while its packet holds anchors upstream    18,792
+ejection stall times out the last-hop anchor               53,024
+timeout upstream of the last hop                           191,004
+anchoring disabled while an anchor is held                 223,060
+anchoring enabled while another port holds an anchor       251,476
+anchoring disabled at N1 east while the packet is          90,768
 anchored downstream
-reset while anchors are held                               282,776
-A anchored on all three ports                              648
-B anchored on both shared links                            12,828
-stale request on a free VC                                 171,044
+reset while anchors are held                               390,316
+A anchored on all three ports                              3,896
+B anchored on both shared links                            20,908
+stale request on a free VC                                 208,460
+anchor in force in the cycle its request arrives           28,248
+last hop anchored in the cycle its head is granted         13,220
+body flit goes before a new head                           6,592
+input kept by the VC granted last                          13,858
 =========================================================  ===============
 
 Results
@@ -173,7 +183,7 @@ whole target took 4 min 25 s.
 =================  ===============================  =========  ===========  ======  ======
 variant            constants                        states     rules fired  time    result
 =================  ===============================  =========  ===========  ======  ======
-``anchor``         as above, liveness checked       523,264    3,074,780    98 s    pass
+``anchor``         as above, liveness checked       670,016    3,911,740    144 s   pass
 ``anchor_stage1``  ``LinkStages`` 1, no liveness    1,819,792  11,226,360   132 s   pass
 =================  ===============================  =========  ===========  ======  ======
 
@@ -209,7 +219,8 @@ buffers
 What the model found
 --------------------
 
-No rule of the specification was broken. The stale-request argument at the
+No rule of the specification was broken, before or after the anchor was put
+in force in the cycle of its request. The stale-request argument at the
 end of the Anchoring section holds with zero and one link stage: a request
 that reaches an owned VC always belongs to the packet that owns it. The
 assertion fires only when the request is made to stay up.
@@ -237,6 +248,14 @@ is used instead, every request goes up one cycle later. Safety still holds
 then, but at the model's sizes no packet is ever anchored on all three ports,
 because the tail reaches the front of N0 first. We suggest that the
 specification name the next value of ``Anchor`` explicitly.
+
+Putting the anchor in force a cycle sooner needed one more decision. The
+candidate in force leaves out the rule that a departing tail is not
+anchored, because in the RTL the input stage picks depend on the anchored
+key and the tail rule depends on the picks. The model takes the same
+choice. A tail that is favoured in its last cycle leaves, no anchor is set,
+and every invariant and the new assertion (a VC in force with a flit and a
+credit is granted) hold.
 
 Other choices were these:
 
@@ -271,8 +290,10 @@ What the model leaves out
 * An input port whose two anchored VCs go to two outputs. In a row both bulk
   VCs of an input port take the same output, so this case does not occur. In
   a mesh the input stage can pass over an anchored VC that has a flit and a
-  credit, which is not a stall. The anchor then waits on the input stage's
-  round robin. It is not lost.
+  credit, which is not a stall. The anchor then waits until the input's other
+  bulk packet has left or stalls, since a body flit of the packet granted
+  last keeps the input. It is not lost. The allocator testbench checks that
+  bound.
 * Injection bubbles inside a packet. The network interface stages whole
   packets, so only the start of a packet is free. A tail held back at the
   source is reached through credit stalls instead.

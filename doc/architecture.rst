@@ -167,15 +167,34 @@ it stalls. The paper proves that anchor requests cannot deadlock when the
 routing cannot (its theorem 1), and that at least one requesting packet
 always obtains every anchor it asks for (its corollary 1).
 
-We depart from the paper's pseudocode in one place. In the paper, the round
-that sets ``Anchor`` forwards no flit. Ours forwards one in that round as
-well, the newly anchored VC if it is ready and otherwise by the usual order,
-so a ready flit is never held back and the scheduler stays work conserving.
+We depart from the paper's pseudocode in three places, each to meet the
+anchoring target, whose misses we traced link by link to packets spreading
+before their anchors formed:
+
+* An anchor takes effect in the round that sets it. A port whose downstream
+  request arrives ranks that VC as anchored in the same cycle, and the last
+  hop anchors a packet in the cycle its head is granted. In the paper the
+  round that sets ``Anchor`` forwards no flit, and the anchor is used from
+  the next round. The chain now forms one cycle per hop from the head's
+  grant at the last hop, where it took two cycles to start before.
+* Among the flits that are neither critical nor anchored, body flits of
+  packets already in progress go before new heads, and round robin applies
+  within each group. The paper uses plain flit-by-flit round robin, which
+  lets a new packet start spreading whenever the anchored one leaves a gap.
+* In the allocator's input stage, which the paper does not cover, a body
+  flit of the bulk packet that an input granted last keeps that input ahead
+  of the input's other bulk VC. Without this, two packets that share an
+  input port but leave on different outputs alternate there even when both
+  are anchored.
+
 On top of the paper we add the critical class, a release after
 ``AnchorTimeout`` stalled cycles (the ejection stall case), and a run-time
-enable per port. Anchoring never withholds a link from a ready flit, so XY
-routing stays deadlock free. Every detail, including the round-robin
-pointers, is in the router specification.
+enable per port. All three departures only reorder flits that are ready, so
+every output and every input still grants in each cycle that has a
+request, and XY routing stays deadlock free. A fourth candidate, holding new
+heads back while another packet held the link's anchor, did better on the
+target but left links idle next to ready flits, so it was dropped. Every
+detail, including the round-robin pointers, is in the router specification.
 
 Network interfaces
 ------------------

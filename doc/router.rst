@@ -118,11 +118,12 @@ Allocation is done in one cycle from registered state only. Input VC
   ``(p, v)`` is free (not owned, all credits back).
 
 Its priority key is one of four classes, from high to low: critical (VC 0
-or 2, speculative or not), anchored (the scheduler of ``p`` has anchored VC
-``v``, and the VC is active), non-speculative, and speculative. Speculation
-does not rank critical requests, so a critical speculative head and a
-critical body flit at one input are equal and go by round robin, and both
-outrank an anchored bulk flit. A speculative bulk head has the lowest key.
+or 2, speculative or not), anchored (VC ``v`` is the anchor in force at the
+scheduler of ``p``, see `Anchoring`_, and the VC is active),
+non-speculative, and speculative. Speculation does not rank critical
+requests, so a critical speculative head and a critical body flit at one
+input are equal and go by round robin, and both outrank an anchored bulk
+flit. A speculative bulk head has the lowest key.
 
 VC allocation runs beside the input stage. For each output VC ``(p, v)``
 every speculative requester ``(i, v)`` with route ``p`` takes part, whether
@@ -134,11 +135,20 @@ The input stage of port ``i`` picks one VC among its requesters, the highest
 key first, and round robin among equal keys. The requesters of one key are
 all of one class, and each class has its own pointer. With a single pointer,
 critical grants in between bulk picks could send every bulk pick to the same
-bulk VC for as long as the critical traffic lasted. The output stage of port
-``p`` sees at most one candidate per output VC: each input stage pick that
-targets ``p``, where a speculative pick counts only if it also won VC
-allocation of ``(p, v)`` in this cycle. The link scheduler of ``p`` grants
-one of them. The winner's input port receives its switch grant.
+bulk VC for as long as the critical traffic lasted. One exception to the
+round robin applies to the anchored and non-speculative keys: when the bulk
+VC that the input granted last is among the requesters and its front flit is
+not a head, it is picked again. An input therefore stays with one bulk
+packet until its tail, or until that packet has no flit or no credit, and
+two packets that share an input but leave on different outputs do not
+spread each other flit by flit. A new packet on that VC starts with a head,
+so it goes by round robin.
+
+The output stage of port ``p`` sees at most one candidate per output VC:
+each input stage pick that targets ``p``, where a speculative pick counts
+only if it also won VC allocation of ``(p, v)`` in this cycle. The link
+scheduler of ``p`` grants one of them. The winner's input port receives its
+switch grant.
 
 Round robin
 ~~~~~~~~~~~
@@ -156,7 +166,8 @@ index. The pointers are these, all reset to the highest index so that index
 * each link scheduler's critical arbiter, over VC 0 and VC 2, updated on a
   critical grant;
 * each link scheduler's ``LastVC``, over the four VCs, updated on a grant
-  made by round robin.
+  made by round robin. The search runs over the candidates that are body
+  flits when there is one, and over all candidates otherwise.
 
 Link scheduler
 ~~~~~~~~~~~~~~
@@ -164,16 +175,21 @@ Link scheduler
 One scheduler sits at each output port. It grants, in this order:
 
 1. a critical candidate (VC 0 or 2), by the critical round robin;
-2. the anchored VC, if it has a candidate;
-3. any candidate, by round robin from ``LastVC``.
+2. the anchor in force, if it has a candidate;
+3. a body flit of a packet in progress, by round robin from ``LastVC``;
+4. any candidate, by round robin from ``LastVC``.
+
+Body flits go before new heads because a head granted in a gap of the
+anchored packet starts a packet that then moves only in those gaps, and so
+spreads over every link behind it.
 
 A candidate always has a credit, so the scheduler is work conserving. It
 grants a flit in every cycle that has a candidate.
 
 Anchoring follows the reverse anchored round robin of the reference paper,
 "A link scheduler for network on chip", section 2.2. We add the critical
-class ahead of it, an anchor release on a stall timeout, and one departure
-from its pseudocode, all described below.
+class ahead of it and an anchor release on a stall timeout, and we depart
+from its pseudocode where the table at the end of this section says.
 
 Anchoring
 ~~~~~~~~~
@@ -188,20 +204,33 @@ Anchor candidates are the bulk VCs ``b`` for which all of these hold in the
 current cycle:
 
 * anchoring is enabled on the port (``anchor_en``), and ``Anchor`` is none;
-* output VC ``b`` is owned and its head has been sent (``head_sent``);
+* output VC ``b`` is owned and its head has been sent (``head_sent``), or,
+  on the local output port only, the head of ``b`` is granted in this cycle;
 * ``b`` is not ``blocked``;
-* the candidate flit of ``b`` in this cycle, if any, is not a tail, so a
-  request that meets a departing tail is ignored;
 * on the local output port (the last hop) nothing else is needed; on every
   other port the downstream router requests ``b``
   (``down_anchor_req[b]``).
 
-If there is a candidate, ``Anchor`` is set at the end of the cycle to the
-candidate after ``LastAnchor`` in round-robin order, and ``LastAnchor``
-follows it. The same cycle also grants a flit by the usual order (critical,
-then round robin, since nothing is anchored yet). The paper's pseudocode
-sends nothing in the round that sets ``Anchor``. We forward a flit there so
-that no ready flit is ever held back.
+The anchor in force in a cycle is ``Anchor`` if it is set. Otherwise it is
+the candidate after ``LastAnchor`` in round-robin order among the candidates
+found from registered state alone, which leaves out the head granted in this
+cycle. The anchor in force is what the allocator's anchored key and the
+second rule of the link scheduler use, so a port serves a requested VC in
+the cycle the request arrives.
+
+``Anchor`` is set at the end of the cycle to the candidate after
+``LastAnchor``, and ``LastAnchor`` follows it, except that a candidate whose
+flit in this cycle is a tail is not taken. A request that meets a departing
+tail is therefore ignored, and a one-flit packet is never anchored. The tail
+check is left out of the anchor in force because the input stage picks,
+which decide whether a tail is the candidate, depend on the keys that the
+anchor in force sets. A tail that is favoured in its last cycle simply
+leaves.
+
+For a packet whose head is granted on the last hop in cycle ``t``, the last
+hop is anchored from ``t + 1``, its ``UpAnchor`` rises in ``t + 1``, the hop
+before it serves the packet as anchored from ``t + 1`` and is anchored from
+``t + 2``, and so on one hop a cycle along the reverse path.
 
 While ``Anchor`` holds VC ``b`` it is released at the end of a cycle in which
 
@@ -225,14 +254,50 @@ the tail enters the input VC or the anchor is released. On the local input
 port the request goes to the network interface, which holds whole packets
 and ignores it.
 
-The anchored VC is reported to the allocator on ``anchored`` (one-hot or
-zero). Anchoring never withholds the link from a ready flit, so forwarding
-stays work conserving and XY routing stays deadlock free.
+The anchor in force is reported to the allocator on ``anchored`` (one-hot
+or zero). Anchoring never withholds the link from a ready flit, so
+forwarding stays work conserving and XY routing stays deadlock free.
+
+In the cycle its VC is allocated, the owning input VC of an output VC is the
+one that wins the allocation, so the ``vc_tail_held`` check of ``UpAnchor``
+looks at that input when the last hop anchors a packet in its head's cycle.
 
 A stale request is harmless. When the tail has left the upstream port, the
 upstream output VC is no longer owned, and it cannot be owned again before
 the downstream buffer has returned every credit, which takes longer than
 the request takes to fall.
+
+Departures from the paper's pseudocode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - departure
+     - reason
+   * - The anchor takes effect in the round that sets it: a requested VC
+       ranks as anchored in the cycle the request arrives, and the last hop
+       anchors in the cycle the head is granted.
+     - The paper forwards nothing in the round that sets ``Anchor`` and
+       uses it from the next round. That held back a ready flit, and the
+       anchor chain started two cycles after the head's grant and grew one
+       hop per cycle after that. Late packets lost most of their cycles on
+       hops the chain had not reached yet.
+   * - Body flits of packets in progress go before new heads in the round
+       robin.
+     - A head granted in a gap of the anchored packet started a packet that
+       then moved only in those gaps. This was the largest source of late
+       packets.
+   * - In the allocator's input stage, a body flit of the bulk packet
+       granted last keeps the input.
+     - Outside the paper, which has one request per input. Two packets on
+       one input, anchored at different outputs, alternated there.
+
+Every departure only reorders flits that are ready, so each output grants
+whenever it has a candidate and each input picks whenever it has a request.
+The request rules, and with them the paper's theorem 1 and corollary 1, are
+unchanged.
 
 Output unit and crossbar
 ------------------------
@@ -262,6 +327,7 @@ For monitors, ``gx_mesh`` exposes every router output as arrays indexed
 drives it, before the link stages. ``link_ctl`` and ``link_payload`` are the
 flit as it is written into the downstream buffer, after the stages.
 ``link_rev`` is the reverse word as it reaches the upstream output unit,
-after the stages. With these a monitor can rebuild every credit counter
+after the stages. ``link_anchored`` is the anchor in force at each output,
+one-hot or zero over the four VCs, in the cycle of the grant. With these a monitor can rebuild every credit counter
 (``VcDepth`` minus flits sent plus credits received) and check that a head
 is sent on a VC only when that counter is full.
