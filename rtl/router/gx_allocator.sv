@@ -115,33 +115,46 @@ module gx_allocator
   gx_vc_t   [NumPorts-1:0] pick_vc;
   logic     [NumPorts-1:0] pick_spec;
 
+  // Each key's pick is formed beside the others and the highest non-empty key selects one,
+  // to keep the key decode out of series with the round robin.
+  function automatic logic bulk_upper(vc_mask_t level, logic last, logic keep_last);
+    if (keep_last) return last;
+    return level[VcRespBulk] && (!level[VcReqBulk] || !last);
+  endfunction
+
   always_comb begin
     for (int i = 0; i < NumPorts; i++) begin
       vc_mask_t request;
       vc_mask_t critical;
-      vc_mask_t level;
       logic     class_crit;
-      logic     keep;
+      logic     last_body;
+      logic     crit_upper;
+      logic     anchored_upper;
+      logic     nonspec_upper;
+      logic     spec_upper;
       logic     upper;
       request = req_nonspec[i] | req_spec[i];
       for (int v = 0; v < NumVcs; v++) begin
         critical[v] = request[v] && gx_vc_is_crit(gx_vc_t'(v));
       end
       class_crit = |critical;
-      if (class_crit) level = critical;
-      else if (|key_anchored[i]) level = key_anchored[i];
-      else if (|req_nonspec[i]) level = req_nonspec[i];
-      else level = req_spec[i];
 
       // Two VCs per class, the upper one is VC 2 or VC 3. An anchored or non-speculative
       // bulk body flit of the VC granted last keeps the input.
-      keep = (|(key_anchored[i] | req_nonspec[i])) && level[{bulk_last_q[i], 1'b1}] &&
-          !in_head[i][{bulk_last_q[i], 1'b1}];
-      if (class_crit) upper = level[VcRespCrit] && (!level[VcReqCrit] || !crit_last_q[i]);
-      else if (keep) upper = bulk_last_q[i];
-      else upper = level[VcRespBulk] && (!level[VcReqBulk] || !bulk_last_q[i]);
+      last_body = !in_head[i][{bulk_last_q[i], 1'b1}];
+      crit_upper = critical[VcRespCrit] && (!critical[VcReqCrit] || !crit_last_q[i]);
+      anchored_upper = bulk_upper(key_anchored[i], bulk_last_q[i],
+                                  key_anchored[i][{bulk_last_q[i], 1'b1}] && last_body);
+      nonspec_upper = bulk_upper(req_nonspec[i], bulk_last_q[i],
+                                 req_nonspec[i][{bulk_last_q[i], 1'b1}] && last_body);
+      spec_upper = bulk_upper(req_spec[i], bulk_last_q[i], 1'b0);
+
+      if (class_crit) upper = crit_upper;
+      else if (|key_anchored[i]) upper = anchored_upper;
+      else if (|req_nonspec[i]) upper = nonspec_upper;
+      else upper = spec_upper;
       pick_vc[i]   = {upper, !class_crit};
-      pick_hot[i]  = (|level) ? vc_mask_t'(1) << pick_vc[i] : '0;
+      pick_hot[i]  = (|request) ? vc_mask_t'(1) << pick_vc[i] : '0;
       pick_spec[i] = |(pick_hot[i] & req_spec[i]);
     end
   end
