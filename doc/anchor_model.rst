@@ -177,15 +177,22 @@ Results
 ``cc -O2 -mcx16``, runs each checker under a 300 s limit and fails unless it
 exits 0 and reports no error. Every unreached cover and every liveness
 failure makes the checker exit 1. The times below are those that ``make
-model`` reported on an 8-thread host that was shared with other jobs. The
-whole target took 4 min 25 s.
+model`` reported on an 8-thread host that was shared with other jobs.
 
 =================  ===============================  =========  ===========  ======  ======
 variant            constants                        states     rules fired  time    result
 =================  ===============================  =========  ===========  ======  ======
 ``anchor``         as above, liveness checked       670,016    3,911,740    144 s   pass
-``anchor_stage1``  ``LinkStages`` 1, no liveness    1,819,792  11,226,360   132 s   pass
+``anchor_stage1``  ``LinkStages`` 1, no liveness    over 2.06  not read     300 s   fail
+                                                    million
 =================  ===============================  =========  ===========  ======  ======
+
+The ``anchor`` figures are from the model with the anchor in force and the
+other rules of the last design round. With those rules the one-stage variant
+did not finish within the limit in three runs, on a host whose load average
+was between 55 and 75 on 8 cores, after 1.26 to 2.06 million states. Before
+those rules it passed with 1,819,792 states and 11,226,360 rules fired in
+132 s. It has not been cut down yet, so ``make model`` fails on it.
 
 The remaining figures come from runs by hand of copies with other constants.
 The one-stage variant took 258 s with liveness on, too close to the limit, so
