@@ -192,7 +192,10 @@ other rules of the last design round. With those rules the one-stage variant
 did not finish within the limit in three runs, on a host whose load average
 was between 55 and 75 on 8 cores, after 1.26 to 2.06 million states. Before
 those rules it passed with 1,819,792 states and 11,226,360 rules fired in
-132 s. It has not been cut down yet, so ``make model`` fails on it.
+132 s. It has not been cut down yet, so ``make model`` fails on it. A copy
+with ``LenB`` 2 finished in 218 s with 1,205,220 states and no error, but the
+opposite-order cover in which A holds the ejection port was not reached, so
+that cut was not taken.
 
 The remaining figures come from runs by hand of copies with other constants.
 The one-stage variant took 258 s with liveness on, too close to the limit, so
