@@ -1496,6 +1496,7 @@ module gx_noc_tb;
 
 `include "gx_tb_qos.svh"
 `include "gx_tb_port.svh"
+`include "gx_tb_perf.svh"
 
   // Main
   // Every reset is asserted by an edge just after time zero, as at power-on
@@ -1576,6 +1577,7 @@ module gx_noc_tb;
       "s3_mesh_reset": run_s3_mesh_reset();
       "read_latency": run_read_latency();
       "random_fill": run_random_fill();
+      "perf": run_perf();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 

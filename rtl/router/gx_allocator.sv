@@ -64,15 +64,6 @@ module gx_allocator
     return gx_port_e'(index);
   endfunction
 
-  function automatic gx_vc_t vc_index(vc_mask_t onehot);
-    gx_vc_t index;
-    index = '0;
-    for (int k = 0; k < NumVcs; k++) begin
-      if (onehot[k]) index |= gx_vc_t'(k);
-    end
-    return index;
-  endfunction
-
   // Route decode, [input port][vc][output port]
   logic [NumPorts-1:0][NumVcs-1:0][NumPorts-1:0] route_hot;
 
@@ -113,27 +104,57 @@ module gx_allocator
     end
   end
 
-  // Input stage, highest key first, then round robin
-  gx_vc_t   [NumPorts-1:0] input_last_q;
+  // Input stage, highest key first, then the class pointer
+  // Each class has its own pointer. With one pointer over all four VCs, critical grants in
+  // between bulk picks would keep sending the bulk pick back to the same bulk VC. Among
+  // anchored or non-speculative bulk requests the input stays with the packet it granted
+  // last, so two packets in progress on one input do not spread each other flit by flit.
+  logic     [NumPorts-1:0] crit_last_q;
+  logic     [NumPorts-1:0] bulk_last_q;
   vc_mask_t [NumPorts-1:0] pick_hot;
   gx_vc_t   [NumPorts-1:0] pick_vc;
   logic     [NumPorts-1:0] pick_spec;
+
+  // Each key's pick is formed beside the others and the highest non-empty key selects one,
+  // to keep the key decode out of series with the round robin.
+  function automatic logic bulk_upper(vc_mask_t level, logic last, logic keep_last);
+    if (keep_last) return last;
+    return level[VcRespBulk] && (!level[VcReqBulk] || !last);
+  endfunction
 
   always_comb begin
     for (int i = 0; i < NumPorts; i++) begin
       vc_mask_t request;
       vc_mask_t critical;
-      vc_mask_t level;
+      logic     class_crit;
+      logic     last_body;
+      logic     crit_upper;
+      logic     anchored_upper;
+      logic     nonspec_upper;
+      logic     spec_upper;
+      logic     upper;
       request = req_nonspec[i] | req_spec[i];
       for (int v = 0; v < NumVcs; v++) begin
         critical[v] = request[v] && gx_vc_is_crit(gx_vc_t'(v));
       end
-      if (|critical) level = critical;
-      else if (|key_anchored[i]) level = key_anchored[i];
-      else if (|req_nonspec[i]) level = req_nonspec[i];
-      else level = req_spec[i];
-      pick_hot[i]  = vc_mask_t'(rr_pick(port_mask_t'(level), gx_port_e'(input_last_q[i])));
-      pick_vc[i]   = vc_index(pick_hot[i]);
+      class_crit = |critical;
+
+      // Two VCs per class, the upper one is VC 2 or VC 3. An anchored or non-speculative
+      // bulk body flit of the VC granted last keeps the input.
+      last_body = !in_head[i][{bulk_last_q[i], 1'b1}];
+      crit_upper = critical[VcRespCrit] && (!critical[VcReqCrit] || !crit_last_q[i]);
+      anchored_upper = bulk_upper(key_anchored[i], bulk_last_q[i],
+                                  key_anchored[i][{bulk_last_q[i], 1'b1}] && last_body);
+      nonspec_upper = bulk_upper(req_nonspec[i], bulk_last_q[i],
+                                 req_nonspec[i][{bulk_last_q[i], 1'b1}] && last_body);
+      spec_upper = bulk_upper(req_spec[i], bulk_last_q[i], 1'b0);
+
+      if (class_crit) upper = crit_upper;
+      else if (|key_anchored[i]) upper = anchored_upper;
+      else if (|req_nonspec[i]) upper = nonspec_upper;
+      else upper = spec_upper;
+      pick_vc[i]   = {upper, !class_crit};
+      pick_hot[i]  = (|request) ? vc_mask_t'(1) << pick_vc[i] : '0;
       pick_spec[i] = |(pick_hot[i] & req_spec[i]);
     end
   end
@@ -185,19 +206,21 @@ module gx_allocator
   end
 
   // Owning input VC of each output VC
+  // The tail check of the upstream request looks at the input VC that takes the output VC in
+  // this cycle, because the last hop can anchor a packet in the cycle its VC is allocated.
   vc_mask_t [NumPorts-1:0] owner_valid;
   vc_mask_t [NumPorts-1:0] owner_tail_held;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
+        gx_port_e next_owner;
+        next_owner            = out_vc_alloc[p][v] ? out_vc_alloc_in[p][v] : out_vc_owner[p][v];
         owner_valid[p][v]     = 1'b0;
         owner_tail_held[p][v] = 1'b0;
         for (int i = 0; i < NumPorts; i++) begin
-          if (out_vc_owner[p][v] == gx_port_e'(i)) begin
-            owner_valid[p][v]     = in_valid[i][v];
-            owner_tail_held[p][v] = in_tail_held[i][v];
-          end
+          if (out_vc_owner[p][v] == gx_port_e'(i)) owner_valid[p][v] = in_valid[i][v];
+          if (next_owner == gx_port_e'(i)) owner_tail_held[p][v] = in_tail_held[i][v];
         end
       end
     end
@@ -264,11 +287,13 @@ module gx_allocator
   // Round-robin pointers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      input_last_q <= {NumPorts{gx_vc_t'(NumVcs - 1)}};
-      va_last_q    <= {(NumPorts * NumVcs) {PortLocal}};
+      crit_last_q <= '1;
+      bulk_last_q <= '1;
+      va_last_q   <= {(NumPorts * NumVcs) {PortLocal}};
     end else begin
       for (int i = 0; i < NumPorts; i++) begin
-        if (sw_grant_valid[i]) input_last_q[i] <= pick_vc[i];
+        if (sw_grant_valid[i] && gx_vc_is_crit(pick_vc[i])) crit_last_q[i] <= pick_vc[i][1];
+        if (sw_grant_valid[i] && !gx_vc_is_crit(pick_vc[i])) bulk_last_q[i] <= pick_vc[i][1];
       end
       for (int p = 0; p < NumPorts; p++) begin
         for (int v = 0; v < NumVcs; v++) begin
