@@ -21,3 +21,12 @@ gx_lint_slang = $(GX_SLANG) -q -Wextra -Werror $(3) -f $(strip $(1)) --top $(str
 # MACROS stay black boxes, declared by their models in MACRO_MODELS
 gx_elab = $(GX_GATESYN) lint --top $(strip $(2)) --rules chip --no-latches \
   $(addprefix --blackbox ,$(MACROS)) $(addprefix --ours ,$(MACRO_MODELS)) $(3) -f $(strip $(1))
+
+# $(call gx_synth,BUILD,OUT_DIR)
+# Synthesis and timing at the ASAP7 slow corner. Reports and summary.txt in
+# OUT_DIR, which is emptied first so that no older report can stand in.
+GX_SYNTH_THREADS ?= 4
+gx_synth = rm -rf $(2) && mkdir -p $(2) && \
+  if ! $(GX_GATESYN) tools/synth.tcl $(1) $(2) $(GX_SYNTH_THREADS) >$(2)/synth.log 2>&1; then \
+    tail -n 20 $(2)/synth.log; echo "synthesis of the $(1) build failed"; exit 1; fi && \
+  tools/synth_summary.sh $(2) $(1)
