@@ -20,7 +20,7 @@ MODELS :=
 include tools/tools.mk
 include $(wildcard dv/*/*.mk)
 
-.PHONY: all lint elab test model mutants clean
+.PHONY: all lint elab test model mutants synth synth_small clean
 
 all: lint elab test
 
@@ -56,6 +56,13 @@ summary = if [ -z "$(strip $(1))" ]; then echo "nothing to check"; exit 1; fi; \
 # Protocol models, outside CI
 model: $(addprefix model-,$(MODELS))
 	@if [ -z "$(strip $(MODELS))" ]; then echo "no models defined"; exit 1; fi
+
+# Synthesis and timing of the large and small builds, outside CI
+synth:
+	$(call gx_synth,large,build/synth/large)
+
+synth_small:
+	$(call gx_synth,small,build/synth/small)
 
 # Mutant table, each row on its own copy of the tree
 mutants:
