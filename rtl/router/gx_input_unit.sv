@@ -42,6 +42,7 @@ module gx_input_unit
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam gx_coord_t MyCoordX = gx_coord_t'(MyX);
   localparam gx_coord_t MyCoordY = gx_coord_t'(MyY);
+  localparam int unsigned PortWidth = $bits(gx_port_e);
 
   typedef logic [PtrWidth-1:0] ptr_t;
   typedef logic [CountWidth-1:0] count_t;
@@ -54,20 +55,22 @@ module gx_input_unit
 
   // Per-VC FIFO and state
   for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
-    logic     [Depth-1:0][PayloadWidth-1:0] data_q;
-    logic     [Depth-1:0]                   head_q;
-    logic     [Depth-1:0]                   tail_q;
-    ptr_t                                   wr_ptr_q;
-    ptr_t                                   rd_ptr_q;
-    count_t                                 count_q;
-    count_t                                 tails_q;
-    logic                                   active_q;
-    logic                                   front_head;
-    logic                                   tail_in;
-    logic                                   tail_out;
-    logic                                   front_tail;
-    gx_head_t                               front_fields;
-    gx_head_t                               next_fields;
+    logic     [    Depth-1:0][PayloadWidth-1:0] data_q;
+    logic     [    Depth-1:0]                   head_q;
+    logic     [    Depth-1:0]                   tail_q;
+    ptr_t                                       wr_ptr_q;
+    ptr_t                                       rd_ptr_q;
+    logic     [    Depth-1:0]                   rd_hot_q;
+    count_t                                     count_q;
+    count_t                                     tails_q;
+    logic                                       active_q;
+    logic                                       front_head;
+    logic                                       tail_in;
+    logic                                       tail_out;
+    logic                                       front_tail;
+    logic     [PortWidth-1:0]                   front_port;
+    gx_head_t                                   front_fields;
+    gx_head_t                                   next_fields;
 
     assign push[vc] = in_ctl.valid && (in_ctl.vc == gx_vc_t'(vc));
     assign pop[vc]  = sw_grant_valid && (sw_grant_vc == gx_vc_t'(vc));
@@ -86,25 +89,40 @@ module gx_input_unit
       if (!rst_n) begin
         wr_ptr_q <= '0;
         rd_ptr_q <= '0;
+        rd_hot_q <= Depth'(1);
         count_q  <= '0;
       end else begin
         if (push[vc]) wr_ptr_q <= (wr_ptr_q == ptr_t'(Depth - 1)) ? '0 : wr_ptr_q + 1'b1;
-        if (pop[vc]) rd_ptr_q <= (rd_ptr_q == ptr_t'(Depth - 1)) ? '0 : rd_ptr_q + 1'b1;
+        if (pop[vc]) begin
+          rd_ptr_q <= (rd_ptr_q == ptr_t'(Depth - 1)) ? '0 : rd_ptr_q + 1'b1;
+          rd_hot_q <= {rd_hot_q[Depth-2:0], rd_hot_q[Depth-1]};
+        end
         if (push[vc] && !pop[vc]) count_q <= count_q + 1'b1;
         else if (!push[vc] && pop[vc]) count_q <= count_q - 1'b1;
       end
     end
 
-    // Front flit
+    // Front flit. The flags and the route field that the allocator reads are
+    // selected by a one-hot copy of the read pointer, which keeps them off the
+    // heavily loaded select of the payload mux.
     assign front_payload[vc] = data_q[rd_ptr_q];
-    assign front_head        = head_q[rd_ptr_q];
-    assign front_tail        = tail_q[rd_ptr_q];
-    assign front_fields      = front_payload[vc][HeadWidth-1:0];
+    assign front_fields = front_payload[vc][HeadWidth-1:0];
 
-    assign vc_valid[vc]      = (count_q != '0);
-    assign vc_head[vc]       = vc_valid[vc] && front_head;
-    assign vc_tail[vc]       = vc_valid[vc] && front_tail;
-    assign vc_route[vc]      = vc_head[vc] ? front_fields.port : route_q[vc];
+    always_comb begin
+      front_head = 1'b0;
+      front_tail = 1'b0;
+      front_port = '0;
+      for (int slot = 0; slot < Depth; slot++) begin
+        front_head |= rd_hot_q[slot] && head_q[slot];
+        front_tail |= rd_hot_q[slot] && tail_q[slot];
+        front_port |= data_q[slot][PortWidth-1:0] & {PortWidth{rd_hot_q[slot]}};
+      end
+    end
+
+    assign vc_valid[vc] = (count_q != '0);
+    assign vc_head[vc]  = vc_valid[vc] && front_head;
+    assign vc_tail[vc]  = vc_valid[vc] && front_tail;
+    assign vc_route[vc] = vc_head[vc] ? gx_port_e'(front_port) : route_q[vc];
 
     // Lookahead rewrite of the head
     always_comb begin
@@ -125,13 +143,15 @@ module gx_input_unit
         active_q    <= 1'b0;
         tails_q     <= '0;
       end else begin
-        if (pop[vc] && vc_head[vc]) route_q[vc] <= front_fields.port;
+        if (pop[vc] && vc_head[vc]) route_q[vc] <= gx_port_e'(front_port);
 
         if (tail_out) active_q <= 1'b0;
         else if (vc_alloc_grant[vc]) active_q <= 1'b1;
 
-        if (tail_in && !tail_out) tails_q <= tails_q + 1'b1;
-        else if (tail_out && !tail_in) tails_q <= tails_q - 1'b1;
+        // A VC holds one packet, so the count is 0 or 1 and is set and cleared
+        // like a flag, which keeps an adder off the grant's path
+        if (tail_in) tails_q <= count_t'(1);
+        else if (tail_out) tails_q <= '0;
       end
     end
 
@@ -162,7 +182,9 @@ module gx_input_unit
     assert property (@(posedge clk) disable iff (!rst_n)
         vc_alloc_grant[vc] |-> vc_head[vc] && !active_q);
     a_one_tail :
-    assert property (@(posedge clk) disable iff (!rst_n) tails_q <= count_t'(1));
+    assert property (@(posedge clk) disable iff (!rst_n) tail_in |-> tails_q == '0 || tail_out);
+    a_hot_pointer :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_hot_q == Depth'(1) << rd_ptr_q);
 `endif
   end
 
@@ -183,8 +205,10 @@ module gx_input_unit
     end
   end
 
+  // Loaded in every cycle, because the crossbar passes it only beside a valid
+  // flit. An enable would hang the output stage's grant on every payload bit.
   always_ff @(posedge clk) begin
-    if (sw_grant_valid) sw_payload <= st_payload[sw_grant_vc];
+    sw_payload <= st_payload[sw_grant_vc];
   end
 
   // Credit return
