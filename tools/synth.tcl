@@ -23,9 +23,9 @@ foreach macro {fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46} {
 # The platform's cells that layout must not see
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
-# Tiles and routers are built one at a time, which keeps the large build
-# within the memory of a shared machine
-set_keep_hierarchy gx_tile gx_router
+# Tiles and routers keep their ports and are built one at a time, because the
+# large build built whole was killed for memory at 12 GB
+set_keep_hierarchy -ports gx_tile gx_router
 
 # Sources: the shipped file list under the lint top, which sets the build
 set list_file [open rtl/gx_noc.f]
