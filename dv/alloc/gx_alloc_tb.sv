@@ -171,7 +171,10 @@ module gx_alloc_tb;
     forever #(ClockPeriod / 2) clk = ~clk;
   end
 
+  // Under Verilator the functions marked no_inline_task stay calls. Inlined into every
+  // unrolled loop iteration they made the C++ too large to compile in minutes.
   function automatic string port_name(int port);
+    /*verilator no_inline_task*/
     case (port)
       0: return "north";
       1: return "east";
@@ -184,6 +187,7 @@ module gx_alloc_tb;
 
   // Inputs of one cycle as a short table, for failure reports
   function automatic void show_inputs();
+    /*verilator no_inline_task*/
     $display("  cycle %0d inputs:", cycle);
     for (int i = 0; i < Ports; i++) begin
       for (int v = 0; v < Vcs; v++) begin
@@ -206,6 +210,7 @@ module gx_alloc_tb;
 
   // Both sets of outputs of one cycle, for failure reports
   function automatic void show_outputs();
+    /*verilator no_inline_task*/
     $display("  outputs (expected / seen):");
     for (int i = 0; i < Ports; i++)
       $display("    in %s vc_alloc_grant %b / %b sw_grant %0b vc%0d / %0b vc%0d up_anchor_req %b / %b",
@@ -221,6 +226,7 @@ module gx_alloc_tb;
   endfunction
 
   function automatic void mismatch(string what, int port, longint expected, longint seen);
+    /*verilator no_inline_task*/
     show_inputs();
     show_outputs();
     $fatal(1, "cycle %0d: %s[%s] expected %0d, seen %0d", cycle, what, port_name(port), expected,
@@ -228,6 +234,7 @@ module gx_alloc_tb;
   endfunction
 
   function automatic void violation(string what);
+    /*verilator no_inline_task*/
     show_inputs();
     $fatal(1, "cycle %0d: %s", cycle, what);
   endfunction

@@ -132,7 +132,10 @@ module gx_anchor_tb;
   longint trace_from;
 
   // Failure reporting
+  // Under Verilator the functions marked no_inline_task stay calls. Inlined into every
+  // unrolled loop iteration they made the C++ too large to compile in minutes.
   function automatic void fail(string message);
+    /*verilator no_inline_task*/
     $display("ERROR cycle %0d: %s", cycle, message);
     $fatal(1, "%s failed at cycle %0d", target_name, cycle);
   endfunction
@@ -161,6 +164,7 @@ module gx_anchor_tb;
 
   // Payloads: a xorshift stream seeded by packet and flit index
   function automatic payload_t fill(longint id, int index);
+    /*verilator no_inline_task*/
     logic [63:0] state;
     payload_t word;
     state = {32'(id), 32'(index)} ^ 64'h9e37_79b9_7f4a_7c15;
@@ -207,6 +211,7 @@ module gx_anchor_tb;
   endfunction
 
   function automatic string flit_text(gx_flit_ctl_t ctl, payload_t word);
+    /*verilator no_inline_task*/
     return $sformatf("%s vc %0d tail %0d packet %0d", ctl.head ? "head" : "body", ctl.vc,
                      ctl.tail, flit_packet(ctl, word));
   endfunction
@@ -332,6 +337,7 @@ module gx_anchor_tb;
 
   // Reset: every output idle
   function automatic void check_quiet();
+    /*verilator no_inline_task*/
     gx_flit_ctl_t sent;
     gx_flit_ctl_t seen;
     gx_link_rev_t reverse;
@@ -351,6 +357,7 @@ module gx_anchor_tb;
   endfunction
 
   function automatic void show_ports(int node);
+    /*verilator no_inline_task*/
     gx_flit_ctl_t sent;
     for (int port = 0; port < NumPorts; port++) begin
       sent = dut.link_sent_ctl[node][port];
@@ -363,6 +370,7 @@ module gx_anchor_tb;
 
   // Predictions of the last cycle against the wires of this one
   function automatic void compare_models();
+    /*verilator no_inline_task*/
     gx_flit_ctl_t sent;
     gx_flit_ctl_t seen;
     gx_link_rev_t reverse;
@@ -414,6 +422,7 @@ module gx_anchor_tb;
 
   // Link monitor: credit counters, one packet per VC, events and request trace
   function automatic void monitor_links();
+    /*verilator no_inline_task*/
     gx_flit_ctl_t sent;
     gx_link_rev_t reverse;
     payload_t word;
@@ -488,6 +497,7 @@ module gx_anchor_tb;
 
   // Ejector arrivals against the scoreboard
   function automatic void eject_arrival(int node);
+    /*verilator no_inline_task*/
     gx_flit_ctl_t ctl;
     payload_t word;
     gx_head_t head;
@@ -557,6 +567,7 @@ module gx_anchor_tb;
 
   // Feed each reference the wires of this cycle
   function automatic void step_models();
+    /*verilator no_inline_task*/
     gx_flit_ctl_t ctl;
     payload_t word;
     ref_flit_t flit;
@@ -736,6 +747,7 @@ module gx_anchor_tb;
   endfunction
 
   function automatic longint outstanding();
+    /*verilator no_inline_task*/
     longint count;
     count = 0;
     for (int node = 0; node < NumNodes; node++) begin
@@ -757,6 +769,7 @@ module gx_anchor_tb;
   bit env_active;
 
   task automatic step();
+    /*verilator no_inline_task*/
     @(posedge clk);
     cycle++;
     if (cycle > max_cycles) fail($sformatf("cycle watchdog: %0d cycles", max_cycles));
@@ -818,6 +831,7 @@ module gx_anchor_tb;
   endtask
 
   function automatic bit network_idle();
+    /*verilator no_inline_task*/
     if (outstanding() != 0) return 0;
     for (int node = 0; node < NumNodes; node++) begin
       if (!model[node].idle()) return 0;
@@ -832,6 +846,7 @@ module gx_anchor_tb;
   endfunction
 
   function automatic void check_idle(string phase);
+    /*verilator no_inline_task*/
     if (!network_idle()) fail($sformatf("%s: network not idle", phase));
     if (request_trace[cycle] != '0) fail($sformatf("%s: anchor request still raised", phase));
     for (int node = 0; node < NumNodes; node++) begin
@@ -1682,10 +1697,12 @@ module gx_anchor_tb;
     foreach (late_where[index]) late_where[index] = 0;
     foreach (measured_late[index]) begin
       int first;
+      int where;
       string text;
       first = late_link(measured_late[index], text);
       if (first < 0) fail($sformatf("target: late packet %0d without a late link", measured_late[index]));
-      late_where[first == 0 ? 0 : (first == late_hops(measured_late[index]) ? 2 : 1)]++;
+      where = first == 0 ? 0 : (first == late_hops(measured_late[index]) ? 2 : 1);
+      late_where[where]++;
       $display("%s: late packet %0d from %0d to %0d vc %0d, head to tail per link: %s",
                target_name, measured_late[index], packets[measured_late[index]].src,
                packets[measured_late[index]].dst, packets[measured_late[index]].vc, text);

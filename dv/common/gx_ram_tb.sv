@@ -6,7 +6,7 @@ module gx_ram_tb;
   localparam int unsigned WatchdogCycles = Cycles + 1000;
 
   // Sizes and the tiling each must get, a macro depth of 0 meaning flops
-  typedef struct {
+  typedef struct packed {
     int unsigned depth;
     int unsigned width;
     int unsigned macro_depth;

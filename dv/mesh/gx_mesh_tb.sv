@@ -156,7 +156,10 @@ module gx_mesh_tb;
   int zero_load_max_per_router_x100;
 
   // Failure reporting
+  // Under Verilator the functions marked no_inline_task stay calls. Inlined into every
+  // unrolled loop iteration they made the C++ too large to compile in minutes.
   function automatic void fail(string message);
+    /*verilator no_inline_task*/
     $display("ERROR cycle %0d: %s", cycle, message);
     $fatal(1, "mesh test failed at cycle %0d", cycle);
   endfunction
@@ -258,6 +261,7 @@ module gx_mesh_tb;
   endfunction
 
   function automatic string flit_text(gx_flit_ctl_t ctl, payload_t word);
+    /*verilator no_inline_task*/
     gx_head_t head;
     head = head_of(word);
     if (ctl.head) begin
@@ -374,6 +378,7 @@ module gx_mesh_tb;
   // Packet contents and route on the downstream side of link (node, port)
   function automatic void check_received(int node, int port, gx_flit_ctl_t seen, payload_t word,
                                          int downstream);
+    /*verilator no_inline_task*/
     gx_head_t head;
     packet_t packet;
     longint key;
@@ -434,6 +439,7 @@ module gx_mesh_tb;
 
   // Link monitor for router output (node, port)
   function automatic void monitor_link(int node, int port);
+    /*verilator no_inline_task*/
     gx_flit_ctl_t sent;
     gx_flit_ctl_t seen;
     gx_flit_ctl_t delayed;
@@ -548,6 +554,7 @@ module gx_mesh_tb;
 
   // Ejector of node: arrival checks against the scoreboard
   function automatic void eject_arrival(int node);
+    /*verilator no_inline_task*/
     gx_flit_ctl_t ctl;
     payload_t word;
     gx_head_t head;
