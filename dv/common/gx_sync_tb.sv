@@ -73,8 +73,13 @@ module gx_sync_tb;
       end
       narrow_checked++;
       wide_checked++;
-      narrow_line = '{narrow_d, narrow_line[0]};
-      wide_line   = '{wide_d, wide_line[0], wide_line[1]};
+      // Shifted one element at a time, because Verilator assigns a pattern that
+      // reads its own target element by element and would copy the new value on.
+      narrow_line[1] = narrow_line[0];
+      narrow_line[0] = narrow_d;
+      wide_line[2] = wide_line[1];
+      wide_line[1] = wide_line[0];
+      wide_line[0] = wide_d;
     end
   end
 

@@ -1,0 +1,78 @@
+# Verilator runs of the simulator's tests, and line and branch coverage from them
+
+# $(call gx_verilate,NAME,FILELIST,TOP,SEED,EXTRA)
+gx_verilate = dv/coverage/verilate.sh $(strip $(1)) $(strip $(2)) $(strip $(3)) $(strip $(4)) $(5)
+
+VL_TESTS := \
+  $(ALLOC_TESTS) \
+  common_ram_s1 \
+  common_ram_s2 \
+  common_sync_s1 \
+  local_link_random \
+  local_link_deadlock \
+  local_link_random_large \
+  local_link_deadlock_large \
+  mesh_small_s0 \
+  mesh_small_s1 \
+  mesh_small_s2 \
+  mesh_small_hotspot \
+  mesh_small_anchor \
+  mesh_small_anchor_toggle \
+  mesh_small_reset \
+  mesh_zero_load_small \
+  rob_small_random \
+  rob_ooo \
+  rob_full \
+  rob_r6 \
+  rob_decerr \
+  rob_beat_err \
+  rob_crit_reserve \
+  rob_reset \
+  rob_latency \
+  rob_axi \
+  target_small_random \
+  target_zero_load \
+  target_crit_first \
+  target_merge \
+  target_retid_full \
+  target_retid_hold \
+  target_staging_full \
+  target_reset \
+  target_errors \
+  anchor_chain \
+  anchor_tail_race \
+  anchor_opposite \
+  anchor_eject_stall \
+  anchor_toggle \
+  anchor_reset \
+  anchor_random \
+  top_small_random \
+  top_split_writes_small \
+  top_same_id_small \
+  top_errors_small \
+  top_rob_fill_small \
+  top_reset_mesh \
+  top_reset_init \
+  top_reset_tgt \
+  top_settings_small
+
+.PHONY: verilate coverage
+
+# The test's own recipe, with the simulator swapped for Verilator
+vl-%:
+	@$(MAKE) --no-print-directory test-$* 'gx_sim=$$(gx_verilate)'
+
+verilate: $(addprefix check-vl-,$(VL_TESTS))
+	@$(call vl_times)
+	@$(call summary,$(addprefix vl-,$(VL_TESTS)))
+
+# Build and run times, wall clock and processor, in build/vl/times.txt
+vl_times = for file in build/vl/build/*/time.built; do \
+  [ -f "$$file" ] || continue; read -r wall user system <"$$file"; \
+  echo "$$(basename $$(dirname $$file)) build $$wall s (cpu $$(echo "$$user + $$system" | bc) s)"; \
+  done >build/vl/times.txt; cat build/vl/times/* >>build/vl/times.txt 2>/dev/null; true
+
+# Figures from the runs that passed. Runs without data make it fail.
+coverage:
+	@$(MAKE) --no-print-directory verilate || true
+	dv/coverage/report.sh $(VL_TESTS)

@@ -1,0 +1,81 @@
+#!/usr/bin/env bash
+# Merge the coverage data of the Verilator runs and print it per unit: report.sh TEST...
+set -u -o pipefail
+
+root=build/vl
+merged=$root/merged.dat
+info=$root/merged.info
+missing=()
+data=()
+for name in "$@"; do
+  if [ -s "$root/coverage/$name.dat" ]; then
+    data+=("$root/coverage/$name.dat")
+  else
+    missing+=("$name")
+  fi
+done
+if [ "${#data[@]}" -eq 0 ]; then
+  echo "coverage: no run left data"
+  exit 1
+fi
+
+verilator_coverage --write "$merged" "${data[@]}" || exit 1
+verilator_coverage --write-info "$info" "$merged" || exit 1
+
+# Branches are the arms of if, case and the conditional operator. Verilator
+# also marks plain statement blocks, which count as lines only.
+awk -F'[:,]' '
+  function unit(file) {
+    if (file ~ /\/gx_rob/) return "rob"
+    if (file ~ /\/gx_init/) return "initiator"
+    if (file ~ /\/gx_tgt|\/gx_target/) return "target"
+    if (file ~ /\/gx_local_link/) return "local_link"
+    sub(/^rtl\//, "", file)
+    sub(/\/.*/, "", file)
+    return file
+  }
+  function percent(hit, all) { return all ? sprintf("%5.1f%%", 100 * hit / all) : "    -" }
+  /^SF:/ { file = $2; name = file ~ /^rtl\// ? unit(file) : ""; split("", seen) }
+  name != "" && /^DA:/ { line_unit[file, $2] = name; if ($3 > 0) line_hit[file, $2] = 1 }
+  name != "" && /^BRDA:/ && $4 != "block" {
+    point = file SUBSEP $2 SUBSEP $3 SUBSEP $4 SUBSEP ++seen[file, $2, $3, $4]
+    branch_unit[point] = name
+    if ($5 > 0) branch_hit[point] = 1
+  }
+  END {
+    for (key in line_unit) { lines[line_unit[key]]++; if (key in line_hit) lines_hit[line_unit[key]]++ }
+    for (key in branch_unit) {
+      branches[branch_unit[key]]++
+      if (key in branch_hit) branches_hit[branch_unit[key]]++
+    }
+    if (length(lines) == 0) { print "coverage: no RTL in the data"; exit 1 }
+    printf "%-12s %15s %17s\n", "unit", "lines", "branches"
+    for (name in lines) order[++count] = name
+    for (i = 2; i <= count; i++)
+      for (j = i; j > 1 && order[j - 1] > order[j]; j--) {
+        swap = order[j]; order[j] = order[j - 1]; order[j - 1] = swap
+      }
+    for (i = 1; i <= count; i++) {
+      name = order[i]
+      printf "%-12s %6d/%-6d %s %6d/%-6d %s\n", name, lines_hit[name], lines[name],
+        percent(lines_hit[name], lines[name]), branches_hit[name], branches[name],
+        percent(branches_hit[name], branches[name])
+      total_lines += lines[name]; total_lines_hit += lines_hit[name]
+      total_branches += branches[name]; total_branches_hit += branches_hit[name]
+    }
+    printf "%-12s %6d/%-6d %s %6d/%-6d %s\n", "total", total_lines_hit, total_lines,
+      percent(total_lines_hit, total_lines), total_branches_hit, total_branches,
+      percent(total_branches_hit, total_branches)
+  }' "$info" | tee "$root/coverage.txt" || exit 1
+
+echo "coverage: ${#data[@]} runs merged into $merged"
+absent=$(find rtl -name '*.sv' | sort | while read -r file; do
+  grep -qx "SF:$file" "$info" || echo "$file"
+done)
+if [ -n "$absent" ]; then
+  echo "coverage: no run builds" $absent
+fi
+if [ "${#missing[@]}" -gt 0 ]; then
+  echo "coverage: no data from ${missing[*]}"
+  exit 1
+fi

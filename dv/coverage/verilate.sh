@@ -1,0 +1,89 @@
+#!/usr/bin/env bash
+# Build and run one test under Verilator: verilate.sh NAME FILELIST TOP SEED [EXTRA...]
+set -u
+
+name=$1
+filelist=$2
+top=$3
+seed=$4
+shift 4
+
+verilator=${GX_VERILATOR:-verilator}
+jobs=${GX_VL_JOBS:-4}
+limit=${GX_SIM_TIMEOUT:-900}
+root=build/vl
+log=$root/tests/$name.log
+status=$root/tests/$name.status
+coverage=$root/coverage/$name.dat
+mkdir -p "$root/tests" "$root/coverage" "$root/times"
+rm -f "$status" "$coverage"
+
+# Defines and C sources are built in, plusargs are given at run time
+compile=()
+plusargs=()
+key=$top
+for arg in "$@"; do
+  case "$arg" in
+  +define+* | +incdir+*)
+    compile+=("$arg")
+    key+=_$(echo "${arg#+*+}" | tr -c 'A-Za-z0-9\n' '_')
+    ;;
+  *.c | *.cc | *.cpp) compile+=("$arg") ;;
+  *) plusargs+=("$arg") ;;
+  esac
+done
+build=$root/build/$key
+
+# Verilator runs the C compiler from the build folder and names the testbench's
+# C models by their paths from the top of the tree, so that folder gets a link
+# to dv/.
+mkdir -p "$build"
+ln -sfn "$PWD/dv" "$build/dv"
+
+# One build per top and define set. Tests that share it wait on the lock,
+# and Verilator skips the work when no source has changed.
+(
+  flock 9
+  /usr/bin/time -f '%e %U %S' -o "$build/time" "$verilator" --binary -j "$jobs" \
+    --build-jobs "$jobs" -Mdir "$build" -f dv/coverage/verilator.f -f "$filelist" "${compile[@]}" --top-module "$top" \
+    >"$build/build.log" 2>&1
+) 9>"$build/lock"
+result=$?
+cp "$build/build.log" "$log"
+if ! grep -q 'sources in 0 modules' "$build/build.log"; then
+  tail -n 1 "$build/time" >"$build/time.built"
+fi
+if [ "$result" -ne 0 ]; then
+  echo build >"$status"
+  echo "verilate: $name does not build ($log)" >&2
+  exit 1
+fi
+
+# Random initial state of every variable from the seed, as in the simulator
+/usr/bin/time -f '%e %U %S' -o "$root/tests/$name.time" timeout --kill-after=10 "$limit" \
+  "$build/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  +verilator+coverage+file+"$coverage" "${plusargs[@]}" \
+  >>"$log" 2>&1
+result=$?
+read -r run_wall run_user run_system < <(tail -n 1 "$root/tests/$name.time")
+printf '%s run %s s (cpu %s s) in %s\n' "$name" "$run_wall" \
+  "$(echo "$run_user + $run_system" | bc)" "$key" >"$root/times/$name"
+
+# Verilator closes the run with lines of its own, each starting with a dash
+last=$(awk 'NF && !/^- / { line = $0 } END { sub(/[ \t\r]+$/, "", line); print line }' "$log")
+if [ "$result" -eq 124 ] || [ "$result" -eq 137 ]; then
+  echo timeout >"$status"
+  echo "verilate: $name timed out after $limit s ($log)" >&2
+  exit 1
+fi
+if [ "$result" -ne 0 ] || [ "$last" != "TEST PASSED" ]; then
+  echo fail >"$status"
+  echo "verilate: $name exit $result, last line '$last' ($log)" >&2
+  exit 1
+fi
+if [ ! -s "$coverage" ]; then
+  echo fail >"$status"
+  echo "verilate: $name wrote no coverage data ($log)" >&2
+  exit 1
+fi
+echo pass >"$status"
