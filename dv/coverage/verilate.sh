@@ -20,6 +20,7 @@ rm -f "$status" "$coverage"
 
 # Defines and C sources are built in, plusargs are given at run time
 compile=()
+models=()
 plusargs=()
 key=$top
 for arg in "$@"; do
@@ -28,7 +29,8 @@ for arg in "$@"; do
     compile+=("$arg")
     key+=_$(echo "${arg#+*+}" | tr -c 'A-Za-z0-9\n' '_')
     ;;
-  *.c | *.cc | *.cpp) compile+=("$arg") ;;
+  *.c) models+=("$arg") ;;
+  *.cc | *.cpp) compile+=("$arg") ;;
   *) plusargs+=("$arg") ;;
   esac
 done
@@ -44,15 +46,32 @@ ln -sfn "$PWD/dv" "$build/dv"
 # and Verilator skips the work when no source has changed.
 (
   flock 9
+
+  # C models are compiled as C, since Verilator hands its sources to the C++
+  # compiler. An object only changes when its source does, to keep the build.
+  for model in "${models[@]}"; do
+    object=$build/$(basename "$model" .c).o
+    cc -O2 -I"$("$verilator" --getenv VERILATOR_ROOT)/include/vltstd" -c "$model" \
+      -o "$object.new" >"$build/build.log" 2>&1 || { cp "$build/build.log" "$log"; exit 1; }
+    if cmp -s "$object.new" "$object"; then
+      rm "$object.new"
+    else
+      mv "$object.new" "$object"
+    fi
+    compile+=("$PWD/$object")
+  done
+
   /usr/bin/time -f '%e %U %S' -o "$build/time" "$verilator" --binary -j "$jobs" \
-    --build-jobs "$jobs" -Mdir "$build" -f dv/coverage/verilator.f -f "$filelist" "${compile[@]}" --top-module "$top" \
-    >"$build/build.log" 2>&1
+    --build-jobs "$jobs" -Mdir "$build" -f dv/coverage/verilator.f -f "$filelist" \
+    "${compile[@]}" --top-module "$top" >"$build/build.log" 2>&1
+  result=$?
+  cp "$build/build.log" "$log"
+  if ! grep -q 'sources in 0 modules' "$build/build.log"; then
+    tail -n 1 "$build/time" >"$build/time.built"
+  fi
+  exit "$result"
 ) 9>"$build/lock"
 result=$?
-cp "$build/build.log" "$log"
-if ! grep -q 'sources in 0 modules' "$build/build.log"; then
-  tail -n 1 "$build/time" >"$build/time.built"
-fi
 if [ "$result" -ne 0 ]; then
   echo build >"$status"
   echo "verilate: $name does not build ($log)" >&2
