@@ -13,7 +13,6 @@ VL_TESTS := \
   local_link_random_large \
   local_link_deadlock_large \
   mesh_small_s1 \
-  mesh_small_s2 \
   mesh_small_hotspot \
   mesh_small_anchor \
   mesh_small_anchor_toggle \

@@ -22,8 +22,10 @@ fi
 verilator_coverage --write "$merged" "${data[@]}" || exit 1
 verilator_coverage --write-info "$info" "$merged" || exit 1
 
-# Branches are the arms of if, case and the conditional operator. Verilator
-# also marks plain statement blocks, which count as lines only.
+# A line counts once however many points it holds. Branches are Verilator's
+# points on the arms of if, case and the conditional operator, which it keeps
+# apart for each parameter set of a module. Its points on plain statement
+# blocks count as lines only.
 awk -F'[:,]' '
   function unit(file) {
     if (file ~ /\/gx_rob/) return "rob"
@@ -69,11 +71,12 @@ awk -F'[:,]' '
   }' "$info" | tee "$root/coverage.txt" || exit 1
 
 echo "coverage: ${#data[@]} runs merged into $merged"
+# Modules with no procedural code, and those that no run builds, have no point
 absent=$(find rtl -name '*.sv' | sort | while read -r file; do
   grep -qx "SF:$file" "$info" || echo "$file"
 done)
 if [ -n "$absent" ]; then
-  echo "coverage: no run builds" $absent
+  echo "coverage: no coverage point from" $absent
 fi
 if [ "${#missing[@]}" -gt 0 ]; then
   echo "coverage: no data from ${missing[*]}"

@@ -9,7 +9,9 @@ seed=$4
 shift 4
 
 verilator=${GX_VERILATOR:-verilator}
-jobs=${GX_VL_JOBS:-4}
+# Compile jobs of one build. Verilator keeps them with its options, so a
+# change of GX_VL_JOBS rebuilds every testbench.
+jobs=${GX_VL_JOBS:-2}
 limit=${GX_SIM_TIMEOUT:-900}
 root=build/vl
 log=$root/tests/$name.log
