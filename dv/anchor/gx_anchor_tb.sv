@@ -613,6 +613,7 @@ module gx_anchor_tb;
 
   // Ejector credits: full rate unless held, or random rates in the random tests
   function automatic void eject_credit(int node);
+    /*verilator no_inline_task*/
     logic [NumVcs-1:0] credit;
     credit = '0;
     if (backpressure != 0 && cycle >= ej_rate_until[node]) begin
@@ -644,6 +645,7 @@ module gx_anchor_tb;
   endfunction
 
   function automatic void inject(int node);
+    /*verilator no_inline_task*/
     gx_flit_ctl_t ctl;
     payload_t word;
     packet_t packet;

@@ -668,6 +668,7 @@ module gx_mesh_tb;
 
   // Ejector of node: consumption with random backpressure
   function automatic void eject_consume(int node);
+    /*verilator no_inline_task*/
     logic [NumVcs-1:0] credit;
     credit = '0;
     if (backpressure != 0) begin
@@ -702,6 +703,7 @@ module gx_mesh_tb;
 
   // Injector of node: credits from the local input, then one flit
   function automatic void inject(int node);
+    /*verilator no_inline_task*/
     gx_flit_ctl_t ctl;
     payload_t word;
     packet_t packet;
