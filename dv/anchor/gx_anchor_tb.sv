@@ -139,7 +139,10 @@ module gx_anchor_tb;
   longint trace_from;
 
   // Failure reporting
+  // Under Verilator the functions marked no_inline_task stay calls. Inlined into every
+  // unrolled loop iteration they made the C++ too large to compile in minutes.
   function automatic void fail(string message);
+    /*verilator no_inline_task*/
     $display("ERROR cycle %0d: %s", cycle, message);
     $fatal(1, "%s failed at cycle %0d", target_name, cycle);
   endfunction
@@ -168,6 +171,7 @@ module gx_anchor_tb;
 
   // Payloads: a xorshift stream seeded by packet and flit index
   function automatic payload_t fill(longint id, int index);
+    /*verilator no_inline_task*/
     logic [63:0] state;
     payload_t word;
     state = {32'(id), 32'(index)} ^ 64'h9e37_79b9_7f4a_7c15;
@@ -214,6 +218,7 @@ module gx_anchor_tb;
   endfunction
 
   function automatic string flit_text(gx_flit_ctl_t ctl, payload_t word);
+    /*verilator no_inline_task*/
     return $sformatf("%s vc %0d tail %0d packet %0d", ctl.head ? "head" : "body", ctl.vc,
                      ctl.tail, flit_packet(ctl, word));
   endfunction
@@ -340,6 +345,7 @@ module gx_anchor_tb;
 
   // Reset: every output idle
   function automatic void check_quiet();
+    /*verilator no_inline_task*/
     gx_flit_ctl_t sent;
     gx_flit_ctl_t seen;
     gx_link_rev_t reverse;
@@ -359,6 +365,7 @@ module gx_anchor_tb;
   endfunction
 
   function automatic void show_ports(int node);
+    /*verilator no_inline_task*/
     gx_flit_ctl_t sent;
     for (int port = 0; port < NumPorts; port++) begin
       sent = dut.link_sent_ctl[node][port];
@@ -371,6 +378,7 @@ module gx_anchor_tb;
 
   // Predictions of the last cycle against the wires of this one
   function automatic void compare_models();
+    /*verilator no_inline_task*/
     gx_flit_ctl_t sent;
     gx_flit_ctl_t seen;
     gx_link_rev_t reverse;
@@ -422,6 +430,7 @@ module gx_anchor_tb;
 
   // Link monitor: credit counters, one packet per VC, events and request trace
   function automatic void monitor_links();
+    /*verilator no_inline_task*/
     gx_flit_ctl_t sent;
     gx_link_rev_t reverse;
     payload_t word;
@@ -496,6 +505,7 @@ module gx_anchor_tb;
 
   // Ejector arrivals against the scoreboard
   function automatic void eject_arrival(int node);
+    /*verilator no_inline_task*/
     gx_flit_ctl_t ctl;
     payload_t word;
     gx_head_t head;
@@ -565,6 +575,7 @@ module gx_anchor_tb;
 
   // Feed each reference the wires of this cycle
   function automatic void step_models();
+    /*verilator no_inline_task*/
     gx_flit_ctl_t ctl;
     payload_t word;
     ref_flit_t flit;
@@ -610,6 +621,7 @@ module gx_anchor_tb;
 
   // Ejector credits: full rate unless held, or random rates in the random tests
   function automatic void eject_credit(int node);
+    /*verilator no_inline_task*/
     logic [NumVcs-1:0] credit;
     credit = '0;
     if (backpressure != 0 && cycle >= ej_rate_until[node]) begin
@@ -642,6 +654,7 @@ module gx_anchor_tb;
   endfunction
 
   function automatic void inject(int node);
+    /*verilator no_inline_task*/
     gx_flit_ctl_t ctl;
     payload_t word;
     packet_t packet;
@@ -745,6 +758,7 @@ module gx_anchor_tb;
   endfunction
 
   function automatic longint outstanding();
+    /*verilator no_inline_task*/
     longint count;
     count = 0;
     for (int node = 0; node < NumNodes; node++) begin
@@ -793,6 +807,7 @@ module gx_anchor_tb;
   bit env_active;
 
   task automatic step();
+    /*verilator no_inline_task*/
     @(posedge clk);
     cycle++;
     if (cycle > max_cycles) fail($sformatf("cycle watchdog: %0d cycles", max_cycles));
@@ -856,6 +871,7 @@ module gx_anchor_tb;
   endtask
 
   function automatic bit network_idle();
+    /*verilator no_inline_task*/
     if (outstanding() != 0) return 0;
     for (int node = 0; node < NumNodes; node++) begin
       if (!model[node].idle()) return 0;
@@ -870,6 +886,7 @@ module gx_anchor_tb;
   endfunction
 
   function automatic void check_idle(string phase);
+    /*verilator no_inline_task*/
     if (!network_idle()) fail($sformatf("%s: network not idle", phase));
     if (request_trace[cycle] != '0) fail($sformatf("%s: anchor request still raised", phase));
     for (int node = 0; node < NumNodes; node++) begin
@@ -1763,10 +1780,12 @@ module gx_anchor_tb;
     foreach (late_where[index]) late_where[index] = 0;
     foreach (measured_late[index]) begin
       int first;
+      int where;
       string text;
       first = late_link(measured_late[index], text);
       if (first < 0) fail($sformatf("target: late packet %0d without a late link", measured_late[index]));
-      late_where[first == 0 ? 0 : (first == late_hops(measured_late[index]) ? 2 : 1)]++;
+      where = first == 0 ? 0 : (first == late_hops(measured_late[index]) ? 2 : 1);
+      late_where[where]++;
       $display("%s: late packet %0d from %0d to %0d vc %0d, head to tail per link: %s",
                target_name, measured_late[index], packets[measured_late[index]].src,
                packets[measured_late[index]].dst, packets[measured_late[index]].vc, text);
