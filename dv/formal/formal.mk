@@ -13,21 +13,21 @@ FORMAL_PROOFS := \
   anchor_wait_2x1
 
 FORMAL_DIR := build/formal
-FORMAL_SBY ?= sby
+
+# Wall-clock limit of one proof in seconds. A proof stopped at the limit fails.
+FORMAL_LIMIT ?= 900
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
+# Proofs are independent, so 'make -j4 formal' runs four at a time
 formal: $(addprefix check-formal-,$(FORMAL_PROOFS))
 	@$(call summary,$(addprefix formal-,$(FORMAL_PROOFS)))
 
 # A run counts only with the status its .sby expects, which is PASS except for a witness that
-# must find its trace, so a failed, undecided or crashed run fails the target. TMPDIR points
-# into the build folder because abc stalls on some hosts without a temporary folder set.
+# must find its trace, so a failed, undecided, crashed or stopped run fails the target
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%: dv/formal/%.sby
-	@mkdir -p $(FORMAL_DIR)/tmp
-	TMPDIR=$(abspath $(FORMAL_DIR))/tmp $(FORMAL_SBY) -f -d $(FORMAL_DIR)/$* $<
-	@expected=$$(awk '$$1 == "expect" { print toupper($$2) }' $<); \
-	read -r result rest < $(FORMAL_DIR)/$*/status && test "$$result" = "$${expected:-PASS}"
+	@mkdir -p $(FORMAL_DIR)
+	FORMAL_SBY=$(FORMAL_SBY) dv/formal/run.sh $< $(FORMAL_DIR)/$* $(FORMAL_LIMIT)
 
 # The same properties as concurrent assertions, bound into the mesh testbench
 SVA_TESTS := \
