@@ -19,6 +19,7 @@ module gx_fv_env
   input logic [NumVcs-1:0][CountWidth-1:0] inj_held,
   input logic [NumVcs-1:0]                 inj_active,
   input logic [NumVcs-1:0]                 inj_tail_held,
+  input logic [NumVcs-1:0][4:0]            inj_count,
   input logic [NumVcs-1:0][CountWidth-1:0] ej_credits
 );
 
@@ -154,6 +155,17 @@ module gx_fv_env
                                                                    : inj_active[vc]));
         a_eject_balance : assert (held_q + ej_credits[vc] + CountWidth'(arrive)
                                   == CountWidth'(Depth));
+      end
+    end
+
+    // Packet length at the source, for the length lemmas inside the mesh
+    if (FvChecks[CheckRelease]) begin : g_length
+      always_comb begin
+        if (rst_n) begin
+          a_inject_length : assert (flits_q < FlitCountWidth'(FvMaxFlits));
+          a_inject_idle : assert (open_q || flits_q == '0);
+          if (open_q) a_inject_count : assert (5'(flits_q) == inj_count[vc]);
+        end
       end
     end
 

@@ -44,6 +44,9 @@
 `ifndef GX_FV_OPPOSITE_BOUND
 `define GX_FV_OPPOSITE_BOUND 0
 `endif
+`ifndef GX_FV_OPPOSITE_IDLE
+`define GX_FV_OPPOSITE_IDLE 0
+`endif
 `ifndef GX_FV_QUIET_DATA
 `define GX_FV_QUIET_DATA 0
 `endif
@@ -65,6 +68,7 @@ package gx_fv_pkg;
   localparam int unsigned CheckProgress = 4;
   localparam int unsigned CheckOpposite = 5;
   localparam int unsigned CheckState = 6;
+  localparam int unsigned CheckRelease = 7;
 
   // Mesh and traffic of this proof
   localparam int unsigned FvMeshX = `GX_FV_MESH_X;
@@ -103,6 +107,9 @@ package gx_fv_pkg;
   localparam int unsigned FvCritBound = `GX_FV_CRIT_BOUND;
   localparam int unsigned FvBulkBound = `GX_FV_BULK_BOUND;
   localparam int unsigned FvOppositeBound = `GX_FV_OPPOSITE_BOUND;
+
+  // Longest run without a move in the opposite-order case, for its ranking lemmas, 0 for none
+  localparam int unsigned FvOppositeIdle = `GX_FV_OPPOSITE_IDLE;
 
   // Test-only build with narrow flits to keep the state small. Of the head only the low fields
   // (port up to crit) fit into the 18 payload bits, and the routers read no others. The RTL

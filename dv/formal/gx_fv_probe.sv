@@ -9,6 +9,10 @@ module gx_fv_probe
   parameter int unsigned CritBound = 0,
   parameter int unsigned BulkBound = 0,
   parameter int unsigned OppositeBound = 0,
+  parameter int unsigned OppositeIdle = 0,
+  parameter int unsigned MaxFlits = 17,
+  parameter int unsigned AnchorTimeout = 2,
+  parameter bit AnchorHold = 1'b1,
   localparam int unsigned NumNodes = gx_num_nodes(Cfg),
   localparam int unsigned PayloadWidth = gx_payload_width(Cfg),
   localparam int unsigned CountWidth = $clog2(Cfg.VcDepth + 1),
@@ -21,6 +25,7 @@ module gx_fv_probe
   input gx_flit_ctl_t [NumNodes-1:0]                           ej_ctl,
   input logic         [NumNodes-1:0][  NumVcs-1:0]             ej_credit,
   input logic         [NumNodes-1:0][NumPorts-1:0]             anchor_en,
+  input logic         [AnchorTimeoutWidth-1:0]                 anchor_timeout,
   input gx_flit_ctl_t [NumNodes-1:0][NumPorts-1:0]             router_in_ctl,
   input logic         [NumNodes-1:0][NumPorts-1:0][PayloadWidth-1:0] router_in_payload,
   input gx_link_rev_t [NumNodes-1:0][NumPorts-1:0]             router_in_rev,
@@ -62,6 +67,7 @@ module gx_fv_probe
   logic         [NumNodes-1:0][NumPorts-1:0][    NumVcs-1:0][PayloadWidth-1:0] front_payload;
   logic         [NumNodes-1:0][NumPorts-1:0][PayloadWidth-1:0]              sw_payload;
   logic         [NumNodes-1:0][NumPorts-1:0][NumBulkVcs-1:0]                head_sent;
+  logic         [NumNodes-1:0][NumPorts-1:0][AnchorTimeoutWidth-1:0]        stall_count;
 
   // Link stage registers, newest first, [node][output port][stage]
   localparam int unsigned StageSlots = (Cfg.LinkStages > 0) ? Cfg.LinkStages : 1;
@@ -109,6 +115,8 @@ module gx_fv_probe
 
       assign head_sent[node][port] =
           g_node[node].u_router.u_allocator.g_sched[port].u_link_sched.head_sent_q;
+      assign stall_count[node][port] =
+          g_node[node].u_router.u_allocator.g_sched[port].u_link_sched.stall_count_q;
       assign front_payload[node][port] =
           g_node[node].u_router.g_in[port].u_input_unit.front_payload;
 
@@ -170,6 +178,21 @@ module gx_fv_probe
     .held          (held),
     .outstanding   (outstanding),
     .in_open_q     (in_open_q)
+  );
+
+  // Flits per packet at every input and output, for the length and hold lemmas
+  logic [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0][4:0] in_count;
+  logic [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0][4:0] out_count;
+
+  gx_fv_count #(
+    .Cfg(Cfg)
+  ) u_count (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .xbar_ctl     (xbar_ctl),
+    .router_in_ctl(router_in_ctl),
+    .in_count     (in_count),
+    .out_count    (out_count)
   );
 
   if (Checks[gx_fv_pkg::CheckCredit]) begin : g_credit
@@ -309,6 +332,35 @@ module gx_fv_probe
     );
   end
 
+  if (Checks[gx_fv_pkg::CheckRelease]) begin : g_release
+    gx_fv_release #(
+      .Cfg     (Cfg),
+      .MaxFlits(MaxFlits),
+      .Timeout (AnchorTimeout),
+      .Hold    (AnchorHold)
+    ) u_release (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_count    (in_count),
+      .out_count   (out_count),
+      .in_open_q   (in_open_q),
+      .out_open_q  (out_open_q),
+      .packet_in   (packet_in),
+      .occupancy   (occupancy),
+      .sw_ctl      (sw_ctl),
+      .sw_port     (sw_port),
+      .pop         (pop),
+      .vc_route    (vc_route),
+      .vc_valid    (vc_valid),
+      .vc_head     (vc_head),
+      .vc_active   (vc_active),
+      .credit_avail(credit_avail),
+      .vc_owner    (vc_owner),
+      .anchored    (anchored),
+      .stall_count (stall_count)
+    );
+  end
+
   // Shared links: the last hop of the far corner and the link into it from below, or from the
   // west in a single row
   if (Checks[gx_fv_pkg::CheckOpposite]) begin : g_opposite
@@ -318,8 +370,10 @@ module gx_fv_probe
     gx_fv_opposite #(
       .Cfg   (Cfg),
       .Dest  (Dest),
-      .InPort(InPort),
-      .Bound (OppositeBound)
+      .InPort  (InPort),
+      .Bound   (OppositeBound),
+      .Idle    (OppositeIdle),
+      .MaxFlits(MaxFlits)
     ) u_opposite (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -329,7 +383,16 @@ module gx_fv_probe
       .link_grant(link_grant),
       .vc_owned(vc_owned),
       .vc_owner(vc_owner),
-      .anchored(anchored)
+      .anchored(anchored),
+      .sw_ctl    (sw_ctl),
+      .sw_port   (sw_port),
+      .vc_valid  (vc_valid),
+      .vc_active (vc_active),
+      .vc_route  (vc_route),
+      .write     (write),
+      .out_open_q(out_open_q),
+      .occupancy (occupancy),
+      .out_count (out_count)
     );
   end
 
@@ -338,7 +401,8 @@ module gx_fv_probe
       .Cfg          (Cfg),
       .CritBound    (CritBound),
       .BulkBound    (BulkBound),
-      .OppositeBound(OppositeBound)
+      .OppositeBound(OppositeBound),
+      .MaxFlits     (MaxFlits)
     ) u_sva (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -347,6 +411,7 @@ module gx_fv_probe
       .ej_ctl           (ej_ctl),
       .ej_credit        (ej_credit),
       .anchor_en        (anchor_en),
+      .anchor_timeout   (anchor_timeout),
       .router_in_ctl    (router_in_ctl),
       .router_in_payload(router_in_payload),
       .router_in_rev    (router_in_rev),
@@ -380,7 +445,9 @@ module gx_fv_probe
       .pop              (pop),
       .held             (held),
       .outstanding      (outstanding),
-      .in_open_q        (in_open_q)
+      .in_open_q        (in_open_q),
+      .in_count         (in_count),
+      .out_count        (out_count)
     );
   end
 

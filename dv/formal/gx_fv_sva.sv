@@ -13,6 +13,9 @@ module gx_fv_sva
   parameter int unsigned CritBound = 4,
   parameter int unsigned BulkBound = 0,
   parameter int unsigned OppositeBound = 0,
+  parameter int unsigned MaxFlits = 17,
+  // Check the anchor hold bound of gx_fv_release
+  parameter bit HoldCheck = 1'b1,
   localparam int unsigned NumNodes = gx_num_nodes(Cfg),
   localparam int unsigned PayloadWidth = gx_payload_width(Cfg),
   localparam int unsigned CountWidth = $clog2(Cfg.VcDepth + 1)
@@ -24,6 +27,7 @@ module gx_fv_sva
   input gx_flit_ctl_t [NumNodes-1:0]                                       ej_ctl,
   input logic         [NumNodes-1:0][  NumVcs-1:0]                         ej_credit,
   input logic         [NumNodes-1:0][NumPorts-1:0]                         anchor_en,
+  input logic         [AnchorTimeoutWidth-1:0]                             anchor_timeout,
   input gx_flit_ctl_t [NumNodes-1:0][NumPorts-1:0]                         router_in_ctl,
   input logic         [NumNodes-1:0][NumPorts-1:0][PayloadWidth-1:0]       router_in_payload,
   input gx_link_rev_t [NumNodes-1:0][NumPorts-1:0]                         router_in_rev,
@@ -58,7 +62,9 @@ module gx_fv_sva
   input logic         [NumNodes-1:0][NumPorts-1:0][  NumVcs-1:0]           pop,
   input logic         [NumNodes-1:0][NumPorts-1:0][  NumVcs-1:0][CountWidth:0] held,
   input logic         [NumNodes-1:0][NumPorts-1:0][  NumVcs-1:0][CountWidth:0] outstanding,
-  input logic         [NumNodes-1:0][NumPorts-1:0][  NumVcs-1:0]           in_open_q
+  input logic         [NumNodes-1:0][NumPorts-1:0][  NumVcs-1:0]           in_open_q,
+  input logic         [NumNodes-1:0][NumPorts-1:0][  NumVcs-1:0][4:0]      in_count,
+  input logic         [NumNodes-1:0][NumPorts-1:0][  NumVcs-1:0][4:0]      out_count
 );
 
   localparam int unsigned Depth = Cfg.VcDepth;
@@ -267,6 +273,77 @@ module gx_fv_sva
         a_request_before_tail :
         assert property (vc_tail_held[node][in_port][Vc]
                          |=> !router_in_rev[node][in_port].anchor_req[b]);
+      end
+    end
+  end
+
+  // Packet lengths along the route and anchor hold time, as in gx_fv_release
+  typedef logic [4:0] flits_t;
+
+  for (genvar node = 0; node < NumNodes; node++) begin : g_length
+    for (genvar port = 0; port < NumPorts; port++) begin : g_port
+      localparam int Neighbour = gx_fv_neighbour(Cfg, node, port);
+      localparam int Facing = gx_fv_facing(port);
+
+      for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
+        gx_port_e in_port;
+        flits_t   passed;
+
+        assign in_port = packet_in[node][port][vc];
+        assign passed = out_count[node][port][vc] + flits_t'(held[node][in_port][vc])
+                        + flits_t'(sw_ctl[node][in_port].valid
+                                   && sw_ctl[node][in_port].vc == gx_vc_t'(vc));
+
+        a_in_length : assert property (in_count[node][port][vc] <= flits_t'(MaxFlits));
+        a_in_open_length :
+        assert property (in_open_q[node][port][vc] |-> in_count[node][port][vc] < flits_t'(MaxFlits));
+        a_out_length : assert property (out_count[node][port][vc] <= flits_t'(MaxFlits));
+        a_out_open_length :
+        assert property (out_open_q[node][port][vc] |-> out_count[node][port][vc] < flits_t'(MaxFlits));
+        a_router_count :
+        assert property (out_open_q[node][port][vc] |-> in_count[node][in_port][vc] == passed);
+
+        if (Neighbour >= 0 && Stages == 0) begin : g_link
+          a_link_count :
+          assert property (in_count[Neighbour][Facing][vc] == out_count[node][port][vc]);
+        end
+      end
+
+      // Anchor hold time, without the cycles that a critical flit takes from it
+      if (HoldCheck) begin : g_hold
+        localparam int unsigned HoldWidth = 16;
+
+        logic                 held_now;
+        gx_vc_t               held_vc;
+        gx_port_e             owner;
+        logic                 preempted;
+        logic [HoldWidth-1:0] hold_q;
+        logic [HoldWidth-1:0] hold_bound;
+
+        always_comb begin
+          held_now = |anchored[node][port];
+          held_vc = anchored[node][port][VcRespBulk] ? VcRespBulk : VcReqBulk;
+          owner = vc_owner[node][port][held_vc];
+          preempted = 1'b0;
+          for (int in_port = 0; in_port < NumPorts; in_port++) begin
+            for (int vc = 0; vc < NumVcs; vc += 2) begin
+              if (pop[node][in_port][vc]
+                  && (vc_route[node][in_port][vc] == gx_port_e'(port) || in_port == int'(owner))) begin
+                preempted = 1'b1;
+              end
+            end
+          end
+          hold_bound = HoldWidth'(MaxFlits - 1)
+                       * (HoldWidth'((anchor_timeout == '0) ? 1 : anchor_timeout) + 1'b1);
+        end
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) hold_q <= '0;
+          else if (!held_now) hold_q <= '0;
+          else if (!preempted) hold_q <= hold_q + 1'b1;
+        end
+
+        a_anchor_released : assert property (held_now |-> hold_q < hold_bound);
       end
     end
   end

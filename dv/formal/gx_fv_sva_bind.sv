@@ -11,6 +11,7 @@ bind gx_mesh gx_fv_probe #(
   .ej_ctl           (ej_ctl),
   .ej_credit        (ej_credit),
   .anchor_en        (anchor_en),
+  .anchor_timeout   (anchor_timeout),
   .router_in_ctl    (router_in_ctl),
   .router_in_payload(router_in_payload),
   .router_in_rev    (router_in_rev),

@@ -61,12 +61,14 @@ module gx_fv_top
     logic [NumVcs-1:0][CountWidth-1:0] ej_credits;
     logic [NumVcs-1:0]                 inj_active;
     logic [NumVcs-1:0]                 inj_tail_held;
+    logic [NumVcs-1:0][4:0]            inj_count;
 
     for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
       assign inj_held[vc] =
           u_mesh.g_node[node].u_router.g_in[PortLocal].u_input_unit.g_vc[vc].count_q;
       assign inj_active[vc] = u_mesh.g_node[node].u_router.vc_active[PortLocal][vc];
       assign inj_tail_held[vc] = u_mesh.g_node[node].u_router.vc_tail_held[PortLocal][vc];
+      assign inj_count[vc] = u_mesh.u_fv_probe.in_count[node][PortLocal][vc];
       assign ej_credits[vc] =
           u_mesh.g_node[node].u_router.g_out[PortLocal].u_output_unit.g_vc[vc].credits_q;
     end
@@ -85,6 +87,7 @@ module gx_fv_top
       .inj_held     (inj_held),
       .inj_active   (inj_active),
       .inj_tail_held(inj_tail_held),
+      .inj_count    (inj_count),
       .ej_credits   (ej_credits)
     );
   end
@@ -97,7 +100,11 @@ bind gx_mesh gx_fv_probe #(
   .UsedVcs      (gx_fv_pkg::FvVcs),
   .CritBound    (gx_fv_pkg::FvCritBound),
   .BulkBound    (gx_fv_pkg::FvBulkBound),
-  .OppositeBound(gx_fv_pkg::FvOppositeBound)
+  .OppositeBound(gx_fv_pkg::FvOppositeBound),
+  .OppositeIdle (gx_fv_pkg::FvOppositeIdle),
+  .MaxFlits     (gx_fv_pkg::FvMaxFlits),
+  .AnchorTimeout((gx_fv_pkg::FvAnchorTimeout < 0) ? 0 : gx_fv_pkg::FvAnchorTimeout),
+  .AnchorHold   (gx_fv_pkg::FvAnchorTimeout >= 0)
 ) u_fv_probe (
   .clk              (clk),
   .rst_n            (rst_n),
@@ -106,6 +113,7 @@ bind gx_mesh gx_fv_probe #(
   .ej_ctl           (ej_ctl),
   .ej_credit        (ej_credit),
   .anchor_en        (anchor_en),
+  .anchor_timeout   (anchor_timeout),
   .router_in_ctl    (router_in_ctl),
   .router_in_payload(router_in_payload),
   .router_in_rev    (router_in_rev),

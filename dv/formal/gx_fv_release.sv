@@ -1,0 +1,225 @@
+// Packet lengths along the route and the time an anchor is held
+//
+// The flit counts of a packet agree across every link and router, so no open packet has more
+// than MaxFlits flits. An anchor then lasts at most (MaxFlits - 1) * (Timeout + 1) cycles: each
+// flit after the head is granted within Timeout cycles of the one before, unless the anchor
+// times out first. Cycles in which a critical flit takes the output or the owning input are
+// not counted, because critical traffic may preempt without limit. We prove the bound through a
+// ranking lemma over the grants and the gaps between them, which keeps the induction shallow.
+module gx_fv_release
+  import gx_pkg::*;
+  import gx_fv_pkg::*;
+#(
+  parameter gx_cfg_t Cfg = GxCfgSmall,
+  parameter int unsigned MaxFlits = 17,
+  // Anchor timeout setting, fixed for the proof
+  parameter int unsigned Timeout = 2,
+  // Check the hold time, which needs a fixed timeout, or only the packet lengths
+  parameter bit Hold = 1'b1,
+  localparam int unsigned NumNodes = gx_num_nodes(Cfg),
+  localparam int unsigned CountWidth = $clog2(Cfg.VcDepth + 1),
+  localparam int unsigned FlitCountWidth = 5
+) (
+  input logic                                                                     clk,
+  input logic                                                                     rst_n,
+  input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0][FlitCountWidth-1:0] in_count,
+  input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0][FlitCountWidth-1:0] out_count,
+  input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]                     in_open_q,
+  input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]                     out_open_q,
+  input gx_port_e     [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]                     packet_in,
+  input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0][CountWidth-1:0]     occupancy,
+  input gx_flit_ctl_t [NumNodes-1:0][NumPorts-1:0]                                 sw_ctl,
+  input gx_port_e     [NumNodes-1:0][NumPorts-1:0]                                 sw_port,
+  input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]                     pop,
+  input gx_port_e     [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]                     vc_route,
+  input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]                     vc_valid,
+  input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]                     vc_head,
+  input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]                     vc_active,
+  input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]                     credit_avail,
+  input gx_port_e     [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]                     vc_owner,
+  input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]                     anchored,
+  input logic         [NumNodes-1:0][NumPorts-1:0][AnchorTimeoutWidth-1:0]         stall_count
+);
+
+  localparam int unsigned Limit = (Timeout == 0) ? 1 : Timeout;
+  localparam int unsigned HoldBound = (MaxFlits - 1) * (Limit + 1);
+  localparam int unsigned HoldWidth = 12;
+
+  typedef logic [FlitCountWidth-1:0] flits_t;
+
+  // Turns that XY routing takes: none back the way it came, none from y into x
+  function automatic logic xy_turn(int in_port, gx_port_e out_port);
+    case (in_port)
+      PortWest, PortEast: return out_port != gx_port_e'(in_port);
+      PortNorth: return out_port == PortSouth || out_port == PortLocal;
+      PortSouth: return out_port == PortNorth || out_port == PortLocal;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  if (Cfg.LinkStages != 0) begin : g_check_stages
+    $error("the packet length lemmas assume links without stages");
+  end
+
+  for (genvar node = 0; node < NumNodes; node++) begin : g_node
+    // Flits of the input VC that are in the switch traversal register
+    logic [NumPorts-1:0][NumVcs-1:0] in_register;
+
+    for (genvar in_port = 0; in_port < NumPorts; in_port++) begin : g_in
+      for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
+        assign in_register[in_port][vc] = sw_ctl[node][in_port].valid
+                                          && sw_ctl[node][in_port].vc == gx_vc_t'(vc);
+
+        // Packet length at the input, and a head leaving alone
+        always_comb begin
+          if (rst_n) begin
+            if (vc_valid[node][in_port][vc] || vc_active[node][in_port][vc]) begin
+              a_route_xy : assert (xy_turn(in_port, vc_route[node][in_port][vc]));
+            end
+            if (in_register[in_port][vc]) begin
+              a_register_xy : assert (xy_turn(in_port, sw_port[node][in_port]));
+            end
+            a_in_length : assert (in_count[node][in_port][vc] <= flits_t'(MaxFlits));
+            a_in_open_length : assert (!in_open_q[node][in_port][vc]
+                                       || in_count[node][in_port][vc] < flits_t'(MaxFlits));
+            a_in_open_started : assert (!in_open_q[node][in_port][vc]
+                                        || in_count[node][in_port][vc] != '0);
+            a_in_holds_count : assert (flits_t'(occupancy[node][in_port][vc])
+                                       <= in_count[node][in_port][vc]);
+            if (vc_head[node][in_port][vc]) begin
+              a_head_holds_all : assert (in_count[node][in_port][vc]
+                                         == flits_t'(occupancy[node][in_port][vc]));
+            end
+            if (in_register[in_port][vc] && sw_ctl[node][in_port].head) begin
+              a_head_first : assert (in_count[node][in_port][vc]
+                                     == flits_t'(occupancy[node][in_port][vc]) + 1'b1);
+            end
+          end
+        end
+      end
+    end
+
+    for (genvar port = 0; port < NumPorts; port++) begin : g_port
+      localparam int Neighbour = gx_fv_neighbour(Cfg, node, port);
+      localparam int Facing = gx_fv_facing(port);
+
+      for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
+        gx_port_e in_port;
+        flits_t   passed;
+
+        assign in_port = packet_in[node][port][vc];
+        assign passed = out_count[node][port][vc]
+                        + flits_t'(occupancy[node][in_port][vc])
+                        + flits_t'(in_register[in_port][vc]);
+
+        // Every flit of an open packet that entered the router has left, waits in its input
+        // VC, or sits in the switch traversal register
+        always_comb begin
+          if (rst_n) begin
+            a_out_length : assert (out_count[node][port][vc] <= flits_t'(MaxFlits));
+            if (out_open_q[node][port][vc]) begin
+              a_out_open_length : assert (out_count[node][port][vc] < flits_t'(MaxFlits));
+              a_out_open_started : assert (out_count[node][port][vc] != '0);
+              a_router_count : assert (in_count[node][in_port][vc] == passed);
+            end
+          end
+        end
+
+        if (Neighbour >= 0) begin : g_link
+          always_comb begin
+            if (rst_n) begin
+              a_link_count : assert (in_count[Neighbour][Facing][vc] == out_count[node][port][vc]);
+            end
+          end
+        end
+      end
+
+      // Anchor hold time, with the grants and gaps that bound it
+      logic                    held;
+      gx_vc_t                  held_vc;
+      gx_port_e                owner;
+      logic                    granted;
+      logic                    stalled;
+      logic                    preempted;
+      logic [ HoldWidth-1:0] hold_q;
+      logic [ HoldWidth-1:0] grants_q;
+      logic [ HoldWidth-1:0] gap_q;
+      logic                    lost_q;
+      flits_t                  popped;
+
+      always_comb begin
+        held    = |anchored[node][port];
+        held_vc = anchored[node][port][VcRespBulk] ? VcRespBulk : VcReqBulk;
+      end
+
+      assign owner   = vc_owner[node][port][held_vc];
+      assign granted = pop[node][owner][held_vc];
+      assign stalled = !vc_valid[node][owner][held_vc] || !credit_avail[node][port][held_vc];
+      assign popped  = in_count[node][owner][held_vc] - flits_t'(occupancy[node][owner][held_vc]);
+
+      always_comb begin
+        preempted = 1'b0;
+        for (int in_port = 0; in_port < NumPorts; in_port++) begin
+          for (int vc = 0; vc < NumVcs; vc += 2) begin
+            if (pop[node][in_port][vc]
+                && (vc_route[node][in_port][vc] == gx_port_e'(port) || in_port == int'(owner))) begin
+              preempted = 1'b1;
+            end
+          end
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hold_q   <= '0;
+          grants_q <= '0;
+          gap_q    <= '0;
+          lost_q   <= 1'b0;
+        end else if (!held) begin
+          hold_q   <= '0;
+          grants_q <= '0;
+          gap_q    <= '0;
+          lost_q   <= 1'b0;
+        end else if (!preempted) begin
+          hold_q <= hold_q + 1'b1;
+          if (granted) begin
+            grants_q <= grants_q + 1'b1;
+            gap_q    <= '0;
+            lost_q   <= 1'b0;
+          end else begin
+            gap_q  <= gap_q + 1'b1;
+            lost_q <= !stalled;
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_n && Hold) begin
+          a_stall_limit : assert (stall_count[node][port] < AnchorTimeoutWidth'(Limit));
+          if (!held) a_stall_idle : assert (stall_count[node][port] == '0);
+
+          if (held) begin
+            a_held_bound : assert (hold_q < HoldWidth'(HoldBound));
+
+            // Ranking: every grant buys at most Limit + 1 cycles
+            a_hold_rank : assert (20'(hold_q) <= 20'(Limit + 1) * 20'(grants_q) + 20'(gap_q));
+
+            // The head went before the anchor, and the tail has not been granted yet
+            a_hold_grants : assert (grants_q < HoldWidth'(popped));
+            a_hold_tail_waits : assert (in_open_q[node][owner][held_vc]
+                                        || occupancy[node][owner][held_vc] != '0);
+
+            // A gap is a run of stalls, closed by at most one lost cycle
+            if (lost_q) begin
+              a_lost_then_granted : assert (granted);
+              a_lost_gap : assert (gap_q <= HoldWidth'(Limit));
+            end else begin
+              a_stall_gap : assert (gap_q == HoldWidth'(stall_count[node][port]));
+            end
+          end
+        end
+      end
+    end
+  end
+
+endmodule
