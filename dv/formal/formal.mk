@@ -8,8 +8,15 @@ FORMAL_PROOFS := \
   progress_2x2 \
   progress_rr_2x1 \
   progress_rr_2x2 \
+  progress_anchor_2x1 \
+  progress_anchor_2x2 \
+  release_2x1 \
+  release_2x2 \
   opposite_moves_2x1 \
+  opposite_2x1 \
+  opposite_2x2 \
   opposite_witness_2x1 \
+  opposite_witness_2x2 \
   anchor_wait_2x1
 
 FORMAL_DIR := build/formal
