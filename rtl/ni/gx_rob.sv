@@ -115,9 +115,11 @@ module gx_rob
   slot_count_t  [  NumClasses-1:0]                    open_beats_q;
   tag_count_t   [  NumClasses-1:0]                    open_tags_q;
   acc_t                                               req_beats;
-  acc_t                                               cls_beats;
-  acc_t                                               slot_need;
-  acc_t                                               tag_need;
+  logic         [             4:0]                    req_count;
+  logic         [  NumClasses-1:0][ MaxPacketBeats:0] new_fits;
+  logic         [  NumClasses-1:0][ MaxPacketBeats:1] more_fits;
+  logic         [  NumClasses-1:0]                    tag_room;
+  logic                                               tag_needed;
   logic                                               slot_ok;
   logic                                               tag_ok;
   logic                                               req_class;
@@ -125,6 +127,18 @@ module gx_rob
   logic                                               issue_open;
   logic         [  NumClasses-1:0]                    class_grant;
   logic         [  NumClasses-1:0]                    class_close;
+  logic         [  NumClasses-1:0]                    grant_close;
+  logic                                               pend_q;
+  logic                                               pend_class_q;
+  logic                                               pend_multi_q;
+  logic                                               pend_last_q;
+  logic                                               pend_decerr_q;
+  acc_t                                               pend_beats_q;
+  acc_t                                               slots_free;
+  acc_t                                               tags_free;
+  logic         [  NumClasses-1:0]                    open_now;
+  acc_t         [  NumClasses-1:0]                    open_beats_now;
+  acc_t         [  NumClasses-1:0]                    open_tags_now;
   acc_t         [  NumClasses-1:0]                    beats_after;
   acc_t         [  NumClasses-1:0]                    tags_after;
   acc_t         [  NumClasses-1:0]                    slot_hold_change;
@@ -160,28 +174,40 @@ module gx_rob
   assign req_class = rd_req_crit;
   // Only DECERR entries, which reserve no slots, use the upper bits
   assign req_beats = acc_t'(rd_req_beats_m1[PacketBeatsWidth-1:0]) + acc_t'(1);
-  assign cls_beats = acc_t'(open_beats_q[req_class]);
+  assign req_count = 5'(rd_req_beats_m1[PacketBeatsWidth-1:0]) + 5'd1;
   assign req_multi = !rd_req_decerr && !(rd_req_first && rd_req_last);
 
-  always_comb begin
-    if (rd_req_decerr) begin
-      slot_need = '0;
-    end else if (rd_req_first && rd_req_last) begin
-      slot_need = req_beats;
-    end else if (rd_req_first) begin
-      slot_need = acc_t'(SlotFloor);
-    end else begin
-      slot_need = floor_hold(cls_beats + req_beats) - floor_hold(cls_beats);
+  // Room checks from the accounting state alone, so that the request fields,
+  // which come late from the address decode and the splitter, only pick a
+  // result. new_fits[c][k] says that k slots for a first packet of class c
+  // fit, and more_fits[c][k] that a later packet of k beats does.
+  for (genvar c = 0; c < NumClasses; c++) begin : g_room
+    localparam int unsigned SlotReserve = (c == 1) ? 0 : CritSlots;
+    localparam int unsigned TagReserve = (c == 1) ? 0 : CritTags;
+
+    for (genvar k = 0; k <= MaxPacketBeats; k++) begin : g_new
+      assign new_fits[c][k] = acc_t'(k + SlotReserve) <= slots_free;
     end
 
-    if (rd_req_decerr || rd_req_first || open_tags_q[req_class] != '0) tag_need = acc_t'(1);
-    else tag_need = '0;
+    for (genvar k = 1; k <= MaxPacketBeats; k++) begin : g_more
+      acc_t need;
+
+      assign need = floor_hold(open_beats_now[c] + acc_t'(k)) - floor_hold(open_beats_now[c]);
+      assign more_fits[c][k] = (need == '0) || (need + acc_t'(SlotReserve) <= slots_free);
+    end
+
+    assign tag_room[c] = acc_t'(1 + TagReserve) <= tags_free;
   end
 
-  assign slot_ok = (slot_need == '0) ||
-      (slot_need + (req_class ? acc_t'(0) : acc_t'(CritSlots)) <= acc_t'(slots_free_q));
-  assign tag_ok = (tag_need == '0) ||
-      (tag_need + (req_class ? acc_t'(0) : acc_t'(CritTags)) <= acc_t'(tags_free_q));
+  always_comb begin
+    if (rd_req_decerr) slot_ok = 1'b1;
+    else if (rd_req_first && rd_req_last) slot_ok = new_fits[req_class][req_count];
+    else if (rd_req_first) slot_ok = new_fits[req_class][SlotFloor];
+    else slot_ok = more_fits[req_class][req_count];
+  end
+
+  assign tag_needed = rd_req_decerr || rd_req_first || open_tags_now[req_class] != '0;
+  assign tag_ok = !tag_needed || tag_room[req_class];
 
   assign rd_req_ready = run_q && slot_ok && tag_ok;
   assign rd_grant = rd_req_valid && rd_req_ready;
@@ -208,7 +234,72 @@ module gx_rob
 
   // Slot and tag accounting. An open burst holds max(16, beats) slots and
   // max(1, tags) tags, and a closing one keeps exactly what it still needs.
+  // A grant enters the registers one cycle late, together with that cycle's
+  // issue, which keeps the late request fields away from the counters. The
+  // state that decides the next grant adds the pending grant without an issue.
   assign issue_open = tag_open_q[issue_tag];
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_live
+    assign grant_close[c] = rd_grant && req_multi && req_class == c[0] && rd_req_last;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q        <= 1'b0;
+      pend_class_q  <= 1'b0;
+      pend_multi_q  <= 1'b0;
+      pend_last_q   <= 1'b0;
+      pend_decerr_q <= 1'b0;
+      pend_beats_q  <= '0;
+    end else begin
+      pend_q        <= rd_grant;
+      pend_class_q  <= req_class;
+      pend_multi_q  <= req_multi;
+      pend_last_q   <= rd_req_last;
+      pend_decerr_q <= rd_req_decerr;
+      pend_beats_q  <= req_beats;
+    end
+  end
+
+  always_comb begin
+    slots_free = acc_t'(slots_free_q) -
+        ((pend_q && !pend_decerr_q && !pend_multi_q) ? pend_beats_q : acc_t'(0));
+    tags_free = acc_t'(tags_free_q) - acc_t'(pend_q && !pend_multi_q);
+    for (int c = 0; c < NumClasses; c++) begin
+      logic grant;
+      logic close;
+      logic open_after;
+      acc_t beats;
+      acc_t tags;
+      acc_t slot_before;
+      acc_t slot_after;
+      acc_t tag_before;
+      acc_t tag_after;
+
+      grant = pend_q && pend_multi_q && pend_class_q == c[0];
+      close = grant && pend_last_q;
+      open_after = (open_q[c] || grant) && !close;
+      beats = acc_t'(open_beats_q[c]) + (grant ? pend_beats_q : acc_t'(0));
+      tags = acc_t'(open_tags_q[c]) + acc_t'(grant);
+      slot_before = open_q[c] ? floor_hold(acc_t'(open_beats_q[c])) : acc_t'(0);
+      tag_before = open_q[c] ? tag_hold(acc_t'(open_tags_q[c])) : acc_t'(0);
+      if (close) begin
+        slot_after = beats;
+        tag_after  = tags;
+      end else if (open_after) begin
+        slot_after = floor_hold(beats);
+        tag_after  = tag_hold(tags);
+      end else begin
+        slot_after = '0;
+        tag_after  = '0;
+      end
+      slots_free = slots_free + slot_before - slot_after;
+      tags_free = tags_free + tag_before - tag_after;
+      open_now[c] = open_after;
+      open_beats_now[c] = close ? acc_t'(0) : beats;
+      open_tags_now[c] = close ? acc_t'(0) : tags;
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
@@ -222,12 +313,12 @@ module gx_rob
 
       drain = issue_valid && !issue_decerr && issue_open && tag_crit_q[issue_tag] == c[0];
       finish = finish_valid && issue_open && tag_crit_q[issue_tag] == c[0];
-      class_grant[c] = rd_grant && req_multi && req_class == c[0];
-      class_close[c] = class_grant[c] && rd_req_last;
+      class_grant[c] = pend_q && pend_multi_q && pend_class_q == c[0];
+      class_close[c] = class_grant[c] && pend_last_q;
       open_after = (open_q[c] || class_grant[c]) && !class_close[c];
 
       beats_after[c] = acc_t'(open_beats_q[c]) - acc_t'(drain) +
-          (class_grant[c] ? req_beats : acc_t'(0));
+          (class_grant[c] ? pend_beats_q : acc_t'(0));
       tags_after[c] = acc_t'(open_tags_q[c]) - acc_t'(finish) + acc_t'(class_grant[c]);
 
       slot_hold_before = open_q[c] ? floor_hold(acc_t'(open_beats_q[c])) : acc_t'(0);
@@ -250,11 +341,11 @@ module gx_rob
 
   assign slots_free_next = acc_t'(slots_free_q) +
       acc_t'(issue_valid && !issue_decerr && !issue_open) -
-      ((rd_grant && !rd_req_decerr && !req_multi) ? req_beats : acc_t'(0)) +
+      ((pend_q && !pend_decerr_q && !pend_multi_q) ? pend_beats_q : acc_t'(0)) +
       slot_hold_change[0] + slot_hold_change[1];
 
   assign tags_free_next = acc_t'(tags_free_q) + acc_t'(finish_valid && !issue_open) -
-      acc_t'(rd_grant && !req_multi) + tag_hold_change[0] + tag_hold_change[1];
+      acc_t'(pend_q && !pend_multi_q) + tag_hold_change[0] + tag_hold_change[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,7 +381,7 @@ module gx_rob
       tag_beats_m1_q <= '0;
     end else begin
       for (int tag = 0; tag < NumTags; tag++) begin
-        if (class_close[tag_crit_q[tag]]) tag_open_q[tag] <= 1'b0;
+        if (grant_close[tag_crit_q[tag]]) tag_open_q[tag] <= 1'b0;
       end
       if (rd_grant) begin
         tag_crit_q[rd_alloc_tag]     <= rd_req_crit;
@@ -485,7 +576,7 @@ module gx_rob
 
   one_open_burst_per_class :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_grant && req_multi |-> (rd_req_first ? !open_q[req_class] : open_q[req_class]));
+      rd_grant && req_multi |-> (rd_req_first ? !open_now[req_class] : open_now[req_class]));
 
   grant_has_tag :
   assert property (@(posedge clk) disable iff (!rst_n) rd_grant |-> rd_tags_free != '0);
@@ -504,17 +595,17 @@ module gx_rob
       beats_after[0] >= 0 && beats_after[1] >= 0 && tags_after[0] >= 0 && tags_after[1] >= 0);
 
   slots_match_reservations :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(slots_free_q) + held_slots(
-      tag_busy, tag_decerr_q, tag_open_q, tag_crit_q, remaining_q, open_q
+  assert property (@(posedge clk) disable iff (!rst_n) int'(slots_free) + held_slots(
+      tag_busy, tag_decerr_q, tag_open_q, tag_crit_q, remaining_q, open_now
   ) == NumSlots);
 
   tags_match_reservations :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(tags_free_q) + held_tags(
-      tag_busy, tag_open_q, tag_crit_q, open_q
+  assert property (@(posedge clk) disable iff (!rst_n) int'(tags_free) + held_tags(
+      tag_busy, tag_open_q, tag_crit_q, open_now
   ) == NumTags);
 
   tags_free_within_list :
-  assert property (@(posedge clk) disable iff (!rst_n) tags_free_q <= rd_tags_free);
+  assert property (@(posedge clk) disable iff (!rst_n) tags_free <= acc_t'(rd_tags_free));
 
   // Response flits
   response_vc_only :
