@@ -141,19 +141,38 @@ module gx_init_read
     .tgt_bytes_log(tgt_bytes_log)
   );
 
+  // The split state is cut for both answers of the decode and picked at the
+  // end, so the region compare runs beside the splitter and not ahead of it.
+  logic [StateWidth-1:0] fits_state;
+  logic [StateWidth-1:0] wide_state;
+
   gx_init_split_init #(
     .FlitBytesLog(FlitBytesLog),
     .StateWidth  (StateWidth)
-  ) u_split_init (
-    .ax_addr      (ar_addr),
-    .ax_len       (ar_len),
-    .ax_size      (ar_size),
-    .ax_burst     (ar_burst),
-    .tgt_bytes_log(tgt_bytes_log),
-    .state        (init_state)
+  ) u_split_fits (
+    .ax_addr    (ar_addr),
+    .ax_len     (ar_len),
+    .ax_size    (ar_size),
+    .ax_burst   (ar_burst),
+    .fits_target(1'b1),
+    .state      (fits_state)
   );
 
-  assign cur_state = cont_q ? cont_state_q : init_state;
+  gx_init_split_init #(
+    .FlitBytesLog(FlitBytesLog),
+    .StateWidth  (StateWidth)
+  ) u_split_wide (
+    .ax_addr    (ar_addr),
+    .ax_len     (ar_len),
+    .ax_size    (ar_size),
+    .ax_burst   (ar_burst),
+    .fits_target(1'b0),
+    .state      (wide_state)
+  );
+
+  assign init_state = (ar_size <= tgt_bytes_log) ? fits_state : wide_state;
+
+  assign cur_state  = cont_q ? cont_state_q : init_state;
 
   gx_init_split #(
     .StateWidth(StateWidth)

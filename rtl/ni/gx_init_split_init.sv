@@ -14,7 +14,7 @@ module gx_init_split_init
   input  logic [           7:0] ax_len,
   input  logic [           2:0] ax_size,
   input  logic [           1:0] ax_burst,
-  input  logic [           2:0] tgt_bytes_log,
+  input  logic                  fits_target,
   output logic [StateWidth-1:0] state
 );
 
@@ -70,7 +70,7 @@ module gx_init_split_init
     window_mask    = (beats << ax_size) - 1'b1;
     window_offset  = wide_t'(ax_addr[PageOffsetWidth-1:0]) & window_mask;
     per_beat       = (5'd1 << ratio_log) - 5'(lead);
-    fixed_narrow   = ax_size <= 3'(FlitBytesLog) && ax_size <= tgt_bytes_log;
+    fixed_narrow   = ax_size <= 3'(FlitBytesLog) && fits_target;
 
     init           = '0;
     init.addr      = ax_addr;

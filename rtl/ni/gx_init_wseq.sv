@@ -197,7 +197,7 @@ module gx_init_wseq
     .ax_len       (aw_front.len),
     .ax_size      (aw_front.size),
     .ax_burst     (aw_front.burst),
-    .tgt_bytes_log(aw_front.tgt_bytes_log),
+    .fits_target  (aw_front.size <= aw_front.tgt_bytes_log),
     .state        (init_state)
   );
 
