@@ -89,6 +89,7 @@ module gx_rob_rchan
   logic       [   NumTags-1:0] tag_ready;
   logic       [   NumTags-1:0] cur_onehot;
   logic       [   NumTags-1:0] next_onehot;
+  logic                        next_offer;
   logic       [   NumTags-1:0] pick_req;
   logic                        pick_valid;
   tag_t                        pick_tag;
@@ -121,11 +122,15 @@ module gx_rob_rchan
   assign follow_alloc = alloc_valid && alloc_id == id_q &&
       ((finish_valid && !tag_last[tag_q] && !tag_has_next[tag_q]) || wait_q);
 
-  // Start of a new burst
+  // Start of a new burst. The next burst of the loaded ID is offered while the
+  // last tag of its burst is loaded, which keeps the beat checks out of the
+  // picker's request, and the picker moves only when a pick is needed.
+  assign next_offer = busy_q && tag_last[tag_q] && tag_has_next[tag_q];
+
   for (genvar tag = 0; tag < NumTags; tag++) begin : g_tag
     assign tag_ready[tag]   = tag_decerr[tag] || tag_has_beat[tag];
     assign cur_onehot[tag]  = busy_q && tag_q == tag_t'(tag);
-    assign next_onehot[tag] = burst_end && tag_has_next[tag_q] && tag_next[tag_q] == tag_t'(tag);
+    assign next_onehot[tag] = next_offer && tag_next[tag_q] == tag_t'(tag);
   end
 
   assign pick_needed = (!busy_q && !wait_q) || burst_end;
