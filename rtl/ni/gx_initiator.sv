@@ -348,23 +348,23 @@ module gx_initiator
 
   // QoS regulator
   gx_init_qos u_qos (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .qos_thresh    (qos_thresh),
-    .qos_rate      (qos_rate),
-    .qos_depth     (qos_depth),
-    .ar_qos        (ar_src.qos),
-    .aw_qos        (axi_req.aw.qos),
-    .ar_crit       (ar_crit),
-    .aw_crit       (aw_crit),
-    .read_valid    (held_valid),
-    .read_beats_m1 (held_beats_m1),
-    .read_paid     (held_paid),
-    .read_pop      (held_taken),
-    .write_valid   (staged_valid[0]),
-    .write_head    (staged_head[0]),
-    .write_paid    (write_paid),
-    .write_pop     (staged_pop[0])
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .qos_thresh   (qos_thresh),
+    .qos_rate     (qos_rate),
+    .qos_depth    (qos_depth),
+    .ar_qos       (ar_src.qos),
+    .aw_qos       (axi_req.aw.qos),
+    .ar_crit      (ar_crit),
+    .aw_crit      (aw_crit),
+    .read_valid   (held_valid),
+    .read_beats_m1(held_beats_m1),
+    .read_paid    (held_paid),
+    .read_pop     (held_taken),
+    .write_valid  (staged_valid[0]),
+    .write_head   (staged_head[0]),
+    .write_paid   (write_paid),
+    .write_pop    (staged_pop[0])
   );
 
   assign staged_paid = {1'b1, write_paid};
