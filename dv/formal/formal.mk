@@ -20,6 +20,7 @@ FORMAL_PROOFS := \
   anchor_wait_2x1
 
 FORMAL_DIR := build/formal
+FORMAL_SBY ?= sby
 
 # Wall-clock limit of one proof in seconds. A proof stopped at the limit fails.
 FORMAL_LIMIT ?= 900
