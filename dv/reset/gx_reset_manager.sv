@@ -38,7 +38,9 @@ module gx_reset_manager
     ax.len = 8'(len);
     ax.size = 3'(Size);
     ax.burst = 2'b01;
-    ax.cache = 4'h3;
+    // Not modifiable, so that a narrow port's bursts are not packed and the target port shows
+    // one beat per manager beat, which the held W beats of the test rely on
+    ax.cache = 4'h1;
     return ax;
   endfunction
 
