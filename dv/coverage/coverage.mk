@@ -1,5 +1,8 @@
 # Verilator runs of the simulator's tests, and line and branch coverage from them
 
+# Each build compiles with GX_VL_JOBS (default 2) jobs, so make -j2 verilate
+# keeps to four compile jobs.
+
 # $(call gx_verilate,NAME,FILELIST,TOP,SEED,EXTRA)
 gx_verilate = dv/coverage/verilate.sh $(strip $(1)) $(strip $(2)) $(strip $(3)) $(strip $(4)) $(5)
 
@@ -44,6 +47,15 @@ VL_TESTS := \
   anchor_toggle \
   anchor_reset \
   anchor_random \
+  anchor_random_bulk \
+  anchor_target_off \
+  anchor_anc1 \
+  anchor_anc2 \
+  anchor_anc3 \
+  anchor_anc4 \
+  anchor_anc5 \
+  anchor_anc6 \
+  anchor_anc7 \
   top_small_random \
   top_split_writes_small \
   top_same_id_small \

@@ -63,12 +63,13 @@ ln -sfn "$PWD/dv" "$build/dv"
     compile+=("$PWD/$object")
   done
 
+  before=$(stat -c %Y "$build/V$top" 2>/dev/null)
   /usr/bin/time -f '%e %U %S' -o "$build/time" "$verilator" --binary -j "$jobs" \
     --build-jobs "$jobs" -Mdir "$build" -f dv/coverage/verilator.f -f "$filelist" \
     "${compile[@]}" --top-module "$top" >"$build/build.log" 2>&1
   result=$?
   cp "$build/build.log" "$log"
-  if ! grep -q 'sources in 0 modules' "$build/build.log"; then
+  if [ "$(stat -c %Y "$build/V$top" 2>/dev/null)" != "$before" ]; then
     tail -n 1 "$build/time" >"$build/time.built"
   fi
   exit "$result"
