@@ -6,8 +6,12 @@
 # $(call gx_verilate,NAME,FILELIST,TOP,SEED,EXTRA)
 gx_verilate = dv/coverage/verilate.sh $(strip $(1)) $(strip $(2)) $(strip $(3)) $(strip $(4)) $(5)
 
+# Small builds, except the anchor testbench, which has the large mesh only.
+# Tests that fail in the simulator too are left out. The lists of the
+# testbenches included after this file are spelled out.
 VL_TESTS := \
   $(ALLOC_TESTS) \
+  $(filter-out anchor_target_on,$(ANCHOR_TESTS)) \
   common_ram_s1 \
   common_ram_s2 \
   common_sync_s1 \
@@ -40,22 +44,6 @@ VL_TESTS := \
   target_staging_full \
   target_reset \
   target_errors \
-  anchor_chain \
-  anchor_tail_race \
-  anchor_opposite \
-  anchor_eject_stall \
-  anchor_toggle \
-  anchor_reset \
-  anchor_random \
-  anchor_random_bulk \
-  anchor_target_off \
-  anchor_anc1 \
-  anchor_anc2 \
-  anchor_anc3 \
-  anchor_anc4 \
-  anchor_anc5 \
-  anchor_anc6 \
-  anchor_anc7 \
   top_small_random \
   top_split_writes_small \
   top_same_id_small \
