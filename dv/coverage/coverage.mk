@@ -1,10 +1,17 @@
 # Verilator runs of the simulator's tests, and line and branch coverage from them
 
+# Each build compiles with GX_VL_JOBS (default 2) jobs, so make -j2 verilate
+# keeps to four compile jobs.
+
 # $(call gx_verilate,NAME,FILELIST,TOP,SEED,EXTRA)
 gx_verilate = dv/coverage/verilate.sh $(strip $(1)) $(strip $(2)) $(strip $(3)) $(strip $(4)) $(5)
 
+# Small builds, except the anchor testbench, which has the large mesh only.
+# Tests that fail in the simulator too are left out. The lists of the
+# testbenches included after this file are spelled out.
 VL_TESTS := \
   $(ALLOC_TESTS) \
+  $(filter-out anchor_target_on,$(ANCHOR_TESTS)) \
   common_ram_s1 \
   common_ram_s2 \
   common_sync_s1 \
@@ -37,13 +44,6 @@ VL_TESTS := \
   target_staging_full \
   target_reset \
   target_errors \
-  anchor_chain \
-  anchor_tail_race \
-  anchor_opposite \
-  anchor_eject_stall \
-  anchor_toggle \
-  anchor_reset \
-  anchor_random \
   top_small_random \
   top_split_writes_small \
   top_same_id_small \
