@@ -315,14 +315,18 @@ works on the mesh side and is left out for a port at the flit width. The
 converter adds no register on AR or AW for a same-clock port of any width,
 which the zero-load latency figure relies on.
 
-A beat wider than the path it enters is split into beats of that path's
-width, and narrower beats pass as narrow transfers on the wider bus with
-their data on the lanes of their address. Beats are never merged. A read
-beat rebuilt from several narrower ones takes the most severe of their
-RRESPs. This keeps each beat's address, strobes and response intact through
-both converters, for INCR, WRAP and FIXED bursts and for narrow bursts
-alike. The price is that a narrow port uses one flit per beat, and that a
-512-bit subordinate sees beats of at most the flit width.
+A modifiable burst (AxCACHE[1] set) from a manager narrower than the flit
+is packed into flit-width beats, and its read data is unpacked back to the
+manager's beat size and lanes, in wrap order for WRAP. A non-modifiable
+burst keeps its size, as AXI requires, and travels as narrow transfers on
+the wider bus with its data on the lanes of its address. At an
+asynchronous target port wider than the flit, packed write pieces are sent
+as full port beats. Reads at wide target ports and writes at a same-clock
+wide port stay at the flit width, because the target takes one flit a
+cycle and a same-clock port would otherwise drop WVALID inside a burst.
+The interface specification, section "Packing", gives the exact burst
+shapes. A read beat rebuilt from several narrower ones takes the most
+severe of their RRESPs.
 
 QoS regulator
 -------------
