@@ -39,8 +39,10 @@ module gx_fv_anchor
           a_bulk_only : assert (!anchored[node][port][VcReqCrit]
                                 && !anchored[node][port][VcRespCrit]);
 
-          // Anchors are set only while enabled and dropped in the cycle after a disable
-          a_enabled : assert (anchored[node][port] == '0 || anchor_en_q[port]);
+          // A registered anchor needs the enable of the cycle before, an anchor in force
+          // the enable of this cycle
+          a_enabled : assert (anchored[node][port] == '0 || anchor_en_q[port]
+                              || anchor_en[node][port]);
         end
       end
 

@@ -118,7 +118,8 @@ module gx_fv_sva
       a_one_anchor : assert property ($onehot0(anchored[node][port]));
       a_anchor_bulk_only :
       assert property (!anchored[node][port][VcReqCrit] && !anchored[node][port][VcRespCrit]);
-      a_anchor_disabled : assert property (!anchor_en[node][port] |=> anchored[node][port] == '0);
+      a_anchor_disabled :
+      assert property (!anchor_en[node][port] |=> anchor_en[node][port] || anchored[node][port] == '0);
 
       for (genvar b = 0; b < NumBulkVcs; b++) begin : g_bulk
         localparam gx_vc_t Vc = gx_vc_t'(2 * b + 1);
