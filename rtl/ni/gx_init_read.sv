@@ -260,51 +260,34 @@ module gx_init_read
   assign issue_crit = held_grant;
   assign issue_head = held_grant ? held_head : bulk_head;
 
-  always_comb begin
-    bulk_head             = '0;
-    bulk_head.addr        = piece_addr;
-    bulk_head.size        = piece_size;
-    bulk_head.burst       = piece_burst;
-    bulk_head.cache       = burst.cache;
-    bulk_head.prot        = burst.prot;
-    bulk_head.qos         = burst.qos;
-    bulk_head.split_first = piece_first;
-    bulk_head.split_last  = piece_last;
-    bulk_head.timestamp   = timestamp + 1'b1;
-    bulk_head.beats_m1    = piece_beats_m1;
-    bulk_head.tag         = rd_req_tag;
-    bulk_head.local_id    = burst.local_id;
-    bulk_head.crit        = burst.crit;
-    bulk_head.msg         = MsgReadReq;
-    bulk_head.src_x       = gx_coord_t'(MyX);
-    bulk_head.src_y       = gx_coord_t'(MyY);
-    bulk_head.dst_x       = burst.dst_x;
-    bulk_head.dst_y       = burst.dst_y;
-    bulk_head.port        = burst.port;
-  end
+  function automatic gx_head_t head_of(piece_t piece, burst_t owner, logic [TagWidth-1:0] tag,
+                                       logic [TimestampWidth-1:0] stamp);
+    gx_head_t head;
+    head             = '0;
+    head.addr        = piece.addr;
+    head.size        = piece.size;
+    head.burst       = piece.burst;
+    head.cache       = owner.cache;
+    head.prot        = owner.prot;
+    head.qos         = owner.qos;
+    head.split_first = piece.first;
+    head.split_last  = piece.last;
+    head.timestamp   = stamp + 1'b1;
+    head.beats_m1    = piece.beats_m1;
+    head.tag         = tag;
+    head.local_id    = owner.local_id;
+    head.crit        = owner.crit;
+    head.msg         = MsgReadReq;
+    head.src_x       = gx_coord_t'(MyX);
+    head.src_y       = gx_coord_t'(MyY);
+    head.dst_x       = owner.dst_x;
+    head.dst_y       = owner.dst_y;
+    head.port        = owner.port;
+    return head;
+  endfunction
 
-  always_comb begin
-    held_head             = '0;
-    held_head.addr        = held_piece_q.addr;
-    held_head.size        = held_piece_q.size;
-    held_head.burst       = held_piece_q.burst;
-    held_head.cache       = held_burst_q.cache;
-    held_head.prot        = held_burst_q.prot;
-    held_head.qos         = held_burst_q.qos;
-    held_head.split_first = held_piece_q.first;
-    held_head.split_last  = held_piece_q.last;
-    held_head.timestamp   = timestamp + 1'b1;
-    held_head.beats_m1    = held_piece_q.beats_m1;
-    held_head.tag         = rd_req_tag;
-    held_head.local_id    = held_burst_q.local_id;
-    held_head.crit        = held_burst_q.crit;
-    held_head.msg         = MsgReadReq;
-    held_head.src_x       = gx_coord_t'(MyX);
-    held_head.src_y       = gx_coord_t'(MyY);
-    held_head.dst_x       = held_burst_q.dst_x;
-    held_head.dst_y       = held_burst_q.dst_y;
-    held_head.port        = held_burst_q.port;
-  end
+  assign bulk_head = head_of(new_piece, burst, rd_req_tag, timestamp);
+  assign held_head = head_of(held_piece_q, held_burst_q, rd_req_tag, timestamp);
 
   // Held critical burst
   always_ff @(posedge clk or negedge rst_n) begin
