@@ -113,7 +113,6 @@ module gx_allocator
   logic     [NumPorts-1:0] bulk_last_q;
   vc_mask_t [NumPorts-1:0] pick_hot;
   gx_vc_t   [NumPorts-1:0] pick_vc;
-  logic     [NumPorts-1:0] pick_spec;
 
   // Each key's pick is formed beside the others and the highest non-empty key selects one,
   // to keep the key decode out of series with the round robin.
@@ -155,7 +154,6 @@ module gx_allocator
       else upper = spec_upper;
       pick_vc[i]   = {upper, !class_crit};
       pick_hot[i]  = (|request) ? vc_mask_t'(1) << pick_vc[i] : '0;
-      pick_spec[i] = |(pick_hot[i] & req_spec[i]);
     end
   end
 
@@ -187,12 +185,14 @@ module gx_allocator
   vc_mask_t   [NumPorts-1:0]             ready_head;
   vc_mask_t   [NumPorts-1:0]             ready_tail;
 
+  // A request is either speculative or not, so the pick's kind is that of its own VC. The
+  // VC allocation term is then formed beside the input stage instead of after it.
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
         for (int i = 0; i < NumPorts; i++) begin
           cand_hot[p][v][i] = pick_hot[i][v] && route_hot[i][v][p] &&
-              (!pick_spec[i] || vc_alloc_grant[i][v]);
+              (!req_spec[i][v] || va_grant_hot[p][v][i]);
         end
         ready[p][v]      = |cand_hot[p][v];
         ready_head[p][v] = 1'b0;
