@@ -152,8 +152,8 @@ module gx_allocator
       else if (|key_anchored[i]) upper = anchored_upper;
       else if (|req_nonspec[i]) upper = nonspec_upper;
       else upper = spec_upper;
-      pick_vc[i]   = {upper, !class_crit};
-      pick_hot[i]  = (|request) ? vc_mask_t'(1) << pick_vc[i] : '0;
+      pick_vc[i]  = {upper, !class_crit};
+      pick_hot[i] = (|request) ? vc_mask_t'(1) << pick_vc[i] : '0;
     end
   end
 

@@ -55,22 +55,20 @@ module gx_input_unit
 
   // Per-VC FIFO and state
   for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
-    logic     [    Depth-1:0][PayloadWidth-1:0] data_q;
-    logic     [    Depth-1:0]                   head_q;
-    logic     [    Depth-1:0]                   tail_q;
-    ptr_t                                       wr_ptr_q;
-    ptr_t                                       rd_ptr_q;
-    logic     [    Depth-1:0]                   rd_hot_q;
-    count_t                                     count_q;
-    count_t                                     tails_q;
-    logic                                       active_q;
-    logic                                       front_head;
-    logic                                       tail_in;
-    logic                                       tail_out;
-    logic                                       front_tail;
-    logic     [PortWidth-1:0]                   front_port;
-    gx_head_t                                   front_fields;
-    gx_head_t                                   next_fields;
+    logic     [Depth-1:0][PayloadWidth-1:0] data_q;
+    logic     [Depth-1:0]                   head_q;
+    logic     [Depth-1:0]                   tail_q;
+    ptr_t                                   wr_ptr_q;
+    ptr_t                                   rd_ptr_q;
+    logic     [Depth-1:0]                   rd_hot_q;
+    count_t                                 count_q;
+    count_t                                 tails_q;
+    logic                                   active_q;
+    logic                                   front_head;
+    logic                                   tail_in;
+    logic                                   tail_out;
+    gx_head_t                               front_fields;
+    gx_head_t                               next_fields;
 
     assign push[vc] = in_ctl.valid && (in_ctl.vc == gx_vc_t'(vc));
     assign pop[vc]  = sw_grant_valid && (sw_grant_vc == gx_vc_t'(vc));
@@ -102,27 +100,91 @@ module gx_input_unit
       end
     end
 
-    // Front flit. The flags and the route field that the allocator reads are
-    // selected by a one-hot copy of the read pointer, which keeps them off the
-    // heavily loaded select of the payload mux.
+    // Front flit
     assign front_payload[vc] = data_q[rd_ptr_q];
     assign front_fields = front_payload[vc][HeadWidth-1:0];
 
     always_comb begin
       front_head = 1'b0;
-      front_tail = 1'b0;
-      front_port = '0;
       for (int slot = 0; slot < Depth; slot++) begin
         front_head |= rd_hot_q[slot] && head_q[slot];
-        front_tail |= rd_hot_q[slot] && tail_q[slot];
-        front_port |= data_q[slot][PortWidth-1:0] & {PortWidth{rd_hot_q[slot]}};
       end
     end
 
-    assign vc_valid[vc] = (count_q != '0);
-    assign vc_head[vc]  = vc_valid[vc] && front_head;
-    assign vc_tail[vc]  = vc_valid[vc] && front_tail;
-    assign vc_route[vc] = vc_head[vc] ? gx_port_e'(front_port) : route_q[vc];
+    // Registered front state for the allocator
+    // The flags and route of the next cycle's front are formed for both outcomes of the
+    // grant, from the slot contents after this cycle's write, and the pop only picks one
+    // at the end. The allocator then starts from flops instead of a read of the buffer.
+    logic     [    Depth-1:0]                next_head;
+    logic     [    Depth-1:0]                next_tail;
+    logic     [    Depth-1:0][PortWidth-1:0] next_port;
+    logic     [    Depth-1:0]                adv_hot;
+    logic                                    stay_valid;
+    logic                                    stay_head;
+    logic                                    stay_tail;
+    logic     [PortWidth-1:0]                stay_port;
+    logic                                    adv_valid;
+    logic                                    adv_head;
+    logic                                    adv_tail;
+    logic     [PortWidth-1:0]                adv_port;
+    gx_port_e                                stay_route;
+    gx_port_e                                adv_route;
+    logic                                    valid_q;
+    logic                                    vc_head_q;
+    logic                                    vc_tail_q;
+    gx_port_e                                vc_route_q;
+
+    assign adv_hot = {rd_hot_q[Depth-2:0], rd_hot_q[Depth-1]};
+
+    always_comb begin
+      stay_head = 1'b0;
+      stay_tail = 1'b0;
+      stay_port = '0;
+      adv_head  = 1'b0;
+      adv_tail  = 1'b0;
+      adv_port  = '0;
+      for (int slot = 0; slot < Depth; slot++) begin
+        logic written;
+        written = push[vc] && wr_ptr_q == ptr_t'(slot);
+        next_head[slot] = written ? in_ctl.head : head_q[slot];
+        next_tail[slot] = written ? in_ctl.tail : tail_q[slot];
+        next_port[slot] = written ? in_payload[PortWidth-1:0] : data_q[slot][PortWidth-1:0];
+        stay_head |= rd_hot_q[slot] && next_head[slot];
+        stay_tail |= rd_hot_q[slot] && next_tail[slot];
+        stay_port |= next_port[slot] & {PortWidth{rd_hot_q[slot]}};
+        adv_head |= adv_hot[slot] && next_head[slot];
+        adv_tail |= adv_hot[slot] && next_tail[slot];
+        adv_port |= next_port[slot] & {PortWidth{adv_hot[slot]}};
+      end
+      stay_valid = (count_q != '0) || push[vc];
+      adv_valid  = (count_q > count_t'(1)) || push[vc];
+      stay_route = (stay_valid && stay_head) ? gx_port_e'(stay_port) : route_q[vc];
+      adv_route  = (adv_valid && adv_head) ? gx_port_e'(adv_port) : vc_route_q;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q    <= 1'b0;
+        vc_head_q  <= 1'b0;
+        vc_tail_q  <= 1'b0;
+        vc_route_q <= PortLocal;
+      end else if (pop[vc]) begin
+        valid_q    <= adv_valid;
+        vc_head_q  <= adv_valid && adv_head;
+        vc_tail_q  <= adv_valid && adv_tail;
+        vc_route_q <= adv_route;
+      end else begin
+        valid_q    <= stay_valid;
+        vc_head_q  <= stay_valid && stay_head;
+        vc_tail_q  <= stay_valid && stay_tail;
+        vc_route_q <= stay_route;
+      end
+    end
+
+    assign vc_valid[vc] = valid_q;
+    assign vc_head[vc]  = vc_head_q;
+    assign vc_tail[vc]  = vc_tail_q;
+    assign vc_route[vc] = vc_route_q;
 
     // Lookahead rewrite of the head
     always_comb begin
@@ -143,7 +205,7 @@ module gx_input_unit
         active_q    <= 1'b0;
         tails_q     <= '0;
       end else begin
-        if (pop[vc] && vc_head[vc]) route_q[vc] <= gx_port_e'(front_port);
+        if (pop[vc]) route_q[vc] <= vc_route_q;
 
         if (tail_out) active_q <= 1'b0;
         else if (vc_alloc_grant[vc]) active_q <= 1'b1;
@@ -183,6 +245,13 @@ module gx_input_unit
         vc_alloc_grant[vc] |-> vc_head[vc] && !active_q);
     a_one_tail :
     assert property (@(posedge clk) disable iff (!rst_n) tail_in |-> tails_q == '0 || tail_out);
+    a_front_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) valid_q == (count_q != '0));
+    a_front_head :
+    assert property (@(posedge clk) disable iff (!rst_n) vc_head_q == (valid_q && front_head));
+    a_front_route :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        vc_route_q == (vc_head_q ? front_fields.port : route_q[vc]));
     a_hot_pointer :
     assert property (@(posedge clk) disable iff (!rst_n) rd_hot_q == Depth'(1) << rd_ptr_q);
 `endif
