@@ -228,6 +228,7 @@ module gx_allocator
 
   // Output stage, one link scheduler per output port
   logic [NumPorts-1:0][NumBulkVcs-1:0] sched_up_anchor;
+  vc_mask_t [NumPorts-1:0] out_grant_hot;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_sched
     gx_link_sched #(
@@ -245,6 +246,7 @@ module gx_allocator
       .owner_tail_held(owner_tail_held[p]),
       .grant_valid    (out_grant_valid[p]),
       .grant_vc       (out_grant_vc[p]),
+      .grant_hot      (out_grant_hot[p]),
       .anchored       (anchored[p]),
       .down_anchor_req(down_anchor_req[p]),
       .up_anchor_req  (sched_up_anchor[p]),
@@ -259,7 +261,10 @@ module gx_allocator
   always_comb begin
     sw_grant_valid = '0;
     for (int p = 0; p < NumPorts; p++) begin
-      grant_hot[p]      = out_grant_valid[p] ? cand_hot[p][out_grant_vc[p]] : '0;
+      grant_hot[p] = '0;
+      for (int v = 0; v < NumVcs; v++) begin
+        grant_hot[p] |= cand_hot[p][v] & {NumPorts{out_grant_hot[p][v]}};
+      end
       out_grant_in[p]   = port_index(grant_hot[p]);
       out_grant_head[p] = out_grant_valid[p] && ready_head[p][out_grant_vc[p]];
       out_grant_tail[p] = out_grant_valid[p] && ready_tail[p][out_grant_vc[p]];

@@ -30,6 +30,7 @@ module gx_link_sched
   // grant
   output logic                            grant_valid,
   output gx_vc_t                          grant_vc,
+  output logic   [            NumVcs-1:0] grant_hot,
   // anchor state
   output logic   [            NumVcs-1:0] anchored,
   input  logic   [        NumBulkVcs-1:0] down_anchor_req,
@@ -38,16 +39,18 @@ module gx_link_sched
   input  logic   [AnchorTimeoutWidth-1:0] anchor_timeout
 );
 
-  // First requester above the last granted index, wrapping around
-  function automatic gx_vc_t vc_rr_pick(logic [NumVcs-1:0] request, gx_vc_t last);
-    logic   [NumVcs-1:0] upper;
-    logic   [NumVcs-1:0] onehot;
-    gx_vc_t              index;
+  // First requester above the last granted index, wrapping around, as a one-hot mask
+  function automatic logic [NumVcs-1:0] vc_rr_pick(logic [NumVcs-1:0] request, gx_vc_t last);
+    logic [NumVcs-1:0] upper;
     for (int k = 0; k < NumVcs; k++) begin
       upper[k] = request[k] && (gx_vc_t'(k) > last);
     end
-    if (|upper) onehot = upper & (~upper + 1'b1);
-    else onehot = request & (~request + 1'b1);
+    if (|upper) return upper & (~upper + 1'b1);
+    return request & (~request + 1'b1);
+  endfunction
+
+  function automatic gx_vc_t vc_index(logic [NumVcs-1:0] onehot);
+    gx_vc_t index;
     index = '0;
     for (int k = 0; k < NumVcs; k++) begin
       if (onehot[k]) index |= gx_vc_t'(k);
@@ -66,14 +69,18 @@ module gx_link_sched
   assign crit_vc    = crit_pick ? VcRespCrit : VcReqCrit;
 
   // Round robin from LastVC
-  gx_vc_t last_vc_q;
-  gx_vc_t rr_vc;
+  gx_vc_t              last_vc_q;
+  logic   [NumVcs-1:0] rr_hot;
+  gx_vc_t              rr_vc;
 
   // Body flits of packets in progress go before new heads
-  logic [NumVcs-1:0] body_ready;
+  // Both searches run side by side and the body check only selects, to keep it out of
+  // series with the round robin.
+  logic   [NumVcs-1:0] body_ready;
 
   assign body_ready = ready & ~ready_head;
-  assign rr_vc = vc_rr_pick((|body_ready) ? body_ready : ready, last_vc_q);
+  assign rr_hot = (|body_ready) ? vc_rr_pick(body_ready, last_vc_q) : vc_rr_pick(ready, last_vc_q);
+  assign rr_vc = vc_index(rr_hot);
 
   // Bulk VC views, index b is VC 2b+1
   logic [NumBulkVcs-1:0] bulk_ready;
@@ -140,6 +147,14 @@ module gx_link_sched
     if (by_crit) grant_vc = crit_vc;
     else if (by_anchor) grant_vc = anchor_vc;
     else grant_vc = rr_vc;
+  end
+
+  // The same grant as a one-hot mask, formed without the index
+  always_comb begin
+    grant_hot = '0;
+    if (by_crit) grant_hot[crit_vc] = 1'b1;
+    else if (by_anchor) grant_hot = anchored;
+    else if (by_rr) grant_hot = rr_hot;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -232,6 +247,10 @@ module gx_link_sched
 `ifndef SYNTHESIS
   a_work_conserving :
   assert property (@(posedge clk) disable iff (!rst_n) (|ready) |-> grant_valid);
+
+  a_grant_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_hot == (grant_valid ?
+      NumVcs'(1) << grant_vc : '0));
 
   a_grant_is_candidate :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> ready[grant_vc]);
