@@ -208,19 +208,19 @@ module gx_allocator
   // Owning input VC of each output VC
   // The tail check of the upstream request looks at the input VC that takes the output VC in
   // this cycle, because the last hop can anchor a packet in the cycle its VC is allocated.
-  vc_mask_t [NumPorts-1:0] owner_valid;
-  vc_mask_t [NumPorts-1:0] owner_tail_held;
+  vc_mask_t [NumPorts-1:0]             owner_valid;
+  vc_mask_t [NumPorts-1:0]             owner_tail_held;
+  gx_port_e [NumPorts-1:0][NumVcs-1:0] next_owner;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        gx_port_e next_owner;
-        next_owner            = out_vc_alloc[p][v] ? out_vc_alloc_in[p][v] : out_vc_owner[p][v];
-        owner_valid[p][v]     = 1'b0;
+        next_owner[p][v] = out_vc_alloc[p][v] ? out_vc_alloc_in[p][v] : out_vc_owner[p][v];
+        owner_valid[p][v] = 1'b0;
         owner_tail_held[p][v] = 1'b0;
         for (int i = 0; i < NumPorts; i++) begin
           if (out_vc_owner[p][v] == gx_port_e'(i)) owner_valid[p][v] = in_valid[i][v];
-          if (next_owner == gx_port_e'(i)) owner_tail_held[p][v] = in_tail_held[i][v];
+          if (next_owner[p][v] == gx_port_e'(i)) owner_tail_held[p][v] = in_tail_held[i][v];
         end
       end
     end
@@ -228,6 +228,7 @@ module gx_allocator
 
   // Output stage, one link scheduler per output port
   logic [NumPorts-1:0][NumBulkVcs-1:0] sched_up_anchor;
+  logic [NumPorts-1:0][NumBulkVcs-1:0] sched_up_anchor_next;
   vc_mask_t [NumPorts-1:0] out_grant_hot;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_sched
@@ -250,6 +251,7 @@ module gx_allocator
       .anchored       (anchored[p]),
       .down_anchor_req(down_anchor_req[p]),
       .up_anchor_req  (sched_up_anchor[p]),
+      .up_anchor_next (sched_up_anchor_next[p]),
       .anchor_en      (anchor_en[p]),
       .anchor_timeout (anchor_timeout)
     );
@@ -276,17 +278,27 @@ module gx_allocator
   end
 
   // Anchor requests to the input ports that own the anchored VCs
+  // The schedulers' next requests are sent to the next owners and registered here, which
+  // gives the same request as sending the registered ones to the registered owners. The
+  // link then starts at a flop, because the upstream router reads it early in allocation.
+  logic [NumPorts-1:0][NumBulkVcs-1:0] up_anchor_d;
+
   always_comb begin
-    up_anchor_req = '0;
+    up_anchor_d = '0;
     for (int p = 0; p < NumPorts; p++) begin
       for (int b = 0; b < NumBulkVcs; b++) begin
         for (int i = 0; i < NumPorts; i++) begin
-          if (out_vc_owner[p][2*b+1] == gx_port_e'(i)) begin
-            up_anchor_req[i][b] |= sched_up_anchor[p][b];
+          if (next_owner[p][2*b+1] == gx_port_e'(i)) begin
+            up_anchor_d[i][b] |= sched_up_anchor_next[p][b];
           end
         end
       end
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) up_anchor_req <= '0;
+    else up_anchor_req <= up_anchor_d;
   end
 
   // Round-robin pointers
@@ -378,6 +390,22 @@ module gx_allocator
       a_up_anchor_anchored :
       assert property (@(posedge clk) disable iff (!rst_n) sched_up_anchor[p][b] |->
           anchored[p][2*b+1]);
+    end
+  end
+
+  // The registered routing matches the registered requests sent to the registered owners
+  for (genvar i = 0; i < NumPorts; i++) begin : g_assert_routed
+    for (genvar b = 0; b < NumBulkVcs; b++) begin : g_bulk
+      logic routed;
+      always_comb begin
+        routed = 1'b0;
+        for (int p = 0; p < NumPorts; p++) begin
+          routed |= sched_up_anchor[p][b] && out_vc_owner[p][2*b+1] == gx_port_e'(i);
+        end
+      end
+
+      a_up_anchor_routed :
+      assert property (@(posedge clk) disable iff (!rst_n) up_anchor_req[i][b] == routed);
     end
   end
 

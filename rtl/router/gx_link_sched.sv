@@ -35,6 +35,7 @@ module gx_link_sched
   output logic   [            NumVcs-1:0] anchored,
   input  logic   [        NumBulkVcs-1:0] down_anchor_req,
   output logic   [        NumBulkVcs-1:0] up_anchor_req,
+  output logic   [        NumBulkVcs-1:0] up_anchor_next,
   input  logic                            anchor_en,
   input  logic   [AnchorTimeoutWidth-1:0] anchor_timeout
 );
@@ -242,7 +243,8 @@ module gx_link_sched
     anchored[anchor_vc] = anchor_now;
   end
 
-  assign up_anchor_req = up_anchor_q;
+  assign up_anchor_req  = up_anchor_q;
+  assign up_anchor_next = up_anchor_d;
 
 `ifndef SYNTHESIS
   a_work_conserving :
