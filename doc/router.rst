@@ -150,6 +150,27 @@ only if it also won VC allocation of ``(p, v)`` in this cycle. The link
 scheduler of ``p`` grants one of them. The winner's input port receives its
 switch grant.
 
+Allocation takes one cycle at 384 MHz, so the path from the input VC state
+to the switch grant is kept short in these ways, none of which changes a
+grant:
+
+* The input unit registers the valid, head and tail flags and the route of
+  each VC's front flit. Their next values are formed for both outcomes of
+  the switch grant, and the pop only chooses between the two.
+* Each key's input-stage pick is formed beside the others, and the highest
+  non-empty key selects one.
+* VC allocation reads the speculative requests alone. A request is either
+  speculative or not, so the gate on a speculative candidate uses the kind
+  of its own VC and the VC arbiter's grant, and waits for neither the input
+  stage nor VC allocation in series.
+* The link scheduler searches the body flits and all candidates side by
+  side, and hands its grant to the allocator as a one-hot mask as well as an
+  index.
+* The anchor request for the upstream router is sent to the next owner of
+  the output VC before it is registered rather than after, so the link
+  starts at a flop. The upstream router reads it early in its own
+  allocation.
+
 Round robin
 ~~~~~~~~~~~
 
