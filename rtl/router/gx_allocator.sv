@@ -27,6 +27,7 @@ module gx_allocator
   output logic     [          NumPorts-1:0][    NumVcs-1:0] vc_alloc_grant,
   output logic     [          NumPorts-1:0]                 sw_grant_valid,
   output gx_vc_t   [          NumPorts-1:0]                 sw_grant_vc,
+  output logic     [          NumPorts-1:0][    NumVcs-1:0] sw_grant_hot,
   // grants to the output units, [output port]
   output logic     [          NumPorts-1:0][    NumVcs-1:0] out_vc_alloc,
   output gx_port_e [          NumPorts-1:0][    NumVcs-1:0] out_vc_alloc_in,
@@ -274,6 +275,18 @@ module gx_allocator
     end
     for (int i = 0; i < NumPorts; i++) begin
       sw_grant_vc[i] = pick_vc[i];
+    end
+  end
+
+  // The same grant per input VC, so that each VC's pop is one OR of the output grants
+  always_comb begin
+    sw_grant_hot = '0;
+    for (int i = 0; i < NumPorts; i++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          sw_grant_hot[i][v] |= cand_hot[p][v][i] && out_grant_hot[p][v];
+        end
+      end
     end
   end
 

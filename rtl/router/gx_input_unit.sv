@@ -31,6 +31,7 @@ module gx_input_unit
   input  logic         [      NumVcs-1:0] vc_alloc_grant,
   input  logic                            sw_grant_valid,
   input  gx_vc_t                          sw_grant_vc,
+  input  logic         [      NumVcs-1:0] sw_grant_hot,
   // switch traversal register, to the crossbar
   output gx_flit_ctl_t                    sw_ctl,
   output logic         [PayloadWidth-1:0] sw_payload,
@@ -71,7 +72,7 @@ module gx_input_unit
     gx_head_t                               next_fields;
 
     assign push[vc] = in_ctl.valid && (in_ctl.vc == gx_vc_t'(vc));
-    assign pop[vc]  = sw_grant_valid && (sw_grant_vc == gx_vc_t'(vc));
+    assign pop[vc]  = sw_grant_hot[vc];
 
     // Storage
     always_ff @(posedge clk) begin
@@ -245,6 +246,9 @@ module gx_input_unit
         vc_alloc_grant[vc] |-> vc_head[vc] && !active_q);
     a_one_tail :
     assert property (@(posedge clk) disable iff (!rst_n) tail_in |-> tails_q == '0 || tail_out);
+    a_pop_is_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop[vc] == (sw_grant_valid && sw_grant_vc == gx_vc_t'(vc)));
     a_front_valid :
     assert property (@(posedge clk) disable iff (!rst_n) valid_q == (count_q != '0));
     a_front_head :

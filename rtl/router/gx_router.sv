@@ -53,6 +53,7 @@ module gx_router
   logic         [NumPorts-1:0][      NumVcs-1:0] vc_alloc_grant;
   logic         [NumPorts-1:0]                   sw_grant_valid;
   gx_vc_t       [NumPorts-1:0]                   sw_grant_vc;
+  logic         [NumPorts-1:0][      NumVcs-1:0] sw_grant_hot;
   logic         [NumPorts-1:0][      NumVcs-1:0] out_vc_alloc;
   gx_port_e     [NumPorts-1:0][      NumVcs-1:0] out_vc_alloc_in;
   logic         [NumPorts-1:0]                   out_grant_valid;
@@ -83,6 +84,7 @@ module gx_router
       .vc_alloc_grant(vc_alloc_grant[in_port]),
       .sw_grant_valid(sw_grant_valid[in_port]),
       .sw_grant_vc   (sw_grant_vc[in_port]),
+      .sw_grant_hot  (sw_grant_hot[in_port]),
       .sw_ctl        (sw_ctl[in_port]),
       .sw_payload    (sw_payload[in_port]),
       .sw_port       (sw_port[in_port])
@@ -111,6 +113,7 @@ module gx_router
     .vc_alloc_grant  (vc_alloc_grant),
     .sw_grant_valid  (sw_grant_valid),
     .sw_grant_vc     (sw_grant_vc),
+    .sw_grant_hot    (sw_grant_hot),
     .out_vc_alloc    (out_vc_alloc),
     .out_vc_alloc_in (out_vc_alloc_in),
     .out_grant_valid (out_grant_valid),
