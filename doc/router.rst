@@ -166,6 +166,9 @@ grant:
 * The link scheduler searches the body flits and all candidates side by
   side, and hands its grant to the allocator as a one-hot mask as well as an
   index.
+* The allocator drives the switch grant per input VC as well as per input,
+  so each VC pops on its own OR of the output grants and its pointers and
+  counters do not wait for a compare with the granted index.
 * The anchor request for the upstream router is sent to the next owner of
   the output VC before it is registered rather than after, so the link
   starts at a flop. The upstream router reads it early in its own
