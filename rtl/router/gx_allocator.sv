@@ -322,8 +322,12 @@ module gx_allocator
       va_last_q   <= {(NumPorts * NumVcs) {PortLocal}};
     end else begin
       for (int i = 0; i < NumPorts; i++) begin
-        if (sw_grant_valid[i] && gx_vc_is_crit(pick_vc[i])) crit_last_q[i] <= pick_vc[i][1];
-        if (sw_grant_valid[i] && !gx_vc_is_crit(pick_vc[i])) bulk_last_q[i] <= pick_vc[i][1];
+        if (sw_grant_hot[i][VcReqCrit] || sw_grant_hot[i][VcRespCrit]) begin
+          crit_last_q[i] <= sw_grant_hot[i][VcRespCrit];
+        end
+        if (sw_grant_hot[i][VcReqBulk] || sw_grant_hot[i][VcRespBulk]) begin
+          bulk_last_q[i] <= sw_grant_hot[i][VcRespBulk];
+        end
       end
       for (int p = 0; p < NumPorts; p++) begin
         for (int v = 0; v < NumVcs; v++) begin

@@ -84,6 +84,13 @@ module gx_input_unit
     end
 
     // Pointers and occupancy
+    // Both next counts are formed before the grant, which then only selects.
+    count_t count_stay;
+    count_t count_pop;
+
+    assign count_stay = push[vc] ? count_q + 1'b1 : count_q;
+    assign count_pop  = push[vc] ? count_q : count_q - 1'b1;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         wr_ptr_q <= '0;
@@ -96,8 +103,8 @@ module gx_input_unit
           rd_ptr_q <= (rd_ptr_q == ptr_t'(Depth - 1)) ? '0 : rd_ptr_q + 1'b1;
           rd_hot_q <= {rd_hot_q[Depth-2:0], rd_hot_q[Depth-1]};
         end
-        if (push[vc] && !pop[vc]) count_q <= count_q + 1'b1;
-        else if (!push[vc] && pop[vc]) count_q <= count_q - 1'b1;
+        if (pop[vc]) count_q <= count_pop;
+        else count_q <= count_stay;
       end
     end
 
