@@ -27,6 +27,7 @@ module gx_allocator
   output logic     [          NumPorts-1:0][    NumVcs-1:0] vc_alloc_grant,
   output logic     [          NumPorts-1:0]                 sw_grant_valid,
   output gx_vc_t   [          NumPorts-1:0]                 sw_grant_vc,
+  output logic     [          NumPorts-1:0][    NumVcs-1:0] sw_grant_hot,
   // grants to the output units, [output port]
   output logic     [          NumPorts-1:0][    NumVcs-1:0] out_vc_alloc,
   output gx_port_e [          NumPorts-1:0][    NumVcs-1:0] out_vc_alloc_in,
@@ -113,7 +114,6 @@ module gx_allocator
   logic     [NumPorts-1:0] bulk_last_q;
   vc_mask_t [NumPorts-1:0] pick_hot;
   gx_vc_t   [NumPorts-1:0] pick_vc;
-  logic     [NumPorts-1:0] pick_spec;
 
   // Each key's pick is formed beside the others and the highest non-empty key selects one,
   // to keep the key decode out of series with the round robin.
@@ -153,9 +153,8 @@ module gx_allocator
       else if (|key_anchored[i]) upper = anchored_upper;
       else if (|req_nonspec[i]) upper = nonspec_upper;
       else upper = spec_upper;
-      pick_vc[i]   = {upper, !class_crit};
-      pick_hot[i]  = (|request) ? vc_mask_t'(1) << pick_vc[i] : '0;
-      pick_spec[i] = |(pick_hot[i] & req_spec[i]);
+      pick_vc[i]  = {upper, !class_crit};
+      pick_hot[i] = (|request) ? vc_mask_t'(1) << pick_vc[i] : '0;
     end
   end
 
@@ -187,12 +186,14 @@ module gx_allocator
   vc_mask_t   [NumPorts-1:0]             ready_head;
   vc_mask_t   [NumPorts-1:0]             ready_tail;
 
+  // A request is either speculative or not, so the pick's kind is that of its own VC. The
+  // VC allocation term is then formed beside the input stage instead of after it.
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
         for (int i = 0; i < NumPorts; i++) begin
           cand_hot[p][v][i] = pick_hot[i][v] && route_hot[i][v][p] &&
-              (!pick_spec[i] || vc_alloc_grant[i][v]);
+              (!req_spec[i][v] || va_grant_hot[p][v][i]);
         end
         ready[p][v]      = |cand_hot[p][v];
         ready_head[p][v] = 1'b0;
@@ -208,19 +209,19 @@ module gx_allocator
   // Owning input VC of each output VC
   // The tail check of the upstream request looks at the input VC that takes the output VC in
   // this cycle, because the last hop can anchor a packet in the cycle its VC is allocated.
-  vc_mask_t [NumPorts-1:0] owner_valid;
-  vc_mask_t [NumPorts-1:0] owner_tail_held;
+  vc_mask_t [NumPorts-1:0]             owner_valid;
+  vc_mask_t [NumPorts-1:0]             owner_tail_held;
+  gx_port_e [NumPorts-1:0][NumVcs-1:0] next_owner;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        gx_port_e next_owner;
-        next_owner            = out_vc_alloc[p][v] ? out_vc_alloc_in[p][v] : out_vc_owner[p][v];
-        owner_valid[p][v]     = 1'b0;
+        next_owner[p][v] = out_vc_alloc[p][v] ? out_vc_alloc_in[p][v] : out_vc_owner[p][v];
+        owner_valid[p][v] = 1'b0;
         owner_tail_held[p][v] = 1'b0;
         for (int i = 0; i < NumPorts; i++) begin
           if (out_vc_owner[p][v] == gx_port_e'(i)) owner_valid[p][v] = in_valid[i][v];
-          if (next_owner == gx_port_e'(i)) owner_tail_held[p][v] = in_tail_held[i][v];
+          if (next_owner[p][v] == gx_port_e'(i)) owner_tail_held[p][v] = in_tail_held[i][v];
         end
       end
     end
@@ -228,6 +229,8 @@ module gx_allocator
 
   // Output stage, one link scheduler per output port
   logic [NumPorts-1:0][NumBulkVcs-1:0] sched_up_anchor;
+  logic [NumPorts-1:0][NumBulkVcs-1:0] sched_up_anchor_next;
+  vc_mask_t [NumPorts-1:0] out_grant_hot;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_sched
     gx_link_sched #(
@@ -245,9 +248,11 @@ module gx_allocator
       .owner_tail_held(owner_tail_held[p]),
       .grant_valid    (out_grant_valid[p]),
       .grant_vc       (out_grant_vc[p]),
+      .grant_hot      (out_grant_hot[p]),
       .anchored       (anchored[p]),
       .down_anchor_req(down_anchor_req[p]),
       .up_anchor_req  (sched_up_anchor[p]),
+      .up_anchor_next (sched_up_anchor_next[p]),
       .anchor_en      (anchor_en[p]),
       .anchor_timeout (anchor_timeout)
     );
@@ -259,7 +264,10 @@ module gx_allocator
   always_comb begin
     sw_grant_valid = '0;
     for (int p = 0; p < NumPorts; p++) begin
-      grant_hot[p]      = out_grant_valid[p] ? cand_hot[p][out_grant_vc[p]] : '0;
+      grant_hot[p] = '0;
+      for (int v = 0; v < NumVcs; v++) begin
+        grant_hot[p] |= cand_hot[p][v] & {NumPorts{out_grant_hot[p][v]}};
+      end
       out_grant_in[p]   = port_index(grant_hot[p]);
       out_grant_head[p] = out_grant_valid[p] && ready_head[p][out_grant_vc[p]];
       out_grant_tail[p] = out_grant_valid[p] && ready_tail[p][out_grant_vc[p]];
@@ -270,18 +278,40 @@ module gx_allocator
     end
   end
 
-  // Anchor requests to the input ports that own the anchored VCs
+  // The same grant per input VC, so that each VC's pop is one OR of the output grants
   always_comb begin
-    up_anchor_req = '0;
+    sw_grant_hot = '0;
+    for (int i = 0; i < NumPorts; i++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          sw_grant_hot[i][v] |= cand_hot[p][v][i] && out_grant_hot[p][v];
+        end
+      end
+    end
+  end
+
+  // Anchor requests to the input ports that own the anchored VCs
+  // The schedulers' next requests are sent to the next owners and registered here, which
+  // gives the same request as sending the registered ones to the registered owners. The
+  // link then starts at a flop, because the upstream router reads it early in allocation.
+  logic [NumPorts-1:0][NumBulkVcs-1:0] up_anchor_d;
+
+  always_comb begin
+    up_anchor_d = '0;
     for (int p = 0; p < NumPorts; p++) begin
       for (int b = 0; b < NumBulkVcs; b++) begin
         for (int i = 0; i < NumPorts; i++) begin
-          if (out_vc_owner[p][2*b+1] == gx_port_e'(i)) begin
-            up_anchor_req[i][b] |= sched_up_anchor[p][b];
+          if (next_owner[p][2*b+1] == gx_port_e'(i)) begin
+            up_anchor_d[i][b] |= sched_up_anchor_next[p][b];
           end
         end
       end
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) up_anchor_req <= '0;
+    else up_anchor_req <= up_anchor_d;
   end
 
   // Round-robin pointers
@@ -292,8 +322,12 @@ module gx_allocator
       va_last_q   <= {(NumPorts * NumVcs) {PortLocal}};
     end else begin
       for (int i = 0; i < NumPorts; i++) begin
-        if (sw_grant_valid[i] && gx_vc_is_crit(pick_vc[i])) crit_last_q[i] <= pick_vc[i][1];
-        if (sw_grant_valid[i] && !gx_vc_is_crit(pick_vc[i])) bulk_last_q[i] <= pick_vc[i][1];
+        if (sw_grant_hot[i][VcReqCrit] || sw_grant_hot[i][VcRespCrit]) begin
+          crit_last_q[i] <= sw_grant_hot[i][VcRespCrit];
+        end
+        if (sw_grant_hot[i][VcReqBulk] || sw_grant_hot[i][VcRespBulk]) begin
+          bulk_last_q[i] <= sw_grant_hot[i][VcRespBulk];
+        end
       end
       for (int p = 0; p < NumPorts; p++) begin
         for (int v = 0; v < NumVcs; v++) begin
@@ -373,6 +407,22 @@ module gx_allocator
       a_up_anchor_anchored :
       assert property (@(posedge clk) disable iff (!rst_n) sched_up_anchor[p][b] |->
           anchored[p][2*b+1]);
+    end
+  end
+
+  // The registered routing matches the registered requests sent to the registered owners
+  for (genvar i = 0; i < NumPorts; i++) begin : g_assert_routed
+    for (genvar b = 0; b < NumBulkVcs; b++) begin : g_bulk
+      logic routed;
+      always_comb begin
+        routed = 1'b0;
+        for (int p = 0; p < NumPorts; p++) begin
+          routed |= sched_up_anchor[p][b] && out_vc_owner[p][2*b+1] == gx_port_e'(i);
+        end
+      end
+
+      a_up_anchor_routed :
+      assert property (@(posedge clk) disable iff (!rst_n) up_anchor_req[i][b] == routed);
     end
   end
 
