@@ -6,7 +6,9 @@ it and saw only the requirements and the plan. They worked concrete cases
 through it, recomputed its budgets and reported only faults they could show
 with a failing case. Rows R1 to R11 are the result, and the architecture
 carries every fix. A second review of the network interface plan found S1 to
-S6, and the specification adopts the rule given in each row. The last column
+S6, and the specification adopts the rule given in each row. A third review
+of the change to the anchor protocol (anchor in force, body flits before
+heads, the kept input) found A1 and A2 before its RTL was written. The last column
 names the test or run that covers the row, and "not yet covered" where that
 test does not exist yet.
 
@@ -33,8 +35,7 @@ First review
        per class at a target.
      - ``top_split_writes_small`` and ``top_split_writes_large`` (bulk
        class), ``target_retid_full`` and ``target_retid_full_large``.
-       The critical class waits for the regulator
-       (``top_split_writes_crit_small`` fails, see the known issues).
+       ``top_split_writes_crit_small`` for the critical class.
    * - R2
      - critical
      - A target streaming W for a bulk write whose flits are still crawling
@@ -42,10 +43,12 @@ First review
        which no per-hop term of the bound accounts for.
      - Every write packet is staged whole at the target before its AW, in
        a write staging RAM with a critical share.
-     - Partly. The target unit tests (``target_small_random``,
-       ``target_large_random``) check that no AW is presented before
-       its piece is staged whole. The latency-bound run and the
-       directed critical-write case are not yet written.
+     - The target unit tests (``target_small_random``,
+       ``target_large_random``) check that no AW is presented before its
+       piece is staged whole. ``top_crit_behind_bulk_large`` sends critical
+       writes behind bulk W bursts to one target and checks each against
+       the bound's target term, and ``make bound`` runs the bound with bulk
+       writes saturating the DDR ports.
    * - R3
      - major
      - The request head had no local ID, so two writes of one manager ID
@@ -88,7 +91,8 @@ First review
        below one packet's charge did the same.
      - A zero rate releases the waiting packets without metering, and the
        depth acts as at least 18 flits.
-     - not yet covered (the regulator is not built)
+     - ``top_rate_zero_large`` writes a zero rate and then a depth of one
+       while critical writes wait, and checks that every one completes.
    * - R8
      - critical
      - Flushing a converter FIFO on the other side's reset withdrew an
@@ -122,9 +126,9 @@ First review
        than 19 cycles.
      - Two bulk packets do not share the injection link flit by flit (as
        amended by S1).
-     - ``anchor_target_on`` at mesh level, which misses the target (see the
-       known issues). The top-level run with AXI traffic is not yet
-       written.
+     - ``top_perf_large`` with AXI traffic through the network interfaces
+       and ``anchor_target_on`` at mesh level. Both still miss the target
+       (see the known issues).
    * - R11
      - major
      - With 64 response staging slots, bulk reads at one target were capped
@@ -133,8 +137,8 @@ First review
        rate.
      - 128 response staging slots in the large build, and the architecture
        states the subordinate latency this covers (about 100 cycles).
-     - not yet covered (the read-saturation run with 100 cycles of
-       subordinate latency is not written)
+     - ``make read_latency`` measures 0.794 R beats per port cycle at 100
+       cycles, so the budget does not hold (see the known issues).
 
 Second review
 -------------
@@ -174,9 +178,10 @@ Second review
        and pairs it with the next write.
      - The initiator accepts a W beat only after its AW, and the target
        presents a W beat only after presenting its AW.
-     - Partly. The target unit tests check that W follows its AW at the
-       target port. No directed test drives W ahead of AW at an
-       initiator port across a mesh reset.
+     - The target unit tests check that W follows its AW at the target
+       port. ``top_s3_mesh_reset`` drives W ahead of AW at the initiator
+       ports across mesh resets and fails on any W beat taken before its
+       AW.
    * - S4
      - major
      - The bound counted only flows that share a link with the packet
@@ -185,7 +190,9 @@ Second review
        reallocated was missing.
      - The bound takes the transitive set of flows that share links, and
        adds the credit loop for every VC reallocation.
-     - not yet covered (the bound is not yet in the reference model)
+     - ``make bound`` and ``top_bound_short``, whose per-flow bound
+       follows linked flows transitively and adds the credit loop for
+       every VC reallocation.
    * - S5
      - major
      - A critical write can wait behind any number of bulk W bursts at the
@@ -193,8 +200,9 @@ Second review
      - The target presents a bulk AW only when no earlier W burst is
        unfinished, and the bound adds one complete bulk W burst, with its
        WREADY stalls, to every critical write.
-     - Partly. The target unit tests check the bulk AW rule. The bound term
-       is not yet in the reference model.
+     - The target unit tests check the bulk AW rule, and
+       ``top_crit_behind_bulk_large`` and ``make bound`` check the bound's
+       term.
    * - S6
      - critical
      - During an asynchronous FIFO flush, a write pointer that jumps to
@@ -207,3 +215,45 @@ Second review
        flush the FIFOs of asynchronous ports. Simulation gives every
        synchronizer the same delay, so no test separates the pointer
        from the reset indication.
+
+Review of the anchor protocol change
+------------------------------------
+
+The proposal held a new bulk head back while the other bulk VC of its
+output was anchored or moving. The reviewer worked the cases of the
+requirements through it by hand on a 2 x 1 mesh (same-cycle tail and
+request, opposite orders, ejection stall, reset, enable toggles, critical
+flits) and found no fault in the anchor in force or the kept input.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 32 32 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - A1
+     - major
+     - Packet P on VC 3 is anchored at the east output of router 0 and
+       stalls because router 1's VC 3 buffer is full. A VC 1 head routed
+       east, with a free output VC and four credits, is held while P is
+       anchored, so the east link idles with a ready flit for up to
+       ``AnchorTimeout`` cycles. This breaks the requirement that other
+       packets are scheduled flit by flit while the anchored one stalls.
+     - Heads are never held. The output stage serves body flits of
+       packets in progress before new heads among the flits it can send,
+       which stays work conserving.
+     - ``a_work_conserving`` and ``a_body_before_head`` in every output
+       port, run by the anchor, mesh and ``sva_mesh_*`` tests.
+   * - A2
+     - minor
+     - The in-progress packet that holds the head loses its own input port
+       to another VC in that cycle, so the output idles for one cycle with
+       the held head ready. This repeats whenever that input serves
+       another VC.
+     - As for A1, the preference acts among the requests that reached the
+       output, not by masking requests.
+     - ``alloc_*`` tests against the allocator reference, and the anchor
+       tests against the cycle reference.

@@ -16,19 +16,47 @@ Features not built
 
    * - issue
      - reason
-   * - QoS regulator
-     - Not built. The tile ties the class inputs of the initiator low, so
-       every transaction is bulk. The QoS threshold, rate and depth
-       registers exist as storage only.
-   * - critical class at the top level
-     - Unusable until the regulator lands. The routers, the reorder
-       buffer, the target and the local link carry the critical VCs and
-       reserves and are tested with critical traffic in their own tests,
-       but no top-level transaction is critical.
-   * - latency bound in the reference model
-     - Not built. The derivation is in the architecture document, but the
-       C model does not compute it, and the 100,000-packet bound run has
-       not been written.
+   * - layout and equivalence
+     - ``make pnr`` and the equivalence check of the routed netlist do not
+       exist yet, and no gate-level simulation has been run.
+
+Missed targets
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - target
+     - best figure and reason
+   * - anchoring, 90% of 17-flit packets within 19 cycles at 0.40 load
+     - 88.8% at the top level through the network interfaces
+       (``test-top_perf_large``, 88.6% over 6,867 packets in
+       ``top_perf_large_long``) and 87.7% at mesh level
+       (``test-anchor_target_on``), after two redesign rounds of the link
+       scheduler and the allocator (65.1% before). The attribution table
+       in both logs shows that most of the remaining loss comes from new
+       packets that start in the gaps of an anchored packet. Holding such
+       heads back gave 92.0%, but it idles a link next to a ready flit,
+       which the requirements forbid ("others are scheduled flit by flit
+       whenever it stalls"), so it was not taken (design review, A1).
+   * - 384 MHz at the ASAP7 slow corner
+     - Not met. ``make synth`` (large) and ``make synth_small`` fail on
+       negative setup slack, see the figures in the README. The worst
+       paths are the initiator's AR decode, split and reservation chain,
+       the allocation path of the router and the converters. The AR
+       chain and the allocation path were restructured in the RTL (ARREADY
+       from a one-entry slot, reorder-buffer counters a cycle late, the
+       allocator's picks formed side by side, registered front state in
+       the input unit), with the allocator kept to one cycle, but two
+       rounds did not close the clock.
+   * - target response staging keeps a port at full read rate up to about
+       100 cycles of subordinate latency
+     - ``make read_latency`` measures 0.794 R beats per port cycle at 100
+       cycles and 0.832 at 25 to 75 cycles, so the port is below full rate
+       at every latency. At 100 cycles RREADY was never low and only 6.4
+       reads were between AR and RLAST on average, so the limit sits in
+       front of the staging, not in it. The cause has not been found.
 
 Tests that fail
 ---------------
@@ -39,25 +67,8 @@ Tests that fail
 
    * - test
      - reason
-   * - ``anchor_target_on``
-     - Missed target. With anchoring on, 65.1% of 17-flit bulk packets at
-       0.40 flits per node per cycle of uniform random load take at most 19
-       cycles from head arrival to tail arrival at mesh level, against the
-       required 90%. With anchoring off the same run gives 32.2%
-       (``anchor_target_off``). The cycle reference of the router agreed
-       with the design on every link of the run, so the miss comes from
-       the scheme as specified: most late packets had already spread on
-       their injection link before their anchors formed. A scratch run
-       whose injectors never let two bulk packets share the injection link
-       gave 75%.
-   * - ``top_split_writes_crit_small``
-     - The regulator is not built, so no write is critical and the test
-       sees critical writes under bulk IDs at the target.
-   * - ``top_reset_tgt_s301``, ``top_reset_tgt_s304``, ``reset_r8_tgt``
-     - After a target port reset every transaction completes with the
-       SLVERR answers that ``gx_conv_tgt`` makes up, but ``gx_target``
-       cannot tell them from responses of the subordinate, so it logs and
-       counts them (kind 2), which the interface specification forbids.
+   * - ``anchor_target_on``, ``top_perf_large``
+     - The missed anchoring target above.
 
 Checks not run
 --------------
@@ -68,38 +79,49 @@ Checks not run
 
    * - check
      - reason
-   * - coverage
-     - Not in CI. The Verilator builds of the larger testbenches took more
-       than 5 minutes to compile (allocator) and did not finish in 25
-       minutes (mesh), so line and branch coverage has not been measured.
    * - formal
-     - Not in CI, because the suite takes about 42 minutes in sequence.
-       ``make formal`` proves credit bounds, exclusive ownership, anchor
-       rules, lossless links and bounded forwarding on 2 x 1 and 2 x 2
-       meshes by k-induction. Not proved: that one of two packets in the
-       opposite-order case gets all its anchors within a bound (bounded
-       runs slowed to minutes per step near depth 17), the opposite-order
-       case on 2 x 2, and any bulk forwarding bound with anchoring on. The
-       2 x 2 progress proof injects critical VCs only, and the proofs use
-       16-bit flits, which need slang's out-of-range head select waived.
-   * - top-level performance runs
-     - The saturation throughput and the anchoring target are measured at
-       mesh level with flit injectors only. The runs with AXI traffic at
-       the top level, and the read-saturation run of one target with 100
-       cycles of subordinate latency, are not written.
-   * - synthesis, layout and equivalence
-     - ``make synth`` and ``make pnr`` do not exist yet. The units were
-       synthesized one by one for estimates only, which met 2.60 ns at the
-       slow corner before layout.
+     - Not in CI. ``make formal`` runs every proof with a 900 s limit,
+       which counts as a failure when reached. Proved on the router before
+       the anchor in force, the body-first rule and the kept input: anchor
+       release within 48 cycles (2 x 1 and 2 x 2, induction at depth 3,
+       bulk only, timeout 2) and bulk forwarding with anchoring on (6
+       cycles on 2 x 1 at depth 7 with 3-flit packets, 5 cycles on 2 x 2
+       at depth 6 with 2-flit packets). On the current router the release
+       lemma and the 2 x 1 forwarding bound fail their induction step,
+       because a kept input can hold an anchored packet for a whole packet
+       of the other VC, and the lemmas have not been restated. The
+       opposite-order bound (a ranking measure, 365 cycles on 2 x 1 and
+       762 on 2 x 2) was undecided after 1,200 s on both meshes, and
+       ``progress_2x2`` and ``progress_rr_2x2`` took over 900 s on a
+       loaded machine. The table and the reductions are in
+       ``dv/formal/README.rst``. The simulation forms of the properties run
+       in CI (``sva_mesh_*``).
+   * - coverage
+     - Not in CI. ``make coverage`` runs 66 unit and small-build top tests
+       under Verilator and measured 97.5% of lines and 96.7% of branches of
+       the RTL, with no exclusions. ``vl-common_sync_s1``,
+       ``vl-top_reset_init`` and ``vl-top_reset_tgt`` fail under Verilator
+       and leave no data (the first for reasons of Verilator's own, the
+       other two are open cases). The reset testbench and the large builds
+       are not run under Verilator.
+   * - timing beyond setup
+     - ``make synth`` times setup at the slow corner before placement only.
+       Hold, the fast corner, layout parasitics and reset recovery and
+       removal are not timed. Clock crossings outside the asynchronous
+       FIFOs and synchronizers are timed as synchronous, because the clock
+       groups allow paths so that the gray-pointer bound is checked.
    * - protocol model limits
-     - The Murphi model leaves out two link stages (cut at five minutes),
-       critical flits, and bounded release counters. Its liveness checks
-       hold from every state on some path, because the checker has no
-       fairness.
+     - The Murphi model leaves out two link stages, critical flits and
+       bounded release counters, and models the kept input at one input
+       only. Its liveness checks hold from every state on some path,
+       because the checker has no fairness. Both models pass ``make
+       model`` (670,016 states with no link stage, 2,387,912 with one) on
+       an unloaded machine, the second in 56 s, but it ran past its 300 s
+       limit on a machine loaded to 55 to 75.
    * - random initial state
      - Tests start every register from a random two-state value drawn
-       from the seed. No test runs in four states, so a missing reset shows
-       as a seed-dependent failure rather than as an unknown value.
+       from the seed. No test runs in four states, so a missing reset
+       shows as a seed-dependent failure rather than as an unknown value.
 
 Weaknesses
 ----------
@@ -110,28 +132,48 @@ Weaknesses
 
    * - issue
      - reason
-   * - latency bound method
-     - The derivation is a sketch, not a proof, and is untested against
-       measurement. The bound is loose and settles only for light critical
-       traffic.
-   * - bulk starvation at an input port
-     - The input stage keeps one round-robin pointer over all four VCs and
-       moves it only on a grant, so critical grants that alternate with one
-       bulk VC can pass over the other bulk VC for as long as the critical
-       traffic lasts. The regulator bounds that traffic.
+   * - latency bound
+     - The bound of the reference model is safe but loose. It admits only
+       light critical traffic (three initiators at 1/1024 flit a cycle in
+       the bound run), the measured latencies are about 70 times below
+       it, and ``make bound`` checks only 240 critical packets among its
+       100,432. Most of it comes from the credit loop charged at every
+       link of every interfering packet and from response staging rounds
+       fed back through the charge window.
+   * - held critical read
+     - Only one critical read burst waits for tokens at a time. A second
+       critical AR waits on the AR channel, and every AR behind it waits
+       too.
+   * - bulk write behind a waiting critical write
+     - It passes only while its beats fit in the 32-slot write staging,
+       because the staging frees slots in order.
    * - orphan anchors
      - Nothing tells an upstream port that the downstream anchor has been
        released by a timeout or a disable, so the upstream anchor lasts
        until its tail passes or it times out there. Progress holds because
        the wait is bounded.
-   * - narrow and wide ports
-     - Converters never merge beats, so a narrow port uses one flit per
-       beat and a 512-bit subordinate sees transfers of at most the flit
-       width.
-   * - fast port clocks
-     - Back-to-back W beats and RREADY and BREADY held high at an
-       asynchronous target port hold while the port clock is not much
-       faster than the mesh clock. They were tested at nominal clocks only.
+   * - kept input and anchors
+     - The input stage keeps the bulk packet it granted last while its
+       body flits request, so an anchored packet of the other bulk VC at
+       the same input can wait up to one packet longer than the anchor
+       timeout alone allows.
+   * - wide target ports
+     - Reads are never packed, and writes are packed only at asynchronous
+       ports, because the target takes one flit a cycle with RREADY high
+       and a same-clock port would drop WVALID inside a burst. The 512-bit
+       target is limited by its 256-bit local link.
+   * - packed bursts at narrow targets
+     - A packed burst that ends inside a flit adds up to F/T - 1 trailing
+       port beats (zero WSTRB on writes, discarded on reads).
+   * - fast target port clocks
+     - RREADY can drop at a port clocked above the mesh once the 16-entry R
+       crossing fills, about 21 back-to-back beats at twice the mesh
+       clock. W and B hold from half to twice the mesh clock
+       (``make clock_sweep``).
+   * - converter W crossing in flops
+     - The W crossing of an asynchronous target port holds 16 flits of port
+       beats in flops (about 4.6 kbit, 9.2 kbit at 512 bits), not behind
+       the RAM wrapper.
    * - target response staging
      - Response staging is a ring per class, so a subordinate that
        reorders heavily across IDs lowers the usable room until older
@@ -140,14 +182,21 @@ Weaknesses
      - Bulk reads have 16 slots, so a bulk burst split into several
        packets starts only when no bulk data is held, and bulk read
        throughput is low there.
-   * - response latency capture
-     - The target stamps a response head when it builds the head, several
-       cycles before the head can leave, so the latency registers read
-       responses a few cycles high.
+   * - tables in the large random test
+     - ``top_large_random`` fills every reorder buffer two to five times,
+       but no initiator ID table or target return-ID table ever reached 16
+       IDs in it. The full-table cases are covered by the target unit
+       tests only.
+   * - model written from one reading
+     - The model's packing rules were written from the interface
+       specification by its verifier, and that section was written by the
+       converter's designer, so both follow one reading of it.
    * - exclusive access
      - An exclusive write is performed as a normal write and answered
        OKAY. A manager that carries on after the OKAY of its exclusive
        read loses atomicity.
-   * - head-of-line blocking at the initiator
-     - A bulk request accepted after a critical request that waits for
-       tokens waits as well.
+   * - synthesized size
+     - The large build synthesizes to about 4.4 million cells, of which
+       about 1.1 million are registers. Tile and router ports are kept
+       through synthesis, which costs about 3% of area, because a
+       flattened run of the large build needed more than 12 GB.

@@ -29,32 +29,46 @@ reverse anchored round-robin link scheduling.
   write and response staging with critical shares, merged BRESP of split
   writes.
 - Local link with the injection rules that keep responses draining.
+- QoS regulator per initiator: AxQOS threshold to class, token bucket in
+  1/1024 flit with a charge for each critical packet and its response, and
+  bulk requests that pass critical ones waiting for tokens.
+- Critical class end to end: reserved tags, reorder-buffer and staging
+  shares, critical-first injection, allocation and link scheduling.
 - Width and clock converters for 64- to 512-bit ports on their own clocks,
-  with the per-domain reset behaviour of the interface specification.
-- APB4 configuration unit: build identification, region table, error log
-  and interrupt, anchor enables and timeout, latency capture.
+  packing modifiable bursts of narrow managers into flit-width beats, with
+  the per-domain reset behaviour of the interface specification.
+- APB4 configuration unit: build identification, region table, QoS
+  settings, error log and interrupt, anchor enables and timeout, latency
+  capture.
 
-Not built yet: the QoS regulator, so every transaction is bulk at the top
-level, and the latency bound in the reference model. The full list is in the
-known-issues document.
+Not built yet: the layout flow and the equivalence check. Missed targets
+and open faults are in the known-issues document.
 
 ## Measured results
 
-Measured in simulation by the make target named in each row. Targets are
-the customer's requirements.
+Measured by the make target named in each row, in simulation unless the
+row says synthesis. Targets are the customer's requirements.
 
 | figure | target | measured | make target |
 |---|---|---|---|
 | zero-load AR latency, AR accepted to ARVALID, over H links | at most 2H + 5 cycles | exactly 2H + 5 for all 16 pairs (worst 9 cycles) | `test-top_zero_load_small` |
 | the same, large build | at most 2H + 5 cycles | exactly 2H + 5 for all 256 pairs (worst 17 cycles) | `test-top_zero_load_large` |
 | zero-load latency per router, mesh only | 2 cycles | 2.00 for every pair, both builds | `test-mesh_zero_load_small`, `test-mesh_zero_load_large` |
-| uniform-random saturation throughput, 17-flit packets, large mesh | at least 0.40 flits per node per cycle | 0.585 | `test-mesh_saturation_large` |
-| 17-flit bulk packets within 19 cycles head to tail, anchoring on, 0.40 load | at least 90% | 65.1% (missed, see the known issues) | `test-anchor_target_on` |
-| the same with anchoring off | none | 32.2% | `test-anchor_target_off` |
-| critical packets within the computed bound | all | not measured (regulator and bound not built) | none yet |
-
-The throughput and anchoring figures come from flit injectors at the mesh
-ports, not from AXI traffic at the top level.
+| uniform-random saturation throughput, 17-flit packets, large mesh | at least 0.40 flits per node per cycle | 0.560 | `test-mesh_saturation_large` |
+| 17-flit packets within 19 cycles head to tail, anchoring on, 0.40 load, AXI traffic through the network interfaces (the figure the target is judged on) | at least 90% | 88.8% (missed, see the known issues) | `test-top_perf_large` |
+| the same with flit injectors at the mesh ports | at least 90% | 87.7% (missed) | `test-anchor_target_on` |
+| the same at mesh level, anchoring off | none | 80.8% | `test-anchor_target_off` |
+| critical packets within their flow's computed bound, every bulk initiator saturating a DDR port | none over the bound | 100,432 packets, 240 critical in 18 flows, none over, smallest margin 2,129 cycles | `make bound` |
+| flits per packet, 64-bit manager, 16-beat modifiable INCR | none | 5.00 (17 without packing) | `make saturation` |
+| 64-bit initiator port bandwidth at saturation, writes / reads | none | 7.28 / 7.27 bytes per port cycle | `make saturation` |
+| 512-bit target port bandwidth at saturation, writes / reads | none | 28.5 / 29.6 bytes per port cycle (10.9 / 11.4 GB/s at 384 MHz) | `make saturation` |
+| R beats per port cycle, one target, 100 cycles of subordinate read latency | full rate | 0.794 (missed, see the known issues) | `make read_latency` |
+| RTL line and branch coverage, unit and small-build top tests under Verilator | 90% (thresholds not yet in CI) | 97.5% lines, 96.7% branches | `make coverage` |
+| mutants killed | 30, at most 2 waived | 28 killed, 2 waived | `make mutants` |
+SYNTH_ROWS
+The 512-bit target port is limited by its 256-bit local link. The coverage
+figure was measured once, on the tree before the last router, regulator and
+converter changes.
 
 ## Building and testing
 
@@ -69,7 +83,10 @@ README says which tool runs each step.
 | `make test` | every self-checking test, from a random initial state with assertions on |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv`, each row on a copy of the tree |
 | `make model` | the Murphi model of the anchor protocol (outside CI) |
-| `make formal` | the SymbiYosys proofs on 2 x 1 and 2 x 2 meshes (outside CI for now) |
+| `make formal` | the SymbiYosys proofs on 2 x 1 and 2 x 2 meshes (outside CI) |
+| `make synth`, `make synth_small` | synthesis and slow-corner setup timing of each build for ASAP7, failing on negative slack (outside CI) |
+| `make verilate`, `make coverage` | the unit and small-build top tests under Verilator, and line and branch coverage of the RTL from those runs (outside CI) |
+| `make bound`, `make saturation`, `make read_latency`, `make clock_sweep`, `make reset_sweep` | the long runs behind the figures above (outside CI) |
 | `bash .ci/run` | what CI runs: lint, elab, test and mutants, ending in `N passed, N failed` |
 
 Tests that fail today are listed with their reason in
