@@ -37,7 +37,7 @@ TESTS += $(TOP_TESTS)
 test-top_small_random:
 	$(call top_sim,top_small_random,201,$(TOP_SMALL),+test=random +txns=60)
 test-top_large_random:
-	$(call top_sim,top_large_random,202,$(TOP_LARGE),+test=random_fill +txns=40 +max_out=32 +long_pct=30 +id_pool=24 +min_fills=2)
+	$(call top_sim,top_large_random,202,$(TOP_LARGE),+test=random_fill +txns=60 +max_out=32 +long_pct=60 +id_pool=24 +min_fills=2)
 
 # Every node writes multi-piece bursts to one slow target (the design review, R1)
 test-top_split_writes_small:
