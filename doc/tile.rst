@@ -209,6 +209,17 @@ the burst splitting rules give it, splitting each W beat and joining the R
 beats back into network beats. It does this without a register on AR and
 AW for a same-clock port.
 
+When a target port is reset alone, ``gx_conv_tgt`` answers for it. Every
+AR and AW it hands to the port is queued under its ID until the last R beat
+or the B comes back, and after the reset each queue is answered from its
+head with SLVERR (zero data on R). The R and B crossings of an asynchronous
+port are not emptied by the port reset. The mesh side goes on taking the
+beats and responses that the subordinate returned before it, and the made-up
+answers start only once the crossings are empty, three mesh cycles after the
+reset was seen, so those beats keep their data and RRESP. Requests that reach
+the converter while the port is in reset are taken and answered the same
+way. Once the port is back, new requests wait until every answer is out.
+
 Both converters share ``gx_conv_pkg`` for their width functions and the
 packed form of a burst, and their data paths are built from the same
 parts: ``gx_conv_wconv`` (W beats split, spread or merged by address),

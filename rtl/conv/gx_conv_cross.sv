@@ -3,8 +3,9 @@
 // Requests cross one way and responses the other, each channel through its own
 // asynchronous FIFO. ReqToMesh is set at an initiator port, where requests come
 // from the port clock, and clear at a target port. The reset handshake opens
-// the FIFO ends. At a target port the mesh side stays closed after a port
-// reset until the responses it received before that reset have been taken.
+// the FIFO ends. At a target port a port reset leaves the response FIFOs
+// alone, so the mesh side still takes the responses received before it, and
+// the mesh side stays closed until they are all out.
 module gx_conv_cross #(
   parameter bit ReqToMesh = 1'b1,
   parameter int unsigned AxWidth = 73,
@@ -23,6 +24,8 @@ module gx_conv_cross #(
   output logic                   ep_live,
   output logic                   ep_open,
   output logic                   mesh_open,
+  output logic                   port_up,
+  output logic                   rsp_clear,
   // requests into the crossing
   input  logic                   in_aw_valid,
   output logic                   in_aw_ready,
@@ -60,9 +63,12 @@ module gx_conv_cross #(
   output logic [     BWidth-1:0] out_b
 );
 
-  logic gate_open;
-  logic hold_q;
-  logic mesh_held;
+  logic       gate_open;
+  logic       mesh_up;
+  logic       hold_q;
+  logic       mesh_held;
+  logic [1:0] settle_q;
+  logic       settled;
 
   gx_conv_gate u_gate (
     .ep_clk   (ep_clk),
@@ -71,18 +77,29 @@ module gx_conv_cross #(
     .rst_n    (rst_n),
     .ep_live  (ep_live),
     .ep_open  (ep_open),
+    .mesh_up  (mesh_up),
     .mesh_open(gate_open)
   );
 
-  // Responses presented on the mesh side before a port reset stay until their
-  // handshake, and the port counts as in reset until they are gone
+  // The port counts as in reset until the responses it received before the
+  // reset are out. The gate falls two cycles after the port stops pushing, and
+  // the write pointer takes up to four to cross, so the FIFOs are read as
+  // empty only from the third cycle after the gate fell.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) hold_q <= 1'b1;
     else if (!gate_open) hold_q <= 1'b1;
     else if (!mesh_held) hold_q <= 1'b0;
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settle_q <= '0;
+    else if (!hold_q) settle_q <= '0;
+    else if (!settled) settle_q <= settle_q + 1'b1;
+  end
+
+  assign settled   = settle_q == 2'd3;
   assign mesh_open = gate_open && !hold_q;
+  assign port_up   = gate_open;
 
   // Ends of the request and response FIFOs
   logic req_wr_clk;
@@ -91,23 +108,52 @@ module gx_conv_cross #(
   logic req_rd_clk;
   logic req_rd_rst_n;
   logic req_rd_open;
+  logic rsp_wr_rst_n;
+  logic rsp_wr_open;
+  logic rsp_push_open;
+  logic rsp_rd_rst_n;
+  logic rsp_rd_open;
+  logic rsp_empty;
+  logic r_push_ready;
+  logic b_push_ready;
 
   if (ReqToMesh) begin : g_req_to_mesh
-    assign req_wr_clk   = ep_clk;
-    assign req_wr_rst_n = ep_live;
-    assign req_wr_open  = ep_open;
-    assign req_rd_clk   = clk;
-    assign req_rd_rst_n = rst_n;
-    assign req_rd_open  = mesh_open;
-    assign mesh_held    = 1'b0;
+    assign req_wr_clk    = ep_clk;
+    assign req_wr_rst_n  = ep_live;
+    assign req_wr_open   = ep_open;
+    assign req_rd_clk    = clk;
+    assign req_rd_rst_n  = rst_n;
+    assign req_rd_open   = mesh_open;
+    assign rsp_wr_rst_n  = rst_n;
+    assign rsp_wr_open   = mesh_open;
+    assign rsp_push_open = 1'b1;
+    assign rsp_rd_rst_n  = ep_live;
+    assign rsp_rd_open   = ep_open;
+    assign mesh_held     = 1'b0;
+    assign rsp_clear     = 1'b1;
+
+    logic unused_rsp_state;
+    assign unused_rsp_state = ^{mesh_up, rsp_empty, settled};
   end else begin : g_req_to_port
-    assign req_wr_clk   = clk;
-    assign req_wr_rst_n = rst_n;
-    assign req_wr_open  = mesh_open;
-    assign req_rd_clk   = ep_clk;
-    assign req_rd_rst_n = ep_live;
-    assign req_rd_open  = ep_open;
-    assign mesh_held    = out_r_valid || out_b_valid;
+    assign req_wr_clk    = clk;
+    assign req_wr_rst_n  = rst_n;
+    assign req_wr_open   = mesh_open;
+    assign req_rd_clk    = ep_clk;
+    assign req_rd_rst_n  = ep_live;
+    assign req_rd_open   = ep_open;
+
+    // The response write pointers follow the mesh reset only, so a port reset
+    // keeps what was pushed before it, and pushes wait for the port side to be
+    // open instead. The mesh reset needs no synchronizer here, because nothing
+    // is pushed until well after its release, so the pointers hold zero across
+    // it.
+    assign rsp_wr_rst_n  = rst_n;
+    assign rsp_wr_open   = 1'b1;
+    assign rsp_push_open = ep_open;
+    assign rsp_rd_rst_n  = rst_n;
+    assign rsp_rd_open   = mesh_up;
+    assign mesh_held     = !(settled && rsp_empty);
+    assign rsp_clear     = (gate_open && !hold_q) || (settled && rsp_empty);
   end
 
   // Only the W level is used, to start a W burst at a target port
@@ -117,7 +163,8 @@ module gx_conv_cross #(
   logic [$clog2(BDepth)+1:0] b_level;
   logic unused_levels;
 
-  assign unused_levels = ^{aw_level, ar_level, r_level, b_level};
+  assign unused_levels = ^{aw_level, ar_level};
+  assign rsp_empty     = r_level == '0 && b_level == '0;
 
   // Requests
   gx_async_fifo #(
@@ -178,19 +225,22 @@ module gx_conv_cross #(
   );
 
   // Responses, the other way
+  assign in_r_ready = r_push_ready && rsp_push_open;
+  assign in_b_ready = b_push_ready && rsp_push_open;
+
   gx_async_fifo #(
     .Width(RWidth),
     .Depth(RspDepth)
   ) u_r_fifo (
     .wr_clk  (req_rd_clk),
-    .wr_rst_n(req_rd_rst_n),
-    .wr_open (req_rd_open),
-    .wr_valid(in_r_valid),
-    .wr_ready(in_r_ready),
+    .wr_rst_n(rsp_wr_rst_n),
+    .wr_open (rsp_wr_open),
+    .wr_valid(in_r_valid && rsp_push_open),
+    .wr_ready(r_push_ready),
     .wr_data (in_r),
     .rd_clk  (req_wr_clk),
-    .rd_rst_n(req_wr_rst_n),
-    .rd_open (req_wr_open),
+    .rd_rst_n(rsp_rd_rst_n),
+    .rd_open (rsp_rd_open),
     .rd_valid(out_r_valid),
     .rd_ready(out_r_ready),
     .rd_data (out_r),
@@ -202,14 +252,14 @@ module gx_conv_cross #(
     .Depth(BDepth)
   ) u_b_fifo (
     .wr_clk  (req_rd_clk),
-    .wr_rst_n(req_rd_rst_n),
-    .wr_open (req_rd_open),
-    .wr_valid(in_b_valid),
-    .wr_ready(in_b_ready),
+    .wr_rst_n(rsp_wr_rst_n),
+    .wr_open (rsp_wr_open),
+    .wr_valid(in_b_valid && rsp_push_open),
+    .wr_ready(b_push_ready),
     .wr_data (in_b),
     .rd_clk  (req_wr_clk),
-    .rd_rst_n(req_wr_rst_n),
-    .rd_open (req_wr_open),
+    .rd_rst_n(rsp_rd_rst_n),
+    .rd_open (rsp_rd_open),
     .rd_valid(out_b_valid),
     .rd_ready(out_b_ready),
     .rd_data (out_b),

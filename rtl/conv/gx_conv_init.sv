@@ -175,6 +175,12 @@ module gx_conv_init
     assign u_aw_ready = cross_aw_ready && !port_hold;
     assign u_ar_ready = cross_ar_ready && !port_hold;
 
+    // The port's own reset state is only needed at a target port
+    logic port_up;
+    logic rsp_clear;
+    logic unused_port_state;
+    assign unused_port_state = ^{port_up, rsp_clear};
+
     gx_conv_cross #(
       .ReqToMesh(1'b1),
       .AxWidth  (AxWidth),
@@ -189,6 +195,8 @@ module gx_conv_init
       .ep_live     (ep_live),
       .ep_open     (ep_open),
       .mesh_open   (mesh_open),
+      .port_up     (port_up),
+      .rsp_clear   (rsp_clear),
       .in_aw_valid (u_aw_valid && !port_hold),
       .in_aw_ready (cross_aw_ready),
       .in_aw       (port_req.aw),

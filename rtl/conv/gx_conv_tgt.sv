@@ -111,6 +111,8 @@ module gx_conv_tgt
 
   // Mesh side at the port width
   logic                   mesh_open;
+  logic                   port_up;
+  logic                   rsp_clear;
   logic                   open;
   logic                   m_aw_valid;
   logic                   m_aw_ready;
@@ -153,15 +155,15 @@ module gx_conv_tgt
 
   // Requests for a port that is in reset are taken and dropped, and the
   // answer block below makes up their responses. Once the port is back, new
-  // AR and AW wait until the answers are done, because answering them too
-  // could keep the answers going as long as requests keep coming. W beats are
-  // dropped only for a W burst already owed, since the target may present the
-  // W of an AW that is still waiting.
+  // AR and AW wait until the old responses are out and the answers are done,
+  // because answering them too could keep the answers going as long as
+  // requests keep coming. W beats are dropped only for a W burst already
+  // owed, since the target may present the W of an AW that is still waiting.
   logic                   w_drop;
 
-  assign m_aw_ready  = (aw_sink_ready && open) || !mesh_open;
+  assign m_aw_ready  = (aw_sink_ready && open) || !port_up;
   assign m_w_ready   = (w_sink_ready && open) || w_drop;
-  assign m_ar_ready  = (ar_sink_ready && open) || !mesh_open;
+  assign m_ar_ready  = (ar_sink_ready && open) || !port_up;
   assign ep_in_reset = !open;
 
   if (Async) begin : g_async
@@ -191,6 +193,8 @@ module gx_conv_tgt
       .ep_live     (ep_live),
       .ep_open     (ep_open),
       .mesh_open   (mesh_open),
+      .port_up     (port_up),
+      .rsp_clear   (rsp_clear),
       .in_aw_valid (m_aw_valid),
       .in_aw_ready (aw_sink_ready),
       .in_aw       (m_aw),
@@ -224,8 +228,9 @@ module gx_conv_tgt
       .out_b       (m_b)
     );
 
-    // An R beat presented before a port reset is converted before the flush
-    assign r_flush   = !mesh_open && !m_r_valid;
+    // R bursts are forgotten once every beat received before a port reset is
+    // through the converter
+    assign r_flush   = !mesh_open && rsp_clear;
     assign ep_rst    = ep_live;
     assign mesh_down = !ep_open;
     assign port_clk  = ep_clk;
@@ -248,6 +253,8 @@ module gx_conv_tgt
 
     // The port side below keeps the outputs low in reset
     assign mesh_open     = ep_live && !b_stale && !r_stale;
+    assign port_up       = ep_live;
+    assign rsp_clear     = 1'b1;
     assign r_flush       = !mesh_open;
     assign ep_rst        = ep_live;
     assign mesh_down     = !rst_n;
@@ -486,8 +493,8 @@ module gx_conv_tgt
       else aw_pushed_q <= m_aw_valid && !m_aw_ready;
     end
 
-    assign nif_aw_ready = wr_room && ((m_aw_ready && aw_room) || !mesh_open);
-    assign nif_ar_ready = rd_room && ((m_ar_ready && track_ready) || !mesh_open);
+    assign nif_aw_ready = wr_room && ((m_aw_ready && aw_room) || !port_up);
+    assign nif_ar_ready = rd_room && ((m_ar_ready && track_ready) || !port_up);
 
     gx_conv_wconv #(
       .InBytesLog (FlitLog),
@@ -663,13 +670,14 @@ module gx_conv_tgt
   assign unused_track = ^{rd_hit, wr_hit, rd_slot, wr_slot, wr_info};
 
   // Made-up beats, held until taken. Real responses come only from before the
-  // reset, so once they are gone nothing real shows up until the answers end.
+  // reset, so once they are all out nothing real shows up until the answers
+  // end.
   assign made_r_valid = answer_q && !nif_r_valid && !m_r_valid &&
-      (made_r_shown_q || rd_first_valid);
+      (made_r_shown_q || (rsp_clear && rd_first_valid));
   assign made_r_id = made_r_shown_q ? made_r_id_q : rd_first_id;
   assign made_r_last = rd_left == '0;
   assign made_b_valid = answer_q && !m_b_valid &&
-      (made_b_shown_q || (wr_first_valid && w_owed_q == '0));
+      (made_b_shown_q || (rsp_clear && wr_first_valid && w_owed_q == '0));
   assign made_b_id = made_b_shown_q ? made_b_id_q : wr_first_id;
 
   always_ff @(posedge clk or negedge rst_n) begin
