@@ -64,6 +64,7 @@ module gx_conv_cross #(
 );
 
   logic       gate_open;
+  logic       ep_mesh_up;
   logic       mesh_up;
   logic       hold_q;
   logic       mesh_held;
@@ -71,14 +72,15 @@ module gx_conv_cross #(
   logic       settled;
 
   gx_conv_gate u_gate (
-    .ep_clk   (ep_clk),
-    .ep_rst_n (ep_rst_n),
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .ep_live  (ep_live),
-    .ep_open  (ep_open),
-    .mesh_up  (mesh_up),
-    .mesh_open(gate_open)
+    .ep_clk    (ep_clk),
+    .ep_rst_n  (ep_rst_n),
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ep_live   (ep_live),
+    .ep_open   (ep_open),
+    .ep_mesh_up(ep_mesh_up),
+    .mesh_up   (mesh_up),
+    .mesh_open (gate_open)
   );
 
   // The port counts as in reset until the responses it received before the
@@ -133,7 +135,7 @@ module gx_conv_cross #(
     assign rsp_clear     = 1'b1;
 
     logic unused_rsp_state;
-    assign unused_rsp_state = ^{mesh_up, rsp_empty, settled};
+    assign unused_rsp_state = ^{mesh_up, ep_mesh_up, rsp_empty, settled};
   end else begin : g_req_to_port
     assign req_wr_clk    = clk;
     assign req_wr_rst_n  = rst_n;
@@ -142,13 +144,14 @@ module gx_conv_cross #(
     assign req_rd_rst_n  = ep_live;
     assign req_rd_open   = ep_open;
 
-    // The response write pointers follow the mesh reset only, so a port reset
-    // keeps what was pushed before it, and pushes wait for the port side to be
-    // open instead. The mesh reset needs no synchronizer here, because nothing
-    // is pushed until well after its release, so the pointers hold zero across
-    // it.
-    assign rsp_wr_rst_n  = rst_n;
-    assign rsp_wr_open   = 1'b1;
+    // A port reset alone keeps the response FIFOs, so the mesh side still reads
+    // what was pushed before it, and pushes wait for the port side to be open.
+    // The write pointers are cleared when the port side sees the mesh down,
+    // together with its own dropping of responses, and reset only when both
+    // resets are asserted, as at power-on. Clearing them at once on the mesh
+    // reset would compare them with a stale read pointer and drop RREADY.
+    assign rsp_wr_rst_n  = ep_live || rst_n;
+    assign rsp_wr_open   = ep_mesh_up;
     assign rsp_push_open = ep_open;
     assign rsp_rd_rst_n  = rst_n;
     assign rsp_rd_open   = mesh_up;

@@ -13,6 +13,7 @@ module gx_conv_gate (
   input  logic rst_n,
   output logic ep_live,
   output logic ep_open,
+  output logic ep_mesh_up,
   output logic mesh_up,
   output logic mesh_open
 );
@@ -86,7 +87,8 @@ module gx_conv_gate (
 
   assign ep_open   = ep_up_q && ep_view && ep_echo;
   assign mesh_open = mesh_up_q && mesh_view && mesh_echo;
-  assign mesh_up   = mesh_up_q;
+  assign ep_mesh_up = ep_view;
+  assign mesh_up    = mesh_up_q && mesh_echo;
 
 `ifndef SYNTHESIS
   // verilog_format: off
