@@ -1,11 +1,12 @@
 // Per-ID queues of burst state for the read converters
 //
 // Every accepted read burst is appended to the queue of its ID, kept as a
-// linked list in a small pool of entries. A response beat looks up its ID and
-// gets the head entry of that queue, which it updates in place or pops at the
-// end of the burst. With Cam set, IDs of KeyWidth bits are mapped to NumSlots
-// queues by comparison. Otherwise the low ID bits select the queue directly,
-// and a higher ID has no queue. A flush empties every queue.
+// linked list in a small pool of entries. The state of each queue's head burst
+// is also held in a register of its own, so that a response beat reads and
+// updates it through the queue select alone, and a pop loads the next burst's
+// state from the pool. With Cam set, IDs of KeyWidth bits are mapped to
+// NumSlots queues by comparison. Otherwise the low ID bits select the queue
+// directly, and a higher ID has no queue. A flush empties every queue.
 module gx_conv_track #(
   parameter int unsigned KeyWidth = 8,
   parameter int unsigned NumSlots = 16,
@@ -47,6 +48,7 @@ module gx_conv_track #(
   logic [  NumSlots-1:0][  KeyWidth-1:0] slot_key_q;
   logic [  NumSlots-1:0][EntryWidth-1:0] slot_head_q;
   logic [  NumSlots-1:0][EntryWidth-1:0] slot_tail_q;
+  logic [  NumSlots-1:0][ InfoWidth-1:0] slot_info_q;
 
   logic                                  alloc_ok;
   logic [EntryWidth-1:0]                 alloc_entry;
@@ -61,6 +63,7 @@ module gx_conv_track #(
   logic [EntryWidth-1:0]                 head;
   logic                                  single;
   logic                                  push_same;
+  logic [EntryWidth-1:0]                 next_head;
 
   // Lowest free entry
   always_comb begin
@@ -130,7 +133,8 @@ module gx_conv_track #(
   assign update_fire = look_hit && update && !pop && !flush;
 
   assign head        = slot_head_q[look_slot];
-  assign look_info   = entry_info_q[head];
+  assign next_head   = entry_next_q[head];
+  assign look_info   = slot_info_q[look_slot];
   assign single      = head == slot_tail_q[look_slot];
   assign push_same   = push_fire && push_hit && push_slot == look_slot;
 
@@ -150,7 +154,7 @@ module gx_conv_track #(
         entry_used_q[head] <= 1'b0;
         if (single && !push_same) slot_used_q[look_slot] <= 1'b0;
         else if (single) slot_head_q[look_slot] <= alloc_entry;
-        else slot_head_q[look_slot] <= entry_next_q[head];
+        else slot_head_q[look_slot] <= next_head;
       end
       if (push_fire) begin
         entry_used_q[alloc_entry] <= 1'b1;
@@ -164,13 +168,21 @@ module gx_conv_track #(
     end
   end
 
-  // Entry contents
+  // Entry contents. The pool keeps the state each burst was pushed with, which
+  // is read only when the burst becomes a head.
   always_ff @(posedge clk) begin
-    if (update_fire) entry_info_q[head] <= update_info;
     if (push_fire) begin
       entry_info_q[alloc_entry] <= push_info;
       if (push_hit) entry_next_q[slot_tail_q[push_target]] <= alloc_entry;
     end
+  end
+
+  // Head state
+  always_ff @(posedge clk) begin
+    if (update_fire) slot_info_q[look_slot] <= update_info;
+    if (pop_fire && !single) slot_info_q[look_slot] <= entry_info_q[next_head];
+    else if (pop_fire && push_same) slot_info_q[look_slot] <= push_info;
+    if (push_fire && !push_hit) slot_info_q[push_target] <= push_info;
   end
 
 `ifndef SYNTHESIS
