@@ -118,53 +118,44 @@ module gx_conv_init_owe #(
 
   typedef logic [WrCountWidth-1:0] wr_count_t;
 
-  logic      [   NumIds-1:0]              wr_used_q;
-  logic      [   NumIds-1:0][IdWidth-1:0] wr_key_q;
-  wr_count_t [   NumIds-1:0]              wr_count_q;
-  wr_count_t                              wr_total_q;
-  logic                                   wr_push_ready;
-  logic                                   wr_hit;
-  logic      [SlotWidth-1:0]              wr_slot;
-  logic                                   wr_push_hit;
-  logic      [SlotWidth-1:0]              wr_push_slot;
-  logic                                   wr_new_ok;
-  logic      [SlotWidth-1:0]              wr_new_slot;
-  logic      [SlotWidth-1:0]              wr_target;
-  logic                                   wr_first_valid;
-  logic      [  IdWidth-1:0]              wr_first_id;
-  logic                                   wr_done;
+  logic      [ NumIds-1:0]              wr_used_q;
+  logic      [ NumIds-1:0][IdWidth-1:0] wr_key_q;
+  wr_count_t [ NumIds-1:0]              wr_count_q;
+  wr_count_t                            wr_total_q;
+  logic                                 wr_push_ready;
+  logic                                 wr_hit;
+  logic                                 wr_push_hit;
+  logic                                 wr_new_ok;
+  logic                                 wr_first_valid;
+  logic      [IdWidth-1:0]              wr_first_id;
+  logic                                 wr_done;
+  logic      [ NumIds-1:0]              b_match;
+  logic      [ NumIds-1:0]              aw_match;
+  logic      [ NumIds-1:0]              free_slots;
+  logic      [ NumIds-1:0]              aw_onehot;
 
+  // Slots are matched one-hot, so that each count updates from its own match
+  // and no encoded slot number lies on the path from the port
   always_comb begin
-    wr_hit         = 1'b0;
-    wr_slot        = '0;
-    wr_push_hit    = 1'b0;
-    wr_push_slot   = '0;
-    wr_new_ok      = 1'b0;
-    wr_new_slot    = '0;
     wr_first_valid = 1'b0;
     wr_first_id    = '0;
     for (int s = NumIds - 1; s >= 0; s--) begin
-      if (wr_used_q[s] && wr_key_q[s] == b_id) begin
-        wr_hit  = 1'b1;
-        wr_slot = SlotWidth'(s);
-      end
-      if (wr_used_q[s] && wr_key_q[s] == aw_id) begin
-        wr_push_hit  = 1'b1;
-        wr_push_slot = SlotWidth'(s);
-      end
-      if (!wr_used_q[s]) begin
-        wr_new_ok   = 1'b1;
-        wr_new_slot = SlotWidth'(s);
-      end else begin
+      b_match[s]  = wr_used_q[s] && wr_key_q[s] == b_id;
+      aw_match[s] = wr_used_q[s] && wr_key_q[s] == aw_id;
+      if (wr_used_q[s]) begin
         wr_first_valid = 1'b1;
         wr_first_id    = wr_key_q[s];
       end
     end
   end
 
+  assign free_slots    = ~wr_used_q;
+  assign wr_hit        = |b_match;
+  assign wr_push_hit   = |aw_match;
+  assign wr_new_ok     = |free_slots;
   assign wr_push_ready = wr_total_q != wr_count_t'(WriteDepth) && (wr_push_hit || wr_new_ok);
-  assign wr_target     = wr_push_hit ? wr_push_slot : wr_new_slot;
   assign wr_done       = b_fire && wr_hit;
+  assign aw_onehot     = wr_push_hit ? aw_match : free_slots & (~free_slots + 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,15 +165,15 @@ module gx_conv_init_owe #(
       wr_total_q <= '0;
     end else begin
       wr_total_q <= wr_total_q + wr_count_t'(aw_fire) - wr_count_t'(wr_done);
-      if (wr_done) begin
-        wr_count_q[wr_slot] <= wr_count_q[wr_slot] - 1'b1;
-        if (wr_count_q[wr_slot] == wr_count_t'(1)) wr_used_q[wr_slot] <= 1'b0;
-      end
-      if (aw_fire) begin
-        wr_used_q[wr_target] <= 1'b1;
-        wr_key_q[wr_target]  <= aw_id;
-        if (wr_done && wr_slot == wr_target) wr_count_q[wr_target] <= wr_count_q[wr_target];
-        else wr_count_q[wr_target] <= wr_count_q[wr_target] + 1'b1;
+      for (int s = 0; s < NumIds; s++) begin
+        if (aw_fire && aw_onehot[s]) begin
+          wr_used_q[s] <= 1'b1;
+          wr_key_q[s]  <= aw_id;
+          if (!(b_fire && b_match[s])) wr_count_q[s] <= wr_count_q[s] + 1'b1;
+        end else if (b_fire && b_match[s]) begin
+          wr_count_q[s] <= wr_count_q[s] - 1'b1;
+          if (wr_count_q[s] == wr_count_t'(1)) wr_used_q[s] <= 1'b0;
+        end
       end
     end
   end
