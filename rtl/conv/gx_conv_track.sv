@@ -49,6 +49,7 @@ module gx_conv_track #(
   logic [  NumSlots-1:0][EntryWidth-1:0] slot_head_q;
   logic [  NumSlots-1:0][EntryWidth-1:0] slot_tail_q;
   logic [  NumSlots-1:0][ InfoWidth-1:0] slot_info_q;
+  logic [  NumSlots-1:0][EntryWidth-1:0] slot_next_q;
 
   logic                                  alloc_ok;
   logic [EntryWidth-1:0]                 alloc_entry;
@@ -64,6 +65,7 @@ module gx_conv_track #(
   logic                                  single;
   logic                                  push_same;
   logic [EntryWidth-1:0]                 next_head;
+  logic                                  push_single;
 
   // Lowest free entry
   always_comb begin
@@ -133,12 +135,14 @@ module gx_conv_track #(
   assign update_fire = look_hit && update && !pop && !flush;
 
   assign head        = slot_head_q[look_slot];
-  assign next_head   = entry_next_q[head];
+  assign next_head   = slot_next_q[look_slot];
+  assign push_single = slot_head_q[push_target] == slot_tail_q[push_target];
   assign look_info   = slot_info_q[look_slot];
   assign single      = head == slot_tail_q[look_slot];
   assign push_same   = push_fire && push_hit && push_slot == look_slot;
 
-  // Queue state
+  // Queue state. Each queue also keeps the entry behind its head, so that a
+  // pop takes the new head and its state without reading the links first.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_used_q <= '0;
@@ -146,6 +150,7 @@ module gx_conv_track #(
       slot_key_q   <= '0;
       slot_head_q  <= '0;
       slot_tail_q  <= '0;
+      slot_next_q  <= '0;
     end else if (flush) begin
       entry_used_q <= '0;
       slot_used_q  <= '0;
@@ -155,10 +160,18 @@ module gx_conv_track #(
         if (single && !push_same) slot_used_q[look_slot] <= 1'b0;
         else if (single) slot_head_q[look_slot] <= alloc_entry;
         else slot_head_q[look_slot] <= next_head;
+        if (!single && push_same && next_head == slot_tail_q[look_slot]) begin
+          slot_next_q[look_slot] <= alloc_entry;
+        end else if (!single) begin
+          slot_next_q[look_slot] <= entry_next_q[next_head];
+        end
       end
       if (push_fire) begin
         entry_used_q[alloc_entry] <= 1'b1;
         slot_tail_q[push_target]  <= alloc_entry;
+        if (push_hit && push_single && !(pop_fire && push_same)) begin
+          slot_next_q[push_target] <= alloc_entry;
+        end
         if (!push_hit) begin
           slot_used_q[push_target] <= 1'b1;
           slot_key_q[push_target]  <= push_key;
