@@ -69,6 +69,34 @@ Tests that fail
      - reason
    * - ``anchor_target_on``, ``top_perf_large``
      - The missed anchoring target above.
+   * - ``top_reset_tgt``, ``top_reset_tgt_s1005``
+     - The open fault of the write data after a target port reset, below.
+
+Open faults
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - fault
+     - reason
+   * - target port reset cutting a flit
+     - A target port reset that cuts a flit-width network beat at a port
+       narrower than the flit answers the whole flit with zero data and
+       SLVERR, so the data of the port beat received before the reset is
+       lost (reset sweep seeds 1017 and 1020 of ``make reset_sweep_tgt``).
+       This is data loss against the interface specification.
+   * - write data after a target port reset
+     - After a target port reset at the 64-bit asynchronous target of the
+       small build, a write piece presented later carries wrong WDATA or
+       WSTRB (``top_reset_tgt`` and ``top_reset_tgt_s1005``),
+       and a 512-bit manager's write carried WSTRB zero in the large
+       build's seed 1101 (``sweep_reset_large_tgt_1101``). The cause has
+       not been found. ``top_reset_tgt`` passed before the regulator, the
+       packing and the router changes met in one tree, so the fault is
+       timing dependent. This is data corruption, so the target port reset
+       is not fit for release.
 
 Checks not run
 --------------
