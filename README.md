@@ -62,13 +62,14 @@ row says synthesis. Targets are the customer's requirements.
 | flits per packet, 64-bit manager, 16-beat modifiable INCR | none | 5.00 (17 without packing) | `make saturation` |
 | 64-bit initiator port bandwidth at saturation, writes / reads | none | 7.28 / 7.27 bytes per port cycle | `make saturation` |
 | 512-bit target port bandwidth at saturation, writes / reads | none | 28.5 / 29.6 bytes per port cycle (10.9 / 11.4 GB/s at 384 MHz) | `make saturation` |
-| R beats per port cycle, one target, 100 cycles of subordinate read latency | full rate | 0.794 (missed, see the known issues) | `make read_latency` |
+| R beats per port cycle, one target, 100 cycles of subordinate read latency | none (the architecture's budget is full rate) | 0.794 (budget missed, see the known issues) | `make read_latency` |
 | RTL line and branch coverage, unit and small-build top tests under Verilator | 90% (thresholds not yet in CI) | 97.5% lines, 96.7% branches | `make coverage` |
 | mutants killed | 30, at most 2 waived | 28 killed, 2 waived | `make mutants` |
 | worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -680 ps, worst path the AR port of a same-clock initiator into its reorder buffer (missed, see the known issues) | `make synth` |
 | the same, small build (synthesis) | at least 0 ps | -440 ps, the AR port into the initiator's read path | `make synth_small` |
 | cells, registers, area with macros, macros, large build (synthesis) | none | 4,745,226 cells, 1,154,054 registers, 781,241 um2, 368 register file macros | `make synth` |
 | the same, small build (synthesis) | none | 776,753 cells, 193,473 registers, 121,095 um2, 72 register file macros | `make synth_small` |
+
 The 512-bit target port is limited by its 256-bit local link. The coverage
 figure was measured once, on the tree before the last router, regulator and
 converter changes. The large build's synthesis figures were measured on the
