@@ -408,13 +408,22 @@ waits for the one ahead of it, and so on. The channel graph of XY routing
 has no cycle, so the chain ends, and at its end is one of these:
 
 a. a critical flit that is sent in this cycle,
-b. a VC waiting for the last credits of the packet that used it before,
-   because reallocation is atomic (the design review, S4),
+b. a VC whose last packet has already left the downstream buffer, waiting
+   for that packet's last credit, because reallocation is atomic (the design
+   review, S4),
 c. a critical write at the ejection of its target, which has no room in the
    critical write staging because the previous critical write is still
    waiting for the W channel (S5 and R2),
 d. a bulk flit that was granted the link in the cycle before P's flit
    arrived.
+
+While the packet before it still has flits in the downstream buffer, a
+waiting VC is not at an end of the chain, because that packet holds the
+buffer and the chain goes on through it. Every link in a chain joins two
+packets of one VC, so a chain never changes VC. A chain of a request (VC 0)
+ends at a, at b on VC 0, at c or at d. A chain of a response (VC 2) ends at
+a, at b on VC 2 or at d, and never at c, because VC 2 is ejected at
+initiators, which never stall it.
 
 The allocator and every link scheduler rank a ready critical flit above any
 bulk flit, so bulk traffic reaches P only through d, once per link, and
@@ -446,7 +455,16 @@ symbol        meaning
 ``K``         ``2 + 2 * LinkStages``, cycles one critical flit can hold a
               chain
 ``Tc``        ``4 + 2 * LinkStages``, the credit loop
+``Tr``        ``2 + LinkStages``, cycles a VC of a router-to-router link
+              waits for the last credit once the packet before has left the
+              downstream buffer
 ============  ==============================================================
+
+The router specification gives ``Tr``. The credit pulse follows in the
+cycle after a flit leaves its buffer, passes the link stages, and the
+allocator can use it in the next cycle. At the injection and ejection links
+the network interfaces' credit timing is not specified to the cycle, so we
+charge the whole loop ``Tc`` there.
 
 The subordinate figures are counted in mesh cycles at the target port. They
 are properties of the SoC, and the bound holds only while every subordinate
@@ -456,6 +474,24 @@ target ``d`` and a direction, with a request packet flow (VC 0, ``i`` to
 1 flit, a write request ``1 + bmax_f``, a read response ``1 + bmax_f`` and a
 write response 1. A packet flow crosses ``H + 2`` links: the injection link
 at its source, ``H`` mesh links and the ejection link at its destination.
+
+Charges in a window
+^^^^^^^^^^^^^^^^^^^
+
+By the token bucket, the charges that initiator ``i`` takes in any window of
+``W`` cycles add up to at most ``sigma_i + rho_i * W`` flits. A read piece
+takes its tokens before its read tag and reorder buffer slots, and a write
+piece may wait after its tokens too, so one read and one write piece can
+carry a charge from before the window into it. We add them to the burst:
+
+::
+
+   beta_i = sigma_i + (bmax_r + 2) + (bmax_w + 2)
+
+where ``bmax_r`` and ``bmax_w`` are the most beats of a critical read and
+write of ``i`` (each term is left out when ``i`` has no such flow). A count
+of pieces of at least ``c`` flits each, out of ``X`` flits of charge, is at
+most ``floor(X / c)``.
 
 Target terms
 ^^^^^^^^^^^^
@@ -476,18 +512,33 @@ share, which holds one packet, the next critical write cannot eject.
 
 A critical read leaves VC 0 at once for the critical read queue. There it
 waits for its AR handshake and for room in the 16 response staging slots
-reserved for critical reads. With ``N_d`` critical reads alive at ``d`` at
-once (below), ``bmax_r`` their most beats and ``Bresp_d`` the largest bound
-of a critical read response flow from ``d``, the time from ejection to the
-AR handshake is at most
+reserved for critical reads. Let ``delta_i`` be the longest time from a
+charge of initiator ``i`` to the ejection of its response's tail (below). The
+critical reads alive at ``d`` at once, and the most beats they hold, are at
+most
 
 ::
 
-   Q_r(d) = (N_d + 1) * (ar_d + 1) + (ceil(bmax_r * N_d / 16) - 1) * (lr_d + 4 + Bresp_d)
+   N_d = sum over i with reads to d of ( floor((sigma_i + rho_i * delta_i) / (bmin_r + 2)) + 1 )
+   R_d = sum over i with reads to d of ( (sigma_i + rho_i * delta_i) * bmax_r / (bmax_r + 2) + bmax_r )
 
-The second term is zero when all those reads fit in the reserved slots at
+with ``bmin_r`` and ``bmax_r`` the fewest and most beats of a critical read
+from ``i`` to ``d``. A read of ``b`` beats is charged ``b + 2`` flits, so
+its beats are at most ``bmax_r / (bmax_r + 2)`` of its charge. The ``+ 1``
+and ``+ bmax_r`` are the read that took its tokens before the window. With
+``Bresp_d`` the largest bound of a response flow from ``d``, the time from
+ejection to the AR handshake is at most
+
+::
+
+   Q_r(d) = (N_d + 1) * (ar_d + 1) + (ceil(floor(R_d) / 16) - 1) * (lr_d + 4 + Bresp_d)
+
+The second term is zero when all those beats fit in the reserved slots at
 once. Otherwise each extra round waits for earlier reads to return and
 their response packets to leave.
+
+The critical writes alive at ``d`` at once, ``M_d``, are counted like
+``N_d`` with the write flows.
 
 Per packet flow
 ^^^^^^^^^^^^^^^
@@ -496,62 +547,75 @@ For packet flow ``p`` let ``J_p`` be the set of critical packet flows
 connected to ``p`` through shared links on either critical VC, followed
 transitively, and ``I_p`` the initiators of the flows in ``J_p``.
 
-A critical transaction of flow ``f`` is charged ``bmin_f + 2`` flits or more,
-and it sends that many flits. While P is in the mesh each of those flits
-costs P's chain at most ``K`` cycles, each of its two packets reallocates
-one VC at each of its ``H_f + 2`` links for at most ``Tc`` cycles, and a
-write can hold its target for ``S_w(d)``. Per flit of charge that is
+A critical transaction of flow ``f`` with ``b`` beats is charged ``b + 2``
+flits and sends exactly that many: ``q`` flits of request (1 for a read,
+``1 + b`` for a write) and ``r`` of response (``1 + b`` for a read, 1 for a
+write). Each flit costs a chain at most ``K`` cycles. Each of its two
+packets reallocates one VC at each of its links, which keeps a chain at b for at most
+``G_f = Tr * H_f + 2 * Tc`` cycles per packet. A write can also hold its
+target for ``S_w(d)``. We split the cost of the transaction into the part
+its request brings and the part its response brings, because the two are
+in the mesh at different times:
+
+====================  ===================================  ==========================
+P on                  request part ``n_f(b)``              response part ``m_f(b)``
+====================  ===================================  ==========================
+VC 0 (a request)      ``K * q + G_f``, plus ``S_w(d)``     ``K * r``
+                      for a write
+VC 2 (a response)     ``K * q``                            ``K * r + G_f``
+====================  ===================================  ==========================
+
+Per flit of charge, initiator ``i`` is charged at ``u_i``, the largest
+``n_f(b) / (b + 2)`` over its flows in ``J_p`` and ``b`` in ``bmin_f`` and
+``bmax_f``, and at ``v_i``, the same for ``m_f(b)``. The cost is linear in
+``b``, so the ratio is largest at one of the two ends.
+
+A request of flow ``f`` can cost P only while it is in the mesh during P's
+life, so its timestamp lies at most ``Breq_f`` before P's. A critical write
+keeps its target in c for at most ``S_w(d)`` after its ejection. The
+request parts therefore come from charges taken at most
 
 ::
 
-   c_f = K + (2 * Tc * (H_f + 2) + s_f) / (bmin_f + 2)
+   A_i = largest over the flows of i of  Breq_f + S_w(d)   (a write flow, P on VC 0)
+                                         Breq_f            (otherwise)
 
-with ``s_f = S_w(d)`` for a write flow and zero for a read flow. We charge
-every flit of initiator ``i`` at ``w_i``, the largest ``c_f`` of its flows
-in ``J_p``.
-
-The flits that P can meet belong to charges taken at most ``delta_i``
-cycles before P's timestamp or during its life. ``delta_i`` is the longest
-time from a charge to the ejection of its response's tail, the largest over
-the flows of ``i`` of
+cycles before P's timestamp or during its life. The response parts come
+from charges taken at most ``delta_i`` before, where ``delta_i`` is the
+largest over the flows of ``i`` of
 
 ::
 
-   read:   delta_f = B_req + Q_r(d) + lr_d + 4 + B_resp
-   write:  delta_f = B_req + S_w(d) + lb_d + 4 + B_resp
+   read:   delta_f = Breq_f + Q_r(d) + lr_d + 4 + Bresp_f
+   write:  delta_f = Breq_f + S_w(d) + lb_d + 4 + Bresp_f
 
-where 4 cycles cover building the response packet. By the token bucket,
-initiator ``i`` takes at most ``sigma_i + rho_i * (B_p + delta_i)`` flits of
-charges in that window, and the critical reads alive at target ``d`` are at
-most
-
-::
-
-   N_d = sum over initiators i with critical reads to d of ceil((sigma_i + rho_i * delta_i) / (bmin + 2))
-
-With the zero-load latency ``L0_p = 2 * H_p + n_p + 1`` for a packet of
-``n_p`` flits and one bulk flit per link, the bound is the smallest ``B_p``
-with
+and 4 cycles cover building the response packet. With the zero-load latency
+``L0_p = 2 * H_p + n_p + 1`` for a packet of ``n_p`` flits and one bulk flit
+per link, the bound is the smallest ``B_p`` with
 
 ::
 
-   B_p = L0_p + (H_p + 2) + sum over i in I_p of w_i * (sigma_i + rho_i * (B_p + delta_i))
+   B_p = L0_p + (H_p + 2) + sum over i in I_p of ( u_i * (beta_i + rho_i * (B_p + A_i))
+                                                  + v_i * (beta_i + rho_i * (B_p + delta_i)) )
 
 which is
 
 ::
 
-   B_p = ceil( (L0_p + H_p + 2 + sum w_i * (sigma_i + rho_i * delta_i)) / (1 - sum w_i * rho_i) )
+   B_p = ceil( (L0_p + H_p + 2 + sum (u_i * (beta_i + rho_i * A_i) + v_i * (beta_i + rho_i * delta_i)))
+               / (1 - sum (u_i + v_i) * rho_i) )
 
-``delta_i``, ``N_d`` and ``Q_r`` depend on the bounds, so the model iterates.
-It starts from ``B_p = L0_p + H_p + 2`` and ``delta_i = 0``, computes the
-target terms, ``delta_i`` and ``w_i``, recomputes every ``B_p``, keeps the
-larger of the old and new value, and repeats until nothing changes. A
-setting has no bound, and must not be used where a bound is needed, when
-``sum w_i * rho_i`` reaches 1 for some flow, a bound passes 65,535 cycles
-(the range of the capture registers), ``N_d`` exceeds ``RetIdShare`` (the
-critical read queue would fill) or the iteration does not settle in 10,000
-rounds.
+``A_i``, ``delta_i``, ``N_d``, ``R_d`` and ``Q_r`` depend on the bounds, so
+the model iterates. It starts from ``B_p = L0_p + H_p + 2`` and ``delta_i =
+0``, computes the target terms, the windows and the weights, recomputes
+every ``B_p``, keeps the larger of the old and new value, and repeats until
+nothing changes. A setting has no bound, and must not be used where a bound
+is needed, when ``sum (u_i + v_i) * rho_i`` reaches 1 for some flow, a bound
+passes 65,535 cycles (the range of the capture registers), the iteration
+does not settle in 10,000 rounds, ``N_d`` exceeds ``RetIdShare`` (the
+critical read queue would fill and hold VC 0) or ``M_d`` exceeds 16 (the
+critical write trackers would fill, see the interface document, section
+"IDs").
 
 The bound also assumes that at every target the critical (source, AXI ID)
 pairs in flight in one direction are at most ``RetIdShare``, so that no
@@ -560,22 +624,54 @@ regulator write happen during the measurement. The initiator adds nothing,
 because a response is only requested with reorder buffer room reserved for
 it, so the ejection into the initiator never stalls.
 
+Load the bound admits
+^^^^^^^^^^^^^^^^^^^^^
+
+The write path limits any bound, not only this one. A critical write can
+wait for one bulk W burst at its target, and the critical staging share
+holds one write, so a target takes at most one critical write per
+``S_w(d)`` cycles. With the bound run's subordinates (``aw = w = 3``,
+``k = 1``) and pieces of up to 4 beats that is 92 cycles. Four initiators at
+1/64 flit a cycle writing 1-beat pieces to one target send it one write
+every 48 cycles, so the critical write queue there can grow until the
+initiators run out of write tags, and no useful bound exists for that load.
+
+``make bound_admit`` solves the bound in the bound run's traffic pattern
+(critical reads and writes to all four DDR-port targets, ``DEPTH`` 18,
+the subordinate figures of the example below) and reports the largest
+``RATE`` that still has a bound:
+
+==========================  ============  ============  ============
+critical initiators         1 to 4 beats  3 to 4 beats  4 beats
+==========================  ============  ============  ============
+2                           1             3             4
+3                           none          1             1
+4                           none          none          none
+==========================  ============  ============  ============
+
+In every refused setting of the table the critical read queue condition
+fails first. Four buckets alone can put 16 reads of 4 beats or 28 of 1 beat
+at one target, and the staging rounds then lengthen ``delta_i`` until
+``N_d`` passes 16. One initiator alone is admitted up to ``RATE`` 6 with 1 to
+4 beats and 14 with 4 beats.
+
 Example
 ^^^^^^^
 
-The bound run of the large build has three critical initiators, 0, 9 and
-14, each at ``RATE`` 1 and ``DEPTH`` 18, so ``rho = 1/1024`` and ``sigma =
-18``. Each reads and writes 4-beat pieces at target 5 and reads 4-beat
-pieces at one more target (10, 13 and 2). The other 13 nodes are bulk
-initiators, and each saturates one of the DDR-port targets 5, 7, 8 and 10
-with 16-beat reads and writes. Every subordinate keeps ``ar = aw
-= w = 3``, ``lr = 200`` and ``lb = 120``, and the targets are 256-bit ports
-on the mesh clock (``k = 1``). With no link stages ``K = 2`` and ``Tc =
-4``. All 18 packet flows share links with each other, so ``J_p`` holds all of
-them.
+The bound run of the large build has two critical initiators, 2 and 15,
+each at ``RATE`` 4 and ``DEPTH`` 18, so ``rho = 4/1024``, ``sigma = 18`` and
+``beta = 18 + 6 + 6 = 30``. Each reads and writes 4-beat pieces at every
+DDR-port target (5, 7, 8 and 10), which makes 16 flows and 32 packet flows.
+Both have ports at least as wide as the flit (256 and 512 bits), so a 4-beat
+piece is 4 network beats. The other 14 nodes are bulk initiators, and each
+saturates one of the DDR-port targets with 16-beat reads and writes. Every
+subordinate keeps ``ar = aw = w = 3``, ``lr = 200`` and ``lb = 120``, and
+the DDR-port targets are 256-bit ports on the mesh clock (``k = 1``). With
+no link stages ``K = 2``, ``Tc = 4`` and ``Tr = 2``. All 32 packet flows
+share links with each other, so ``J_p`` holds all of them.
 
-We take the read request of node 9 to target 5, one flit over one link, so
-``L0 = 2 + 1 + 1 = 4`` and ``H + 2 = 3``.
+We take the read request of node 2 to target 5, one flit over two links, so
+``L0 = 4 + 1 + 1 = 6`` and ``H + 2 = 4``.
 
 .. list-table::
    :header-rows: 1
@@ -587,56 +683,42 @@ We take the read request of node 9 to target 5, one flit over one link, so
    * - ``S_w(5)``
      - ``2 * 4 + (16 + 4) * 1 * 4 + 4``
      - 92
-   * - ``w_0``
-     - write 0 to 5, 2 links: ``2 + (8 * 4 + 92) / 6``
-     - 22.67
-   * - ``w_9``
-     - write 9 to 5, 1 link: ``2 + (8 * 3 + 92) / 6``
-     - 21.33
-   * - ``w_14``
-     - write 14 to 5, 3 links: ``2 + (8 * 5 + 92) / 6``
-     - 24.00
+   * - ``u_2``, ``u_15``
+     - write to a target 4 links away: ``(2 * 5 + 2 * 4 + 2 * 4 + 92) / 6``
+     - 19.67
+   * - ``v_2``, ``v_15``
+     - read response: ``2 * 5 / 6``
+     - 1.67
+   * - ``A_2``, ``A_15``
+     - ``Breq + S_w`` of the write 2 to 8: ``2037 + 92``
+     - 2129
    * - ``N_5``
-     - ``3 * ceil((18 + 11.4) / 6)``
-     - 15
+     - ``2 * (floor((18 + 21.0) / 6) + 1)``, with ``rho * delta = 5380 / 256``
+     - 14
+   * - ``R_5``
+     - ``2 * (39.0 * 4 / 6 + 4)``
+     - 60.0
    * - ``Q_r(5)``
-     - ``16 * 4 + (ceil(4 * 15 / 16) - 1) * (200 + 4 + 2160)``, with ``Bresp_5 = 2160`` (5 to 14)
-     - 7156
-   * - ``delta_9``
-     - read 9 to 5: ``2149 + 7156 + 200 + 4 + 2153``
-     - 11662
-   * - ``delta_0``, ``delta_14``
-     - the same for their flows
-     - 11669, 11675
-   * - ``sum w_i * rho_i``
-     - ``(22.67 + 21.33 + 24.00) / 1024``
-     - 0.0664
+     - ``15 * 4 + (ceil(60 / 16) - 1) * (200 + 4 + 618)``, with ``Bresp_5 = 618`` (5 to 15)
+     - 2526
+   * - ``delta_2``, ``delta_15``
+     - read 2 to 8: ``2032 + 2526 + 200 + 4 + 618``
+     - 5380
+   * - ``sum (u_i + v_i) * rho_i``
+     - ``2 * 21.33 * 4 / 1024``
+     - 0.1667
    * - load
-     - ``sum w_i * (18 + delta_i / 1024)``
-     - 1998.9
+     - ``2 * (19.67 * (30 + 2129 / 256) + 1.67 * (30 + 5380 / 256))``
+     - 1677.2
    * - ``B``
-     - ``ceil((4 + 3 + 1998.9) / (1 - 0.0664))``
-     - 2149
+     - ``ceil((6 + 4 + 1677.2) / (1 - 0.1667))``
+     - 2025
 
-The value comes back as the ``B_req`` used for ``delta_9``, so the iteration
-has settled. The bounds of all 18 packet flows lie between 2149 and 2163
-cycles. ``make bound`` runs this setting in the large build until 100,000
-packets have left the mesh:
-
-=====================================  ======================================
-figure                                 ``make bound``
-=====================================  ======================================
-packets                                100,432 in 228,625 mesh cycles
-critical packets                       240, in all 18 packet flows
-worst critical latency                 32 cycles (read response, 10 to 0)
-smallest margin of a flow              2129 cycles (write request, 14 to 5)
-=====================================  ======================================
-
-The measured latencies are tens of cycles, so the bound is loose by two
-orders of magnitude. Most of it comes from the credit loop charged at every link of
-every interfering packet and from the response staging rounds at the
-saturated target, which feed back through ``delta_i``. A tighter method
-would let higher critical rates have a bound, and is left for later.
+The iteration has settled, since the values it used come back unchanged. The
+bounds of the request flows lie between 2025 and 2037 cycles and those of
+the response flows between 608 and 618. ``make bound`` runs this setting in
+the large build until 100,000 packets have left the mesh, and
+``test-top_bound_short`` runs it for 6,000 packets in CI.
 
 Budgets
 -------
