@@ -16,6 +16,7 @@
 #define BOUND_LIMIT 65535
 #define BOUND_ROUNDS 10000
 #define STAGING_CRIT_SLOTS 16
+#define CRIT_WRITE_TRACKERS 16
 #define BULK_BURST_BEATS 16
 
 typedef struct {
@@ -35,6 +36,18 @@ typedef struct {
   int read_time;
   int write_time;
 } bound_target_t;
+
+// Terms of one target, from the last round of the solver
+typedef struct {
+  double write_stall;
+  int64_t response_bound;
+  double read_round;
+  int reads_alive;
+  int writes_alive;
+  double read_queue_time;
+  int queue_full;
+  int trackers_full;
+} bound_terms_t;
 
 static int bound_mesh_x;
 static int bound_mesh_y;
@@ -58,10 +71,9 @@ static int64_t bound_worst_margin[BOUND_PACKET_FLOWS];
 static int bound_component[BOUND_PACKET_FLOWS];
 
 // Per target and initiator, from the last round of the solver
-static double bound_read_queue_time[BOUND_NODES];
-static double bound_write_stall[BOUND_NODES];
+static bound_terms_t bound_terms[BOUND_NODES];
 static double bound_delta[BOUND_NODES];
-static int bound_reads_alive[BOUND_NODES];
+static double bound_burst[BOUND_NODES];
 
 static const char *bound_packet_names[4] = {"read request", "write request", "read response", "write response"};
 
@@ -130,6 +142,8 @@ static int bound_flits_of(int packet) {
   return 1 + (data ? flow->beats_max : 0);
 }
 
+static const char *bound_name_of(int packet) { return bound_packet_names[2 * (packet % 2) + bound_flows[packet / 2].write]; }
+
 // Links of the XY route: the injection link, the mesh links and the ejection link
 static int bound_route_links(int packet, int *links) {
   int node = bound_source_of(packet);
@@ -189,12 +203,158 @@ static double bound_write_stall_of(int node) {
 
 static int64_t bound_zero_load(int packet) { return 2 * bound_hops(bound_source_of(packet), bound_destination_of(packet)) + bound_flits_of(packet) + 1; }
 
+// Largest charge of one read and one write piece of an initiator, taken before their timestamps
+static double bound_pending_of(int node) {
+  int read = 0;
+  int write = 0;
+  for (int f = 0; f < bound_num_flows; f++) {
+    const bound_flow_t *flow = &bound_flows[f];
+    if (flow->initiator != node) continue;
+    if (flow->write && flow->beats_max + 2 > write) write = flow->beats_max + 2;
+    if (!flow->write && flow->beats_max + 2 > read) read = flow->beats_max + 2;
+  }
+  return read + write;
+}
+
+// Critical reads or writes of every initiator that can be alive at a target at once, and the
+// most beats those reads can hold in the response staging. Each initiator adds the one piece
+// that took its tokens before the window.
+static int bound_alive_at(int node, int write, double *beats) {
+  int alive = 0;
+  *beats = 0;
+  for (int i = 0; i < BOUND_NODES; i++) {
+    int charge = 0;
+    int most = 0;
+    double flits;
+    for (int f = 0; f < bound_num_flows; f++) {
+      const bound_flow_t *flow = &bound_flows[f];
+      if (flow->write != write || flow->target != node || flow->initiator != i) continue;
+      if (charge == 0 || flow->beats_min + 2 < charge) charge = flow->beats_min + 2;
+      if (flow->beats_max > most) most = flow->beats_max;
+    }
+    if (!charge) continue;
+    flits = bound_sigma[i] + bound_rho[i] * bound_delta[i];
+    alive += (int)floor(flits / charge) + 1;
+    *beats += flits * most / (most + 2) + most;
+  }
+  return alive;
+}
+
+static void bound_target_terms(void) {
+  for (int node = 0; node < BOUND_NODES; node++) {
+    const bound_target_t *target = &bound_targets[node];
+    bound_terms_t *terms = &bound_terms[node];
+    int64_t response = 0;
+    double beats;
+    for (int f = 0; f < bound_num_flows; f++) {
+      const bound_flow_t *flow = &bound_flows[f];
+      if (flow->target != node) continue;
+      if (bound[2 * f + 1] > response) response = bound[2 * f + 1];
+    }
+    terms->response_bound = response;
+    terms->read_round = target->read_time + 4 + (double)response;
+
+    // Critical reads alive and their wait between ejection and the AR handshake
+    terms->reads_alive = bound_alive_at(node, 0, &beats);
+    terms->read_queue_time = 0;
+    if (terms->reads_alive) {
+      terms->read_queue_time = (double)(terms->reads_alive + 1) * (target->ar_wait + 1) +
+                               (ceil(floor(beats) / STAGING_CRIT_SLOTS) - 1) * terms->read_round;
+    }
+    terms->queue_full = terms->reads_alive > bound_ret_id_share;
+
+    // Critical writes holding a tracker or a write slot
+    terms->writes_alive = bound_alive_at(node, 1, &beats);
+    terms->trackers_full = terms->writes_alive > CRIT_WRITE_TRACKERS;
+  }
+}
+
+// Longest time from a charge to the ejection of its response tail, per initiator
+static void bound_windows(void) {
+  for (int node = 0; node < BOUND_NODES; node++) bound_delta[node] = 0;
+  for (int f = 0; f < bound_num_flows; f++) {
+    const bound_flow_t *flow = &bound_flows[f];
+    const bound_target_t *target = &bound_targets[flow->target];
+    const bound_terms_t *terms = &bound_terms[flow->target];
+    double time = (double)bound[2 * f] + bound[2 * f + 1] + 4;
+    time += flow->write ? terms->write_stall + target->write_time : terms->read_queue_time + target->read_time;
+    if (time > bound_delta[flow->initiator]) bound_delta[flow->initiator] = time;
+  }
+}
+
+// Cost of one transaction of a flow with `beats` beats to a packet flow on the request or the
+// response VC, split into the part its request side brings (near) and its response (far)
+static void bound_costs(const bound_flow_t *flow, int beats, int response_vc, double *near, double *far) {
+  const bound_terms_t *terms = &bound_terms[flow->target];
+  int hold = 2 + 2 * bound_link_stages;
+  int loop = 4 + 2 * bound_link_stages;
+  int gap = 2 + bound_link_stages;
+  int request_flits = flow->write ? 1 + beats : 1;
+  int response_flits = flow->write ? 1 : 1 + beats;
+  double reallocation = (double)gap * bound_hops(flow->initiator, flow->target) + 2.0 * loop;
+  if (response_vc) {
+    *near = (double)hold * request_flits;
+    *far = (double)hold * response_flits + reallocation;
+    return;
+  }
+  *near = (double)hold * request_flits + reallocation;
+  *far = (double)hold * response_flits;
+  if (flow->write) *near += terms->write_stall;
+}
+
+// How long before P's timestamp a request of this flow can have been stamped and still cost P
+static double bound_near_window(int f, int response_vc) {
+  const bound_flow_t *flow = &bound_flows[f];
+  const bound_terms_t *terms = &bound_terms[flow->target];
+  double window = (double)bound[2 * f];
+  if (!response_vc && flow->write) window += terms->write_stall;
+  return window;
+}
+
+static int bound_flow_in(int f, int root) { return bound_find(2 * f) == root || bound_find(2 * f + 1) == root; }
+
+// The bound of one packet flow from the current terms; -1 when the weighted rate reaches 1
+static double bound_next(int packet, double *rate_out) {
+  int root = bound_find(packet);
+  int response_vc = packet % 2;
+  double load = 0;
+  double rate = 0;
+
+  for (int i = 0; i < BOUND_NODES; i++) {
+    double near_weight = 0;
+    double far_weight = 0;
+    double window = 0;
+    int any = 0;
+    for (int f = 0; f < bound_num_flows; f++) {
+      const bound_flow_t *flow = &bound_flows[f];
+      int ends[2] = {flow->beats_min, flow->beats_max};
+      double flow_window;
+      if (flow->initiator != i || !bound_flow_in(f, root)) continue;
+      any = 1;
+      for (int end = 0; end < 2; end++) {
+        double near;
+        double far;
+        bound_costs(flow, ends[end], response_vc, &near, &far);
+        if (near / (ends[end] + 2) > near_weight) near_weight = near / (ends[end] + 2);
+        if (far / (ends[end] + 2) > far_weight) far_weight = far / (ends[end] + 2);
+      }
+      flow_window = bound_near_window(f, response_vc);
+      if (flow_window > window) window = flow_window;
+    }
+    if (!any) continue;
+    load += near_weight * (bound_burst[i] + bound_rho[i] * window);
+    load += far_weight * (bound_burst[i] + bound_rho[i] * bound_delta[i]);
+    rate += (near_weight + far_weight) * bound_rho[i];
+  }
+  *rate_out = rate;
+  if (rate >= 1) return -1;
+  return ceil(((double)bound_zero_load(packet) + bound_hops(bound_source_of(packet), bound_destination_of(packet)) + 2 + load) / (1 - rate));
+}
+
 int gx_bound_solve(void) {
   double next[BOUND_PACKET_FLOWS];
   int changed = 1;
   int round;
-  int credit_hold = 2 + 2 * bound_link_stages;
-  int credit_loop = 4 + 2 * bound_link_stages;
 
   bound_solved = 0;
   for (int f = 0; f < bound_num_flows; f++) {
@@ -215,7 +375,9 @@ int gx_bound_solve(void) {
   bound_build_components();
   for (int node = 0; node < BOUND_NODES; node++) {
     bound_delta[node] = 0;
-    bound_write_stall[node] = bound_targets[node].declared ? bound_write_stall_of(node) : 0;
+    bound_burst[node] = bound_sigma[node] + bound_pending_of(node);
+    memset(&bound_terms[node], 0, sizeof(bound_terms[node]));
+    bound_terms[node].write_stall = bound_targets[node].declared ? bound_write_stall_of(node) : 0;
   }
   for (int packet = 0; packet < 2 * bound_num_flows; packet++) {
     int64_t h = bound_hops(bound_source_of(packet), bound_destination_of(packet));
@@ -223,80 +385,29 @@ int gx_bound_solve(void) {
   }
 
   for (round = 0; changed && round < BOUND_ROUNDS; round++) {
-    // Target terms: critical reads alive and their wait between ejection and RLAST
-    for (int node = 0; node < BOUND_NODES; node++) {
-      const bound_target_t *target = &bound_targets[node];
-      int alive = 0;
-      int beats = 0;
-      int64_t response = 0;
-      for (int i = 0; i < BOUND_NODES; i++) {
-        int charge = 0;
-        for (int f = 0; f < bound_num_flows; f++) {
-          const bound_flow_t *flow = &bound_flows[f];
-          if (flow->write || flow->target != node || flow->initiator != i) continue;
-          if (charge == 0 || flow->beats_min + 2 < charge) charge = flow->beats_min + 2;
-          if (flow->beats_max > beats) beats = flow->beats_max;
-          if (bound[2 * f + 1] > response) response = bound[2 * f + 1];
-        }
-        if (charge) alive += (int)ceil((bound_sigma[i] + bound_rho[i] * bound_delta[i]) / charge);
-      }
-      bound_reads_alive[node] = alive;
-      bound_read_queue_time[node] = 0;
-      if (alive) {
-        bound_read_queue_time[node] = (double)(alive + 1) * (target->ar_wait + 1) +
-                                (ceil((double)beats * alive / STAGING_CRIT_SLOTS) - 1) * (target->read_time + 4 + response);
-      }
-    }
+    bound_target_terms();
+    bound_windows();
 
-    // Longest time from a charge to the ejection of its response tail, per initiator
-    for (int node = 0; node < BOUND_NODES; node++) bound_delta[node] = 0;
-    for (int f = 0; f < bound_num_flows; f++) {
-      const bound_flow_t *flow = &bound_flows[f];
-      const bound_target_t *target = &bound_targets[flow->target];
-      double time = (double)bound[2 * f] + bound[2 * f + 1] + 4;
-      time += flow->write ? bound_write_stall[flow->target] + target->write_time
-                          : bound_read_queue_time[flow->target] + target->read_time;
-      if (time > bound_delta[flow->initiator]) bound_delta[flow->initiator] = time;
-    }
-
-    // Every packet flow against the initiators of its component
     changed = 0;
     for (int packet = 0; packet < 2 * bound_num_flows; packet++) {
-      double load = 0;
-      double rate = 0;
-      int root = bound_find(packet);
-      for (int i = 0; i < BOUND_NODES; i++) {
-        double weight = 0;
-        for (int other = 0; other < 2 * bound_num_flows; other++) {
-          const bound_flow_t *flow = &bound_flows[other / 2];
-          int links;
-          double stall;
-          double cost;
-          if (flow->initiator != i || bound_find(other) != root) continue;
-          links = bound_hops(flow->initiator, flow->target) + 2;
-          stall = flow->write ? bound_write_stall[flow->target] : 0;
-          cost = credit_hold + (2.0 * credit_loop * links + stall) / (flow->beats_min + 2);
-          if (cost > weight) weight = cost;
-        }
-        if (weight == 0) continue;
-        load += weight * (bound_sigma[i] + bound_rho[i] * bound_delta[i]);
-        rate += weight * bound_rho[i];
-      }
-      if (rate >= 1) {
+      double rate;
+      next[packet] = bound_next(packet, &rate);
+      if (next[packet] < 0) {
         snprintf(bound_message, sizeof(bound_message), "%s flow %d: weighted critical rate %.3f reaches 1, no bound",
-                 bound_packet_names[2 * (packet % 2) + bound_flows[packet / 2].write], packet / 2, rate);
+                 bound_name_of(packet), packet / 2, rate);
         return -1;
       }
-      next[packet] = ceil(((double)bound_zero_load(packet) + bound_hops(bound_source_of(packet), bound_destination_of(packet)) + 2 + load) / (1 - rate));
       if (next[packet] > BOUND_LIMIT) {
-        snprintf(bound_message, sizeof(bound_message), "%s flow %d: bound passes %d cycles",
-                 bound_packet_names[2 * (packet % 2) + bound_flows[packet / 2].write], packet / 2, BOUND_LIMIT);
+        snprintf(bound_message, sizeof(bound_message), "%s flow %d: bound passes %d cycles", bound_name_of(packet), packet / 2,
+                 BOUND_LIMIT);
         return -1;
       }
     }
     for (int packet = 0; packet < 2 * bound_num_flows; packet++) {
-      if ((int64_t)next[packet] != bound[packet]) changed = 1;
-      if ((int64_t)next[packet] > bound[packet]) bound[packet] = (int64_t)next[packet];
+      if ((int64_t)next[packet] > bound[packet]) {
+        bound[packet] = (int64_t)next[packet];
+        changed = 1;
+      }
     }
   }
   if (changed) {
@@ -306,9 +417,14 @@ int gx_bound_solve(void) {
 
   // Conditions of the method
   for (int node = 0; node < BOUND_NODES; node++) {
-    if (bound_reads_alive[node] > bound_ret_id_share) {
+    if (bound_terms[node].queue_full) {
       snprintf(bound_message, sizeof(bound_message), "target %d: up to %d critical reads alive, above the %d entries of its queue",
-               node, bound_reads_alive[node], bound_ret_id_share);
+               node, bound_terms[node].reads_alive, bound_ret_id_share);
+      return -1;
+    }
+    if (bound_terms[node].trackers_full) {
+      snprintf(bound_message, sizeof(bound_message), "target %d: up to %d critical writes alive, above its %d write trackers",
+               node, bound_terms[node].writes_alive, CRIT_WRITE_TRACKERS);
       return -1;
     }
   }
@@ -350,10 +466,47 @@ int gx_bound_record(int source, int destination, int msg, int latency) {
 int gx_bound_flows(void) { return 2 * bound_num_flows; }
 
 const char *gx_bound_flow_text(int packet) {
-  const bound_flow_t *flow = &bound_flows[packet / 2];
-  snprintf(bound_text, sizeof(bound_text), "%-14s %2d -> %2d: %7lld packets, bound %5lld, worst %5lld, margin %5lld",
-           bound_packet_names[2 * (packet % 2) + flow->write], bound_source_of(packet), bound_destination_of(packet),
-           (long long)bound_packets[packet], (long long)bound[packet], (long long)bound_worst_latency[packet],
-           (long long)bound_worst_margin[packet]);
+  double ratio = bound_worst_latency[packet] ? (double)bound[packet] / bound_worst_latency[packet] : 0;
+  snprintf(bound_text, sizeof(bound_text), "%-14s %2d -> %2d: %7lld packets, bound %5lld, worst %5lld, ratio %6.1f",
+           bound_name_of(packet), bound_source_of(packet), bound_destination_of(packet), (long long)bound_packets[packet],
+           (long long)bound[packet], (long long)bound_worst_latency[packet], ratio);
+  return bound_text;
+}
+
+// Terms of one target for the log
+const char *gx_bound_target_text(int node) {
+  const bound_terms_t *terms = &bound_terms[node];
+  snprintf(bound_text, sizeof(bound_text),
+           "target %2d: S_w %.0f, reads alive %d, Q_r %.0f, read queue %s, writes alive %d, trackers %s", node,
+           terms->write_stall, terms->reads_alive, terms->read_queue_time, terms->queue_full ? "can fill" : "never full",
+           terms->writes_alive, terms->trackers_full ? "can fill" : "never full");
+  return bound_text;
+}
+
+// Flows measured, the largest latency and the smallest ratio of bound to latency
+const char *gx_bound_summary(void) {
+  int measured = 0;
+  int64_t worst = 0;
+  double smallest = 0;
+  int smallest_packet = -1;
+  for (int packet = 0; packet < 2 * bound_num_flows; packet++) {
+    double ratio;
+    if (!bound_packets[packet]) continue;
+    measured++;
+    if (bound_worst_latency[packet] > worst) worst = bound_worst_latency[packet];
+    ratio = (double)bound[packet] / bound_worst_latency[packet];
+    if (smallest_packet < 0 || ratio < smallest) {
+      smallest = ratio;
+      smallest_packet = packet;
+    }
+  }
+  if (smallest_packet < 0) {
+    snprintf(bound_text, sizeof(bound_text), "0 of %d packet flows measured", 2 * bound_num_flows);
+    return bound_text;
+  }
+  snprintf(bound_text, sizeof(bound_text),
+           "%d of %d packet flows measured, worst latency %lld cycles, smallest ratio of bound to worst %.1f (%s %d -> %d)",
+           measured, 2 * bound_num_flows, (long long)worst, smallest, bound_name_of(smallest_packet),
+           bound_source_of(smallest_packet), bound_destination_of(smallest_packet));
   return bound_text;
 }

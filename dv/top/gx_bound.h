@@ -20,5 +20,7 @@ int gx_bound_of(int source, int destination, int msg);
 int gx_bound_record(int source, int destination, int msg, int latency);
 int gx_bound_flows(void);
 const char *gx_bound_flow_text(int flow);
+const char *gx_bound_target_text(int node);
+const char *gx_bound_summary(void);
 
 #endif

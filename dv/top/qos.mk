@@ -11,11 +11,12 @@ QOS_TESTS := \
 TESTS += $(QOS_TESTS)
 .PHONY: bound $(addprefix test-,$(QOS_TESTS))
 
-# The full bound run, outside CI: at least 100,000 packets in the large build
+# The full bound run, outside CI: at least 100,000 packets in the large build at the largest
+# critical load that the bound admits in this traffic pattern
 bound:
 	GX_SIM_TIMEOUT=21600 $(call top_sim,top_bound,401,$(TOP_LARGE),+test=bound +packets=100000 +max_cycles=4000000)
 
-# The same run cut short for CI
+# The same load cut short for CI
 test-top_bound_short:
 	$(call top_sim,top_bound_short,402,$(TOP_LARGE),+test=bound +packets=6000)
 
@@ -36,3 +37,10 @@ test-top_qos_random_small:
 	$(call top_sim,top_qos_random_small,405,$(TOP_SMALL),+test=qos_random +txns=40 +rounds=3 +zero_load_check=1)
 test-top_qos_random_large:
 	$(call top_sim,top_qos_random_large,406,$(TOP_LARGE),+test=qos_random +txns=12 +rounds=2 +zero_load_check=1)
+
+# Largest regulator rate that the bound admits in the bound run's traffic pattern, outside CI
+.PHONY: bound_admit
+bound_admit:
+	mkdir -p build/bound
+	$(CC) -O2 -Wall -Idv/top -o build/bound/admit dv/top/gx_bound_admit.c dv/top/gx_bound.c -lm
+	build/bound/admit
