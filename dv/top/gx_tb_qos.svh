@@ -18,6 +18,8 @@
                                               input int msg, input int latency);
   import "DPI-C" function int gx_bound_flows();
   import "DPI-C" function string gx_bound_flow_text(input int flow);
+  import "DPI-C" function string gx_bound_target_text(input int node);
+  import "DPI-C" function string gx_bound_summary();
 
   localparam int QosClasses = 2;  // 0 critical, 1 bulk, as LAT_CRIT and LAT_BULK
 
@@ -382,34 +384,45 @@
     return txn;
   endfunction
 
-  // The bound run: regulated critical flows from several nodes while every other initiator
-  // saturates one of the DDR-port targets with 17-flit reads and writes
+  // The bound run: regulated critical initiators send short reads and writes to every DDR-port
+  // target while every other initiator saturates one of those targets with 17-flit reads and writes
 
   task automatic run_bound();
+    int pool[$];
     int critical[$];
-    int others[$];
     int ports[$];
-    int ddr;
+    int crit_count;
     int rate;
-    int beats;
+    int beats_min;
+    int beats_max;
+    int crit_out;
     int packet_goal;
+    int crit_goal;
     int result;
     longint start;
     bit is_critical[gx_tb_pkg::MaxNodes];
 
     if (!$value$plusargs("packets=%d", packet_goal)) packet_goal = 100000;
-    if (!$value$plusargs("rate=%d", rate)) rate = 1;
-    beats = 4;
+    if (!$value$plusargs("crit_goal=%d", crit_goal)) crit_goal = 0;
+    if (!$value$plusargs("crit_nodes=%d", crit_count)) crit_count = 2;
+    if (!$value$plusargs("rate=%d", rate)) rate = 4;
+    if (!$value$plusargs("beats_min=%d", beats_min)) beats_min = 4;
+    if (!$value$plusargs("beats_max=%d", beats_max)) beats_max = 4;
+    if (!$value$plusargs("crit_out=%d", crit_out)) crit_out = 4;
+
+    // Critical initiators have ports at least as wide as the flit, so a piece of n beats is
+    // exactly n network beats and never packed below the declared minimum
     if (Nodes == 16) begin
-      ddr = 5;
       ports = '{5, 7, 8, 10};
-      critical = '{0, 9, 14};
-      others = '{10, 13, 2};
+      pool = '{2, 15, 9, 4, 11, 6};
     end else begin
-      ddr = 1;
       ports = '{1};
-      critical = '{2};
-      others = '{2};
+      pool = '{2, 3};
+    end
+    if (crit_count < 1 || crit_count > pool.size()) fail($sformatf("bound: %0d critical initiators, at most %0d", crit_count, pool.size()));
+    for (int k = 0; k < crit_count; k++) critical.push_back(pool[k]);
+    foreach (critical[k]) begin
+      if (port_bytes(Cfg.InitWidth[critical[k]]) * 8 < Cfg.FlitWidth) fail($sformatf("bound: critical initiator %0d is narrower than the flit", critical[k]));
     end
     program_plain_map();
     qos_start();
@@ -439,20 +452,22 @@
     foreach (critical[k]) begin
       is_critical[critical[k]] = 1;
       set_regulator(critical[k], 8, rate, 18);
-      void'(gx_bound_add_flow(critical[k], ddr, 0, beats, beats));
-      void'(gx_bound_add_flow(critical[k], ddr, 1, beats, beats));
-      if (others[k] != ddr) void'(gx_bound_add_flow(critical[k], others[k], 0, beats, beats));
+      foreach (ports[t]) begin
+        void'(gx_bound_add_flow(critical[k], ports[t], 0, beats_min, beats_max));
+        void'(gx_bound_add_flow(critical[k], ports[t], 1, beats_min, beats_max));
+      end
     end
     result = gx_bound_solve();
+    foreach (ports[t]) $display("  %s", gx_bound_target_text(ports[t]));
     if (result != 0) fail($sformatf("bound: %s", gx_bound_message()));
-    $display("bound: %s; DDR-port targets %p, critical nodes %p at rate %0d/1024 and depth 18, all critical writes to target %0d",
-             gx_bound_message(), ports, critical, rate, ddr);
+    $display("bound: %s; DDR-port targets %p, critical initiators %p at rate %0d/1024 and depth 18, reads and writes of %0d to %0d beats to every DDR-port target",
+             gx_bound_message(), ports, critical, rate, beats_min, beats_max);
     for (int flow = 0; flow < gx_bound_flows(); flow++) $display("  %s", gx_bound_flow_text(flow));
 
-    // Traffic until the goal, every queue topped up each cycle
+    // Traffic until both goals, every queue topped up each cycle
     qos_check_bound = 1;
     start = qos_packets;
-    while (qos_packets - start < packet_goal) begin
+    while (qos_packets - start < packet_goal || qos_crit_packets < crit_goal) begin
       @(posedge clk);
       if (mesh_cycle % 20000 == 0) begin
         $display("bound run: %0d packets, %0d critical, at mesh cycle %0d", qos_packets - start,
@@ -463,18 +478,17 @@
         for (int flow = 0; flow < gx_bound_flows(); flow++) $display("  %s", gx_bound_flow_text(flow));
       end
       for (int node = 0; node < Nodes; node++) begin
-        // Critical managers keep only a few transactions waiting for tokens, so the run drains
-        if (is_critical[node] && gx_model_outstanding(node) < 2) begin
-          int k;
-          int pick;
-          foreach (critical[i]) if (critical[i] == node) k = i;
-          if (read_queue[node].size() == 0) begin
-            pick = $urandom_range(1);
-            read_queue[node].push_back(piece_txn(node, pick && others[k] != ddr ? others[k] : ddr, 0,
-                                                 beats, 15, 2 + pick));
+        // One critical piece waits for tokens at a time, with a few in flight, so the run drains
+        if (is_critical[node]) begin
+          if (gx_model_outstanding(node) < crit_out && read_queue[node].size() == 0 && write_queue[node].size() == 0) begin
+            int pick;
+            int write;
+            pick = $urandom_range(ports.size() - 1);
+            write = $urandom_range(1);
+            if (write) write_queue[node].push_back(piece_txn(node, ports[pick], 1, $urandom_range(beats_max, beats_min), 15, 2 + 2 * pick + 1));
+            else read_queue[node].push_back(piece_txn(node, ports[pick], 0, $urandom_range(beats_max, beats_min), 15, 2 + 2 * pick));
           end
-          if (write_queue[node].size() == 0) write_queue[node].push_back(piece_txn(node, ddr, 1, beats, 15, 2));
-        end else if (!is_critical[node]) begin
+        end else begin
           if (read_queue[node].size() < 2) read_queue[node].push_back(piece_txn(node, ports[node % ports.size()], 0, 16, 0, 0));
           if (write_queue[node].size() < 2) write_queue[node].push_back(piece_txn(node, ports[node % ports.size()], 1, 16, 0, 0));
         end
@@ -490,8 +504,10 @@
     $display("bound run: %0d packets, %0d of them critical, in %0d mesh cycles", qos_packets - start,
              qos_crit_packets, mesh_cycle);
     for (int flow = 0; flow < gx_bound_flows(); flow++) $display("  %s", gx_bound_flow_text(flow));
+    $display("bound run: %s", gx_bound_summary());
     if (qos_over_bound != 0) fail($sformatf("bound: %0d critical packets over their flow's bound", qos_over_bound));
     if (qos_crit_packets == 0) fail("bound: no critical packet was measured");
+    if (qos_crit_packets < crit_goal) fail($sformatf("bound: %0d critical packets, fewer than the %0d asked for", qos_crit_packets, crit_goal));
     lat_compare("bound run");
   endtask
 
