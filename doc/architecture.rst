@@ -720,6 +720,27 @@ the response flows between 608 and 618. ``make bound`` runs this setting in
 the large build until 100,000 packets have left the mesh, and
 ``test-top_bound_short`` runs it for 6,000 packets in CI.
 
+=====================================  ======================================
+figure                                 ``make bound``
+=====================================  ======================================
+packets                                100,500 in 205,573 mesh cycles
+critical packets                       542, in all 32 packet flows
+worst critical latency                 22 cycles (write requests 2 to 8 and
+                                       15 to 8)
+smallest ratio of bound to worst       41.2 (read response, 5 to 15)
+largest ratio of bound to worst        337.5 (read requests 2 to 5 and 15
+                                       to 10)
+=====================================  ======================================
+
+Critical packets cross the saturated bulk traffic within a few cycles of
+their zero-load latency (6 to 22 cycles), so the bound is still loose by
+40 to 340 times. Most of a request bound is ``S_w``, charged for every
+critical write of the connected flows (92 of the 118 cycles that a 4-beat
+write costs), and most of ``delta_i`` is the staging rounds at
+``lr = 200``. At
+this load 5,000 critical packets would take about 1.9 million mesh cycles,
+so the run stops at 100,000 packets with 542.
+
 Budgets
 -------
 
