@@ -551,9 +551,9 @@ A critical transaction of flow ``f`` with ``b`` beats is charged ``b + 2``
 flits and sends exactly that many: ``q`` flits of request (1 for a read,
 ``1 + b`` for a write) and ``r`` of response (``1 + b`` for a read, 1 for a
 write). Each flit costs a chain at most ``K`` cycles. Each of its two
-packets reallocates one VC at each of its links, which keeps a chain at b for at most
-``G_f = Tr * H_f + 2 * Tc`` cycles per packet. A write can also hold its
-target for ``S_w(d)``. We split the cost of the transaction into the part
+packets reallocates one VC at each of its links, which keeps a chain at b
+for at most ``G_f = Tr * H_f + 2 * Tc`` cycles per packet. A write can also
+hold its target for ``S_w(d)``. We split the cost of the transaction into the part
 its request brings and the part its response brings, because the two are
 in the mesh at different times:
 
