@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Run one self-checking test in the simulator: sim.sh NAME FILELIST TOP SEED [EXTRA...]
+# GX_SIM_FOUR_STATE=1 runs it in four states with X at every register start
 set -u
 
 name=$1
@@ -16,9 +17,13 @@ rm -f "$status"
 
 # The whole hierarchy runs two-state so that every register, memory and
 # testbench variable starts from a value drawn from the seed. Plain -initreg
-# only reaches UDP tables and leaves registers at X.
-options=(-f "$filelist" --top "$top" --seed "$seed" --two-state="random:$seed"
-  --two-state-module "$top" --timescale 1ns/1ps "$@")
+# only reaches UDP tables and leaves registers at X. Poppy's own default is
+# four states, which the four-state mode keeps.
+options=(-f "$filelist" --top "$top" --seed "$seed" --timescale 1ns/1ps)
+if [ -z "${GX_SIM_FOUR_STATE:-}" ]; then
+  options+=(--two-state="random:$seed" --two-state-module "$top")
+fi
+options+=("$@")
 
 # Compile alone first where a build error must be told from a failing test
 if [ -n "${GX_SIM_CHECK_BUILD:-}" ]; then

@@ -10,6 +10,10 @@ export GX_POPPY
 # Two-state with every register drawn from SEED, assertions on, log in build/tests/NAME.log
 gx_sim = tools/sim.sh $(strip $(1)) $(strip $(2)) $(strip $(3)) $(strip $(4)) $(5)
 
+# $(call gx_sim_x,NAME,FILELIST,TOP,SEED,EXTRA)
+# The same in four states: every register and memory starts at X
+gx_sim_x = GX_SIM_FOUR_STATE=1 tools/sim.sh $(strip $(1)) $(strip $(2)) $(strip $(3)) $(strip $(4)) $(5)
+
 # $(call gx_lint_verilator,FILELIST,TOP,EXTRA)
 gx_lint_verilator = $(GX_VERILATOR) --lint-only -Wall --timing $(3) -f $(strip $(1)) \
   --top-module $(strip $(2))
