@@ -1815,3 +1815,6 @@ void gx_model_collect(void) {
 
 // The critical latency bound shares this file's DPI build
 #include "gx_bound.c"
+
+// So does the scan of value dumps for the four-state test
+#include "gx_tb_xscan.c"

@@ -1497,6 +1497,7 @@ module gx_noc_tb;
 `include "gx_tb_qos.svh"
 `include "gx_tb_port.svh"
 `include "gx_tb_perf.svh"
+`include "gx_tb_xstart.svh"
 
   // Main
   // Every reset is asserted by an edge just after time zero, as at power-on
@@ -1551,7 +1552,9 @@ module gx_noc_tb;
       join
     end
 
+    four_state = test_name == "four_state";
     power_on_reset();
+    if (four_state) check_four_state_start();
     register_sweep();
 
     case (test_name)
@@ -1578,6 +1581,7 @@ module gx_noc_tb;
       "read_latency": run_read_latency();
       "random_fill": run_random_fill();
       "perf": run_perf();
+      "four_state": run_four_state();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 

@@ -3,6 +3,9 @@
 # $(call top_sim,NAME,SEED,BUILD,ARGS)
 top_sim = $(call gx_sim,$(1),dv/top/top_tb.f,gx_noc_tb,$(2),dv/top/gx_model.c $(3) +target=$(1) $(4))
 
+# The same in four states, X at every register start
+top_sim_x = $(call gx_sim_x,$(1),dv/top/top_tb.f,gx_noc_tb,$(2),dv/top/gx_model.c $(3) +target=$(1) $(4))
+
 TOP_SMALL := +define+GX_SMALL
 TOP_LARGE := +define+GX_LARGE
 
@@ -28,7 +31,9 @@ TOP_TESTS := \
   top_reset_tgt_s301 \
   top_reset_tgt_s304 \
   top_settings_small \
-  top_settings_large
+  top_settings_large \
+  top_four_state_small \
+  top_four_state_large
 
 TESTS += $(TOP_TESTS)
 .PHONY: $(addprefix test-,$(TOP_TESTS))
@@ -95,3 +100,10 @@ test-top_settings_small:
 	$(call top_sim,top_settings_small,217,$(TOP_SMALL),+test=settings +txns=40 +rounds=2)
 test-top_settings_large:
 	$(call top_sim,top_settings_large,218,$(TOP_LARGE),+test=settings +txns=12 +rounds=1)
+
+# Four-state start: no X at the ports or in the design after reset, then random traffic
+test-top_four_state_small:
+	$(call top_sim_x,top_four_state_small,220,$(TOP_SMALL),+test=four_state +txns=24)
+test-top_four_state_large:
+	$(call top_sim_x,top_four_state_large,221,$(TOP_LARGE),+test=four_state +txns=10)
+
