@@ -192,6 +192,9 @@ static int last_performed[MAX_NODES][2][MAX_NODES][MAX_IDS];
 // Pieces of old transactions still owed at each target after a mesh reset
 static int mesh_hit_owed[MAX_NODES];
 
+// Checks that only the table tests turn on
+static int check_id_limit;
+
 // Target reset episodes
 static episode_t episodes[MAX_NODES][MAX_EPISODES];
 static int episode_count[MAX_NODES];
@@ -1290,6 +1293,21 @@ static void piece_text(const piece_t *piece, char *text, size_t size) {
            txns[piece->txn].prot, txns[piece->txn].qos);
 }
 
+#define MAX_PORT_IDS 16
+
+// IDs other than the transaction's own with a transaction accepted before it still in flight, or
+// -1 when an earlier transaction of its own ID is in flight, since then it brings no new ID
+static int ids_before(int node, int write, int handle) {
+  int count = 0;
+  int own = txns[handle].id;
+  if (queue_head[node][write][own] != handle) return -1;
+  for (int id = 0; id < MAX_IDS; id++) {
+    int head = queue_head[node][write][id];
+    if (id != own && head >= 0 && head < handle && !txns[head].orphan && !txns[head].mesh_hit) count++;
+  }
+  return count;
+}
+
 static int may_skip(const piece_t *piece) {
   const txn_t *txn = &txns[piece->txn];
   return txn->orphan || txn->mesh_hit || reset_eligible(piece);
@@ -1401,6 +1419,10 @@ int gx_model_tgt_req(int node, int write, int id, int64_t addr, int len, int siz
       piece->orphan_owed = 1;
     }
     if (lock) return fail("target %d: AxLOCK set on %s", node, text);
+    if (check_id_limit && piece->index == 0 && ids_before(source, write, piece->txn) >= MAX_PORT_IDS) {
+      return fail("target %d: %s presented while %d other IDs accepted before it are in flight at its port", node,
+                  text, ids_before(source, write, piece->txn));
+    }
     if (bound >= 0 && bound != id) {
       return fail("target %d: %s uses ID %d while its pair (node %d, id 0x%02x) has responses owed on ID %d", node,
                   text, id, source, manager_id, bound);
@@ -1736,6 +1758,33 @@ int gx_model_owed(int node) {
   int count = 0;
   for (int d = 0; d < 2; d++)
     for (int id = 0; id < MAX_IDS; id++) count += id_owed[node][d][id];
+  return count;
+}
+
+void gx_model_check_id_limit(int on) { check_id_limit = on; }
+
+// Pieces of a transaction seen at their target port
+int gx_model_presented(int handle) {
+  int count = 0;
+  for (int p = txns[handle].first_piece; txns[handle].target >= 0 && p < txns[handle].first_piece + txns[handle].pieces;
+       p++)
+    if (pieces[p].state != PIECE_WAITING) count++;
+  return count;
+}
+
+// IDs of one direction in flight at an initiator port
+int gx_model_ids_out(int node, int write) {
+  int count = 0;
+  for (int id = 0; id < MAX_IDS; id++)
+    if (queue_head[node][write][id] >= 0) count++;
+  return count;
+}
+
+// Return IDs of one direction and class with responses owed at a target port
+int gx_model_tgt_ids(int node, int write, int crit) {
+  int count = 0;
+  for (int entry = 0; entry < ret_id_share; entry++)
+    if (id_owed[node][write][crit * ret_id_share + entry] > 0) count++;
   return count;
 }
 

@@ -67,6 +67,12 @@ void gx_model_tgt_release(int node, int64_t time);
 void gx_model_init_reset(int node);
 void gx_model_mesh_reset(int asserted, int64_t time);
 
+// Full tables
+void gx_model_check_id_limit(int on);
+int gx_model_presented(int handle);
+int gx_model_ids_out(int node, int write);
+int gx_model_tgt_ids(int node, int write, int crit);
+
 // Progress and the end of a test
 int gx_model_outstanding(int node);
 int gx_model_owed(int node);

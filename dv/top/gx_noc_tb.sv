@@ -1498,6 +1498,7 @@ module gx_noc_tb;
 `include "gx_tb_port.svh"
 `include "gx_tb_perf.svh"
 `include "gx_tb_xstart.svh"
+`include "gx_tb_tables.svh"
 
   // Main
   // Every reset is asserted by an edge just after time zero, as at power-on
@@ -1582,6 +1583,7 @@ module gx_noc_tb;
       "random_fill": run_random_fill();
       "perf": run_perf();
       "four_state": run_four_state();
+      "full_tables": run_full_tables();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 

@@ -59,6 +59,10 @@ package gx_tb_pkg;
   import "DPI-C" function void gx_model_tgt_release(input int node, input longint at_ps);
   import "DPI-C" function void gx_model_init_reset(input int node);
   import "DPI-C" function void gx_model_mesh_reset(input int asserted, input longint at_ps);
+  import "DPI-C" function void gx_model_check_id_limit(input int on);
+  import "DPI-C" function int gx_model_presented(input int handle);
+  import "DPI-C" function int gx_model_ids_out(input int node, input int write);
+  import "DPI-C" function int gx_model_tgt_ids(input int node, input int write, input int crit);
   import "DPI-C" function int gx_model_outstanding(input int node);
   import "DPI-C" function int gx_model_owed(input int node);
   import "DPI-C" function int gx_model_final_check();
@@ -192,6 +196,7 @@ package gx_tb_pkg;
   int error_high[MaxNodes];
   int force_resp[MaxNodes];
   bit ready_hold[MaxNodes];
+  bit response_hold[MaxNodes];  // no new R or B is started
   real rready_drain[MaxNodes];  // R crossing drain per port cycle where RREADY may drop, else -1
   int  rready_lag[MaxNodes];    // port cycles before the mesh side sees an R beat
   int stray_b[MaxNodes];
@@ -256,6 +261,7 @@ package gx_tb_pkg;
       rready_hold[node] = 0;
       bready_hold[node] = 0;
       ready_hold[node] = 0;
+      response_hold[node] = 0;
       rready_drain[node] = -1.0;
       rready_lag[node] = 0;
       manager_idle[node] = 1;

@@ -304,7 +304,7 @@ module gx_tb_subordinate
     gx_axi_r512_t r;
     bit [511:0] data;
     int slot;
-    if (r_busy || percent(r_gap_pct)) return;
+    if (r_busy || response_hold[Node] || percent(r_gap_pct)) return;
     if (stray_r[Node] >= 0) begin
       r = '0;
       r.id = 8'(stray_r[Node]);
@@ -355,7 +355,7 @@ module gx_tb_subordinate
     int slots[$];
     gx_axi_b_t b;
     int slot;
-    if (b_busy || percent(r_gap_pct)) return;
+    if (b_busy || response_hold[Node] || percent(r_gap_pct)) return;
     if (stray_b[Node] >= 0) begin
       b.id = 8'(stray_b[Node]);
       b.resp = 2'(RespOkay);

@@ -33,7 +33,9 @@ TOP_TESTS := \
   top_settings_small \
   top_settings_large \
   top_four_state_small \
-  top_four_state_large
+  top_four_state_large \
+  top_full_tables_small \
+  top_full_tables_large
 
 TESTS += $(TOP_TESTS)
 .PHONY: $(addprefix test-,$(TOP_TESTS))
@@ -106,4 +108,10 @@ test-top_four_state_small:
 	$(call top_sim_x,top_four_state_small,220,$(TOP_SMALL),+test=four_state +txns=24)
 test-top_four_state_large:
 	$(call top_sim_x,top_four_state_large,221,$(TOP_LARGE),+test=four_state +txns=10)
+
+# Initiator ID tables and target return-ID tables filled, held full under traffic, and drained
+test-top_full_tables_small:
+	$(call top_sim,top_full_tables_small,222,$(TOP_SMALL),+test=full_tables +rounds=2)
+test-top_full_tables_large:
+	$(call top_sim,top_full_tables_large,223,$(TOP_LARGE),+test=full_tables +rounds=1)
 
