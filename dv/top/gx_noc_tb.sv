@@ -1499,6 +1499,7 @@ module gx_noc_tb;
 `include "gx_tb_perf.svh"
 `include "gx_tb_xstart.svh"
 `include "gx_tb_tables.svh"
+`include "gx_tb_accept.svh"
 
   // Main
   // Every reset is asserted by an edge just after time zero, as at power-on
@@ -1584,6 +1585,7 @@ module gx_noc_tb;
       "perf": run_perf();
       "four_state": run_four_state();
       "full_tables": run_full_tables();
+      "accept": run_accept();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 

@@ -31,6 +31,7 @@ module gx_tb_manager
   int       writes_out;
   longint   aw_taken;
   longint   w_bursts_taken;
+  bit       aw_taken_now;
 
   function automatic bit idle();
     return !ar_busy && !aw_busy && !w_busy && w_queue.size() == 0 && reads_out == 0
@@ -178,6 +179,7 @@ module gx_tb_manager
                                                  Node, edges_since_reset));
       void'(model_request(ar_txn));
       ar_handshake_cycle[Node] = cycle;
+      ar_accept_cycles[Node].push_back(cycle);
       reads_out++;
       ar_busy = 0;
       req.ar_valid <= 1'b0;
@@ -187,6 +189,8 @@ module gx_tb_manager
       if (edges_since_reset <= 2) fail($sformatf("initiator %0d: AW taken %0d cycles after its reset",
                                                  Node, edges_since_reset));
       void'(model_request(aw_txn));
+      aw_accept_cycles[Node].push_back(cycle);
+      aw_taken_now = 1;
       aw_taken++;
       writes_out++;
       aw_busy = 0;
@@ -237,7 +241,7 @@ module gx_tb_manager
   function automatic void drive();
     if (!ar_busy && !percent(request_gap_pct)) present_ar();
     if (!aw_busy && !percent(request_gap_pct)) choose_aw();
-    if (aw_busy && !req.aw_valid) begin
+    if (aw_busy && (!req.aw_valid || aw_back_to_back && aw_taken_now)) begin
       if (aw_delay == 0) begin
         req.aw <= ax_of(aw_txn);
         req.aw_valid <= 1'b1;
@@ -245,7 +249,7 @@ module gx_tb_manager
         aw_delay--;
       end
     end
-    if (!w_busy && w_queue.size() != 0 && !percent(w_gap_pct)) begin
+    if (!w_busy && w_queue.size() != 0 && !w_hold[Node] && !percent(w_gap_pct)) begin
       req.w <= make_w(w_queue[0]);
       req.w_valid <= 1'b1;
       w_busy = 1;
@@ -288,6 +292,7 @@ module gx_tb_manager
       check_quiet();
     end else begin
       edges_since_reset++;
+      aw_taken_now = 0;
       sample();
       drive();
     end

@@ -167,6 +167,10 @@ package gx_tb_pkg;
   int bready_pct;
   bit rready_hold[MaxNodes];
   bit bready_hold[MaxNodes];
+  bit w_hold[MaxNodes];         // no W beat is offered
+  bit aw_back_to_back;          // the next AW follows a handshake in the next cycle
+  longint ar_accept_cycles[MaxNodes][$];  // port cycle of every AR and AW handshake
+  longint aw_accept_cycles[MaxNodes][$];
   int id_pool;
   int wide_id_pct;
   int unmapped_pct;
@@ -245,6 +249,7 @@ package gx_tb_pkg;
     error_pct = 0;
     exokay_pct = 0;
     crit_first = 0;
+    aw_back_to_back = 0;
     quiet = 0;
     mesh_cycle = 0;
     progress_cycle = 0;
@@ -260,6 +265,9 @@ package gx_tb_pkg;
       writes_done[node] = 0;
       rready_hold[node] = 0;
       bready_hold[node] = 0;
+      w_hold[node] = 0;
+      ar_accept_cycles[node].delete();
+      aw_accept_cycles[node].delete();
       ready_hold[node] = 0;
       response_hold[node] = 0;
       rready_drain[node] = -1.0;

@@ -35,7 +35,9 @@ TOP_TESTS := \
   top_four_state_small \
   top_four_state_large \
   top_full_tables_small \
-  top_full_tables_large
+  top_full_tables_large \
+  top_accept_small \
+  top_accept_large
 
 TESTS += $(TOP_TESTS)
 .PHONY: $(addprefix test-,$(TOP_TESTS))
@@ -115,3 +117,8 @@ test-top_full_tables_small:
 test-top_full_tables_large:
 	$(call top_sim,top_full_tables_large,223,$(TOP_LARGE),+test=full_tables +rounds=1)
 
+# Back-to-back ARs and AWs at every idle port of the same-clock builds
+test-top_accept_small:
+	$(call top_sim,top_accept_small,224,$(TOP_SMALL) +define+GX_SAME_CLK,+test=accept)
+test-top_accept_large:
+	$(call top_sim,top_accept_large,225,$(TOP_LARGE) +define+GX_SAME_CLK,+test=accept)

@@ -1,0 +1,116 @@
+  // Back-to-back AR and AW acceptance at idle ports of the same-clock builds
+
+  int accept_misses;
+
+  function automatic gx_txn_t accept_txn(int source, int target, bit write, int index);
+    gx_txn_t txn;
+    txn = make_burst(source, Nodes, write, mapped_pages[target][source % 16],
+                     port_bytes(Cfg.InitWidth[source]), id_map[source][index]);
+    txn.burst = BurstIncr;
+    txn.size = 3;
+    txn.len = 0;
+    txn.addr = (txn.addr & ~longint'('hFFF)) + longint'(64 * index);
+    txn.qos = 0;
+    txn.lock = 0;
+    txn.strobe_mode = 0;
+    return txn;
+  endfunction
+
+  // Handshake cycles from the first, as offsets: 0 1 2 ...
+  function automatic string accept_offsets(longint cycles[$], int first);
+    string text;
+    text = "";
+    for (int i = first; i < cycles.size(); i++) text = {text, $sformatf(" %0d", cycles[i] - cycles[first])};
+    return text;
+  endfunction
+
+  function automatic void accept_miss(string text);
+    accept_misses++;
+    $display("ERROR %0t ps (mesh cycle %0d): %s", $time, mesh_cycle, text);
+  endfunction
+
+  // The ARs offered from the cycle after ARREADY is seen high at an idle port
+  task automatic accept_reads(int node);
+    int first;
+    first = ar_accept_cycles[node].size();
+    if (init_rsp[node].ar_ready !== 1'b1) begin
+      accept_miss($sformatf("initiator %0d: ARREADY %b at an idle port", node,
+                            init_rsp[node].ar_ready));
+    end
+    for (int index = 0; index < 4; index++) begin
+      read_queue[node].push_back(accept_txn(node, (node + index) % Nodes, 0, index));
+    end
+    while (ar_accept_cycles[node].size() < first + 4) @(posedge clk);
+    if (ar_accept_cycles[node][first + 1] != ar_accept_cycles[node][first] + 1
+        || ar_accept_cycles[node][first + 2] != ar_accept_cycles[node][first] + 2
+        || ar_accept_cycles[node][first + 3] == ar_accept_cycles[node][first] + 3) begin
+      accept_miss($sformatf("initiator %0d: four bulk ARs offered back to back were handshaken at cycles%s, expected 0 1 2 and not 3",
+                            node, accept_offsets(ar_accept_cycles[node], first)));
+    end
+    wait_idle("");
+  endtask
+
+  // Five AWs with no W beat offered, then a sixth that has no place to go
+  task automatic accept_writes_alone(int node);
+    int first;
+    first = aw_accept_cycles[node].size();
+    if (init_rsp[node].aw_ready !== 1'b1) begin
+      accept_miss($sformatf("initiator %0d: AWREADY %b at an idle port", node,
+                            init_rsp[node].aw_ready));
+    end
+    w_hold[node] = 1;
+    for (int index = 0; index < 6; index++) begin
+      write_queue[node].push_back(accept_txn(node, (node + index) % Nodes, 1, index));
+    end
+    repeat (40) @(posedge clk);
+    if (aw_accept_cycles[node].size() - first != 5
+        || aw_accept_cycles[node][first + 4] != aw_accept_cycles[node][first] + 4) begin
+      accept_miss($sformatf("initiator %0d: six AWs offered back to back with no W beat were handshaken at cycles%s within 40 cycles, expected 0 1 2 3 4 and no sixth",
+                            node, accept_offsets(aw_accept_cycles[node], first)));
+    end
+    w_hold[node] = 0;
+    wait_idle("");
+  endtask
+
+  // Eight AWs, each with its W beat offered from the same cycle
+  task automatic accept_writes_with_data(int node);
+    int first;
+    first = aw_accept_cycles[node].size();
+    for (int index = 0; index < 8; index++) begin
+      write_queue[node].push_back(accept_txn(node, (node + index) % Nodes, 1, index));
+    end
+    while (aw_accept_cycles[node].size() < first + 8) @(posedge clk);
+    if (aw_accept_cycles[node][first + 7] != aw_accept_cycles[node][first] + 7) begin
+      accept_miss($sformatf("initiator %0d: eight AWs offered back to back with their W beats were handshaken at cycles%s, expected 0 to 7",
+                            node, accept_offsets(aw_accept_cycles[node], first)));
+    end
+    wait_idle("");
+  endtask
+
+  task automatic run_accept();
+    if (Cfg.InitAsync != '0) fail("the acceptance test needs a same-clock build");
+    program_plain_map();
+    quiet = 1;
+    request_gap_pct = 0;
+    w_gap_pct = 0;
+    w_lead_pct = 0;
+    aw_back_to_back = 1;
+    rready_pct = 100;
+    bready_pct = 100;
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    latency_min = 1;
+    latency_max = 1;
+    accept_misses = 0;
+    for (int node = 0; node < Nodes; node++) begin
+      wait_idle("");
+      accept_reads(node);
+      accept_writes_alone(node);
+      accept_writes_with_data(node);
+    end
+    quiet = 0;
+    wait_idle("acceptance");
+    $display("%s: %0d acceptance checks missed over %0d ports", target_name, accept_misses, Nodes);
+    if (accept_misses != 0) fail($sformatf("%0d acceptance checks missed", accept_misses));
+  endtask
