@@ -37,7 +37,8 @@
         @(posedge clk);
         waited++;
         if (waited > cycles) begin
-          gx_model_dump(-1, 8);
+          gx_model_dump(-1, 64);
+          report_ports();
           fail($sformatf("tables, %s: request %0d of %0d not at its target after %0d cycles", what,
                          i + 1, tags.size(), cycles));
         end

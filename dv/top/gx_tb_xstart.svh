@@ -177,7 +177,7 @@
     $dumpflush;
     $dumpoff;
     $display("four-state: design scanned %s, at mesh cycle %0d", when, mesh_cycle);
-    unwaived = gx_xscan(path, XWaiverList, 200);
+    unwaived = gx_xscan(path, XWaiverList, 400);
     if (unwaived < 0) fail("four-state: the value dump or the waiver list could not be read");
     if (unwaived > 0) x_fail($sformatf("%0d signals of the design unknown %s and not waived", unwaived, when));
   endtask
