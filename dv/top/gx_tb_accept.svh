@@ -29,9 +29,14 @@
     $display("ERROR %0t ps (mesh cycle %0d): %s", $time, mesh_cycle, text);
   endfunction
 
-  // The ARs offered from the cycle after ARREADY is seen high at an idle port
+  // Four bulk ARs offered back to back at an idle port. The large build takes three in a row and
+  // the small build two, because the registered room of its 32-slot reorder buffer cannot cover
+  // a second first piece behind a possible grant.
   task automatic accept_reads(int node);
     int first;
+    int row;
+    bit missed;
+    row = Cfg.RobSlots <= 32 ? 2 : 3;
     first = ar_accept_cycles[node].size();
     if (init_rsp[node].ar_ready !== 1'b1) begin
       accept_miss($sformatf("initiator %0d: ARREADY %b at an idle port", node,
@@ -41,11 +46,30 @@
       read_queue[node].push_back(accept_txn(node, (node + index) % Nodes, 0, index));
     end
     while (ar_accept_cycles[node].size() < first + 4) @(posedge clk);
-    if (ar_accept_cycles[node][first + 1] != ar_accept_cycles[node][first] + 1
-        || ar_accept_cycles[node][first + 2] != ar_accept_cycles[node][first] + 2
-        || ar_accept_cycles[node][first + 3] == ar_accept_cycles[node][first] + 3) begin
-      accept_miss($sformatf("initiator %0d: four bulk ARs offered back to back were handshaken at cycles%s, expected 0 1 2 and not 3",
-                            node, accept_offsets(ar_accept_cycles[node], first)));
+    missed = ar_accept_cycles[node][first + row] == ar_accept_cycles[node][first] + row;
+    for (int i = 1; i < row; i++) begin
+      if (ar_accept_cycles[node][first + i] != ar_accept_cycles[node][first] + i) missed = 1;
+    end
+    if (missed) begin
+      accept_miss($sformatf("initiator %0d: four bulk ARs offered back to back were handshaken at cycles%s, expected %0d in a row and none at cycle %0d",
+                            node, accept_offsets(ar_accept_cycles[node], first), row, row));
+    end
+    wait_idle("");
+  endtask
+
+  // An unmapped AR always waits in the slot, so the AR behind it cannot follow in the next cycle
+  task automatic accept_unmapped_read(int node);
+    gx_txn_t txn;
+    int first;
+    first = ar_accept_cycles[node].size();
+    txn = accept_txn(node, node, 0, 4);
+    txn.addr = (unmapped_pages[0] << 12) + longint'(64 * node);
+    read_queue[node].push_back(txn);
+    read_queue[node].push_back(accept_txn(node, node, 0, 5));
+    while (ar_accept_cycles[node].size() < first + 2) @(posedge clk);
+    if (ar_accept_cycles[node][first + 1] == ar_accept_cycles[node][first] + 1) begin
+      accept_miss($sformatf("initiator %0d: an AR was handshaken in the cycle after an unmapped AR, which waits in the slot",
+                            node));
     end
     wait_idle("");
   endtask
@@ -106,6 +130,7 @@
     for (int node = 0; node < Nodes; node++) begin
       wait_idle("");
       accept_reads(node);
+      accept_unmapped_read(node);
       accept_writes_alone(node);
       accept_writes_with_data(node);
     end
