@@ -29,20 +29,27 @@
     return handle_of_tag.exists(tag) && gx_model_presented(handle_of_tag[tag]) != 0;
   endfunction
 
+  // A stall is reported and the test goes on, so that one run shows every table that stalls;
+  // the requests still go through once the hold is released
   task automatic table_wait_presented(string what, int tags[$], int cycles);
     int waited;
+    int seen;
     waited = 0;
     foreach (tags[i]) begin
-      while (!table_presented(tags[i])) begin
+      while (!table_presented(tags[i]) && waited <= cycles) begin
         @(posedge clk);
         waited++;
-        if (waited > cycles) begin
-          gx_model_dump(-1, 64);
-          report_ports();
-          fail($sformatf("tables, %s: request %0d of %0d not at its target after %0d cycles", what,
-                         i + 1, tags.size(), cycles));
-        end
       end
+    end
+    seen = 0;
+    foreach (tags[i]) seen += table_presented(tags[i]);
+    if (seen != tags.size()) begin
+      if (!late_kinds.exists("tables")) begin
+        gx_model_dump(-1, 64);
+        report_ports();
+      end
+      late_fail("tables", $sformatf("tables, %s: %0d of %0d requests at their targets after %0d cycles",
+                                    what, seen, tags.size(), cycles));
     end
   endtask
 
@@ -50,8 +57,8 @@
     repeat (cycles) @(posedge clk);
     foreach (tags[i]) begin
       if (table_presented(tags[i])) begin
-        fail($sformatf("tables, %s: request %0d of %0d reached its target while it should wait",
-                       what, i + 1, tags.size()));
+        late_fail("tables", $sformatf("tables, %s: request %0d of %0d reached its target while it should wait",
+                                      what, i + 1, tags.size()));
       end
     end
   endtask
@@ -88,8 +95,8 @@
     end
     table_wait_presented({what, ", filling"}, filled, 3000);
     if (gx_model_ids_out(source, write) != 16) begin
-      fail($sformatf("tables, %s: %0d IDs in flight after the fill, expected 16", what,
-                     gx_model_ids_out(source, write)));
+      late_fail("tables", $sformatf("tables, %s: %0d IDs in flight after the fill, expected 16",
+                                    what, gx_model_ids_out(source, write)));
     end
 
     // Full: more requests of IDs in flight, and the other direction, still go through
@@ -104,7 +111,9 @@
     end
     table_wait_presented({what, ", IDs in flight while full"}, more, 3000);
     foreach (side[i]) begin
-      while (!gx_model_txn_done(handle_of_tag[side[i]])) @(posedge clk);
+      while (!(handle_of_tag.exists(side[i]) && gx_model_txn_done(handle_of_tag[side[i]]))) begin
+        @(posedge clk);
+      end
     end
 
     // A seventeenth ID waits, and an ID in flight behind it waits with it
@@ -116,7 +125,8 @@
     table_send(txn, source);
     table_expect_held({what, ", seventeenth ID"}, held, 400);
     if (gx_model_ids_out(source, write) > 17) begin
-      fail($sformatf("tables, %s: %0d IDs accepted", what, gx_model_ids_out(source, write)));
+      late_fail("tables", $sformatf("tables, %s: %0d IDs accepted", what,
+                                    gx_model_ids_out(source, write)));
     end
     $display("tables: %s full with %0d IDs in flight, the seventeenth held for 400 cycles", what,
              gx_model_ids_out(source, write));
@@ -167,8 +177,8 @@
       table_wait_presented({step, ", filling"}, filled, 4000);
       outstanding = share;
       if (gx_model_tgt_ids(target, write, crit) != share) begin
-        fail($sformatf("tables, %s: %0d entries in use after the fill, expected %0d", step,
-                       gx_model_tgt_ids(target, write, crit), share));
+        late_fail("tables", $sformatf("tables, %s: %0d entries in use after the fill, expected %0d",
+                                      step, gx_model_tgt_ids(target, write, crit), share));
       end
       for (int pair = 0; pair < 4; pair++) begin
         txn = pair_txn(target, write, crit, pair, 32 + pair);
@@ -195,10 +205,11 @@
       end
       table_expect_held({step, ", new pairs"}, held, 400);
       if (gx_model_tgt_ids(target, write, crit) != share) begin
-        fail($sformatf("tables, %s: %0d entries in use while full, expected %0d", step,
-                       gx_model_tgt_ids(target, write, crit), share));
+        late_fail("tables", $sformatf("tables, %s: %0d entries in use while full, expected %0d",
+                                      step, gx_model_tgt_ids(target, write, crit), share));
       end
-      $display("tables: %s full with %0d entries, two new pairs held for 400 cycles", step, share);
+      $display("tables: %s holds %0d of %0d entries, two new pairs held for 400 cycles", step,
+               gx_model_tgt_ids(target, write, crit), share);
     end
 
     response_hold[target] = 0;
