@@ -161,13 +161,29 @@ Weaknesses
    * - issue
      - reason
    * - latency bound
-     - The bound of the reference model is safe but loose. It admits only
-       light critical traffic (three initiators at 1/1024 flit a cycle in
-       the bound run), the measured latencies are about 70 times below
-       it, and ``make bound`` checks only 240 critical packets among its
-       100,432. Most of it comes from the credit loop charged at every
-       link of every interfering packet and from response staging rounds
-       fed back through the charge window.
+     - The bound of the reference model is safe but loose, and admits far
+       less critical traffic than the SoC needs. Four critical initiators at
+       1/64 flit a cycle with 1- to 4-beat reads and writes to every DDR-port
+       target have no bound at any rate (``make bound_admit``), after two
+       rounds of tightening (the credit loop charged by VC and link kind, and
+       the staging rounds counted in beats). The critical read queue
+       condition fails first, and one target takes only one critical write
+       per ``S_w`` (92 cycles with the bound run's subordinates). The largest
+       load admitted in that pattern is two initiators at 4/1024 with 4-beat
+       pieces. ``make bound`` checks it with 542 critical packets among
+       100,500, with bounds 41 to 338 times the measured worst, and does not
+       reach 5,000 critical packets, which would take about 1.9 million mesh
+       cycles at that load.
+   * - critical write path at a target
+     - The critical write staging holds one write and each critical write can
+       wait for one bulk W burst, so a target takes at most one critical
+       write per ``S_w`` cycles whatever its size. The interface document does
+       not say whether several small critical writes may share the 17 slots.
+   * - charges before the timestamp
+     - The bound counts one read and one write piece per initiator that took
+       tokens before their timestamp. The interface document does not say
+       whether later pieces of a held critical read burst can take tokens
+       while an earlier piece waits for its tag.
    * - held critical read
      - Only one critical read burst waits for tokens at a time. A second
        critical AR waits on the AR channel, and every AR behind it waits

@@ -58,7 +58,8 @@ row says synthesis. Targets are the customer's requirements.
 | 17-flit packets within 19 cycles head to tail, anchoring on, 0.40 load, AXI traffic through the network interfaces (the figure the target is judged on) | at least 90% | 88.8% (missed, see the known issues) | `test-top_perf_large` |
 | the same with flit injectors at the mesh ports | at least 90% | 87.7% (missed) | `test-anchor_target_on` |
 | the same at mesh level, anchoring off | none | 80.8% | `test-anchor_target_off` |
-| critical packets within their flow's computed bound, every bulk initiator saturating a DDR port | none over the bound | 100,432 packets, 240 critical in 18 flows, none over, smallest margin 2,129 cycles | `make bound` |
+| critical packets within their flow's computed bound, every bulk initiator saturating a DDR port | none over the bound | 100,500 packets, 542 critical in 32 flows (two initiators at 4/1024 flit a cycle, 4-beat reads and writes to all four DDR ports), none over, worst 22 cycles, bounds 41 to 338 times the worst | `make bound` |
+| largest regulator rate with a latency bound, critical reads and writes to all four DDR ports | none | none for four initiators at 1/64 or any lower rate; two at 4/1024 with 4-beat pieces, or at 1/1024 with 1 to 4 beats | `make bound_admit` |
 | flits per packet, 64-bit manager, 16-beat modifiable INCR | none | 5.00 (17 without packing) | `make saturation` |
 | 64-bit initiator port bandwidth at saturation, writes / reads | none | 7.28 / 7.27 bytes per port cycle | `make saturation` |
 | 512-bit target port bandwidth at saturation, writes / reads | none | 28.5 / 29.6 bytes per port cycle (10.9 / 11.4 GB/s at 384 MHz) | `make saturation` |
@@ -92,7 +93,7 @@ README says which tool runs each step.
 | `make formal` | the SymbiYosys proofs on 2 x 1 and 2 x 2 meshes (outside CI) |
 | `make synth`, `make synth_small` | synthesis and slow-corner setup timing of each build for ASAP7, failing on negative slack (outside CI) |
 | `make verilate`, `make coverage` | the unit and small-build top tests under Verilator, and line and branch coverage of the RTL from those runs (outside CI) |
-| `make bound`, `make saturation`, `make read_latency`, `make clock_sweep`, `make reset_sweep` | the long runs behind the figures above (outside CI) |
+| `make bound`, `make bound_admit`, `make saturation`, `make read_latency`, `make clock_sweep`, `make reset_sweep` | the long runs behind the figures above (outside CI) |
 | `bash .ci/run` | what CI runs: lint, elab, test and mutants, ending in `N passed, N failed` |
 
 Tests that fail today are listed with their reason in
