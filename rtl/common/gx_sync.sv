@@ -30,10 +30,12 @@ module gx_sync #(
   end
 
   // The extra cycle covers a reset released by a flop on this clock, where the
-  // check would start on the edge that still clears the stages.
+  // check would start on the edge that still clears the stages. We compare
+  // with === because a synchronizer without reset starts unknown in a
+  // four-state run and passes an unknown input on, which is not a fault.
   // verilog_format: off
   q_follows_d : assert property (@(posedge clk) disable iff (!rst_n)
-    1'b1 ##(Stages + 1) 1'b1 |-> q == $past(d, Stages));
+    1'b1 ##(Stages + 1) 1'b1 |-> q === $past(d, Stages));
   // verilog_format: on
 `endif
 
