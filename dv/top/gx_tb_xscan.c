@@ -5,7 +5,7 @@
 #include <string.h>
 
 #define MAX_DEPTH 64
-#define MAX_WAIVERS 256
+#define MAX_WAIVERS 1024
 
 typedef struct {
   char *code;
@@ -164,6 +164,27 @@ static void classify(const char *code, int limit, long *unknown, long *waived,
   }
 }
 
+// One whitespace-separated word of any length, because a wide vector's value can run past any
+// fixed buffer. Returns NULL at the end of the file.
+static char *read_word(FILE *file, char **buffer, size_t *size) {
+  int c;
+  size_t used = 0;
+  do {
+    c = getc(file);
+  } while (c == ' ' || c == '\t' || c == '\n' || c == '\r');
+  if (c == EOF) return NULL;
+  while (c != EOF && c != ' ' && c != '\t' && c != '\n' && c != '\r') {
+    if (used + 1 >= *size) {
+      *size = *size ? 2 * *size : 4096;
+      *buffer = realloc(*buffer, *size);
+    }
+    (*buffer)[used++] = (char)c;
+    c = getc(file);
+  }
+  (*buffer)[used] = 0;
+  return *buffer;
+}
+
 // Returns the number of signals with an X or Z bit that no waiver names, or -1 when the dump or
 // the list cannot be read. Up to `limit` groups of unwaived signals are printed.
 int gx_xscan(const char *vcd_path, const char *waiver_path, int limit) {
@@ -216,7 +237,10 @@ int gx_xscan(const char *vcd_path, const char *waiver_path, int limit) {
   qsort(signals, (size_t)signal_count, sizeof(signal_t), by_code);
 
   // Values of the first $dumpvars section
-  while (fscanf(file, "%4095s", word) == 1) {
+  char *value = NULL;
+  size_t value_size = 0;
+  while (read_word(file, &value, &value_size) != NULL) {
+    const char *word = value;
     if (!in_dump) {
       if (strcmp(word, "$dumpvars") == 0) {
         in_dump = 1;
@@ -236,6 +260,7 @@ int gx_xscan(const char *vcd_path, const char *waiver_path, int limit) {
     }
   }
   fclose(file);
+  free(value);
 
   if (!dump_seen || values == 0) {
     printf("xscan: no values in %s\n", vcd_path);
