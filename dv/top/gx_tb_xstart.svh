@@ -166,6 +166,35 @@
     end
   endtask
 
+  // The value dump keeps each AXI struct as one vector, so the waiver list takes the tile's inner
+  // structs whole and their VALID and READY bits are checked here by name instead
+  logic [Nodes-1:0] inner_handshake_unknown;
+
+  for (genvar n = 0; n < Nodes; n++) begin : g_xinner
+    assign inner_handshake_unknown[n] = $isunknown({
+      dut.g_tile[n].u_tile.init_axi_req.aw_valid,
+      dut.g_tile[n].u_tile.init_axi_req.w_valid,
+      dut.g_tile[n].u_tile.init_axi_req.b_ready,
+      dut.g_tile[n].u_tile.init_axi_req.ar_valid,
+      dut.g_tile[n].u_tile.init_axi_req.r_ready,
+      dut.g_tile[n].u_tile.init_axi_rsp.aw_ready,
+      dut.g_tile[n].u_tile.init_axi_rsp.w_ready,
+      dut.g_tile[n].u_tile.init_axi_rsp.b_valid,
+      dut.g_tile[n].u_tile.init_axi_rsp.ar_ready,
+      dut.g_tile[n].u_tile.init_axi_rsp.r_valid,
+      dut.g_tile[n].u_tile.tgt_axi_req.aw_valid,
+      dut.g_tile[n].u_tile.tgt_axi_req.w_valid,
+      dut.g_tile[n].u_tile.tgt_axi_req.b_ready,
+      dut.g_tile[n].u_tile.tgt_axi_req.ar_valid,
+      dut.g_tile[n].u_tile.tgt_axi_req.r_ready,
+      dut.g_tile[n].u_tile.tgt_axi_rsp.aw_ready,
+      dut.g_tile[n].u_tile.tgt_axi_rsp.w_ready,
+      dut.g_tile[n].u_tile.tgt_axi_rsp.b_valid,
+      dut.g_tile[n].u_tile.tgt_axi_rsp.ar_ready,
+      dut.g_tile[n].u_tile.tgt_axi_rsp.r_valid
+    });
+  end
+
   // Value dump of the whole design at one instant, scanned against the waiver list
   task automatic scan_design_x(string when);
     string path;
@@ -180,6 +209,13 @@
     unwaived = gx_xscan(path, XWaiverList, 400);
     if (unwaived < 0) fail("four-state: the value dump or the waiver list could not be read");
     if (unwaived > 0) x_fail($sformatf("%0d signals of the design unknown %s and not waived", unwaived, when));
+    x_checks++;
+    for (int node = 0; node < Nodes; node++) begin
+      if (inner_handshake_unknown[node]) begin
+        x_fail($sformatf("tile %0d: a VALID or READY between its converters and network interfaces is unknown %s",
+                         node, when));
+      end
+    end
   endtask
 
   // Right after the power-on reset, before any register write
