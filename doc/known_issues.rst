@@ -148,8 +148,11 @@ Checks not run
        limit on a machine loaded to 55 to 75.
    * - random initial state
      - Tests start every register from a random two-state value drawn
-       from the seed. No test runs in four states, so a missing reset
-       shows as a seed-dependent failure rather than as an unknown value.
+       from the seed. Only ``test-top_four_state_small`` and
+       ``test-top_four_state_large`` start from X. They check the ports in
+       every cycle, and the whole design at one instant after the power-on
+       reset against a waiver list of registers that are deliberately not
+       reset (``dv/tests/cases/four_state_waivers.txt``).
 
 Weaknesses
 ----------
@@ -235,6 +238,11 @@ Weaknesses
      - The model's packing rules were written from the interface
        specification by its verifier, and that section was written by the
        converter's designer, so both follow one reading of it.
+   * - READY from payload
+     - The R input READY of the width converters is formed from the R ID
+       even while RVALID is low, so it is unknown in a four-state run
+       although harmless in hardware. Neither shipped build carries it to a
+       port's RREADY.
    * - exclusive access
      - An exclusive write is performed as a normal write and answered
        OKAY. A manager that carries on after the OKAY of its exclusive
