@@ -14,7 +14,8 @@ module gx_fv_anchor
   input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]     vc_owned,
   input gx_port_e     [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]     vc_owner,
   input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]     anchored,
-  input logic         [NumNodes-1:0][NumPorts-1:0][NumBulkVcs-1:0] up_anchor
+  input logic         [NumNodes-1:0][NumPorts-1:0][NumBulkVcs-1:0] up_anchor,
+  input logic         [NumNodes-1:0][NumPorts-1:0][NumBulkVcs-1:0] up_anchor_out
 );
 
   for (genvar node = 0; node < NumNodes; node++) begin : g_node
@@ -66,10 +67,19 @@ module gx_fv_anchor
         localparam gx_vc_t Vc = gx_vc_t'(2 * b + 1);
 
         logic [NumPorts-1:0] anchored_here;
+        logic [NumPorts-1:0] routed_here;
 
         for (genvar port = 0; port < NumPorts; port++) begin : g_port
           assign anchored_here[port] = anchored[node][port][Vc] && vc_owned[node][port][Vc]
                                        && vc_owner[node][port][Vc] == gx_port_e'(in_port);
+          assign routed_here[port] = up_anchor[node][port][b]
+                                     && vc_owner[node][port][Vc] == gx_port_e'(in_port);
+        end
+
+        // The allocator registers each request after sending it to the next owner, which
+        // matches the schedulers' registered requests sent to the registered owners
+        always_comb begin
+          if (rst_n) a_request_routed : assert (up_anchor_out[node][in_port][b] == |routed_here);
         end
 
         always_comb begin

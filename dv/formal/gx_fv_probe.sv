@@ -67,7 +67,11 @@ module gx_fv_probe
   logic         [NumNodes-1:0][NumPorts-1:0][    NumVcs-1:0][PayloadWidth-1:0] front_payload;
   logic         [NumNodes-1:0][NumPorts-1:0][PayloadWidth-1:0]              sw_payload;
   logic         [NumNodes-1:0][NumPorts-1:0][NumBulkVcs-1:0]                head_sent;
+  gx_port_e     [NumNodes-1:0][NumPorts-1:0][    NumVcs-1:0]                route_latched;
+  logic         [NumNodes-1:0][NumPorts-1:0][    NumVcs-1:0][Cfg.VcDepth-1:0] read_hot;
+  logic         [NumNodes-1:0][NumPorts-1:0][NumBulkVcs-1:0]                up_anchor_out;
   logic         [NumNodes-1:0][NumPorts-1:0][AnchorTimeoutWidth-1:0]        stall_count;
+  logic         [NumNodes-1:0][NumPorts-1:0]                                anchor_set;
 
   // Link stage registers, newest first, [node][output port][stage]
   localparam int unsigned StageSlots = (Cfg.LinkStages > 0) ? Cfg.LinkStages : 1;
@@ -96,6 +100,7 @@ module gx_fv_probe
     assign up_anchor[node]      = g_node[node].u_router.u_allocator.sched_up_anchor;
     assign sw_payload[node]     = g_node[node].u_router.sw_payload;
     assign link_grant[node]     = g_node[node].u_router.out_grant_valid;
+    assign up_anchor_out[node]  = g_node[node].u_router.u_allocator.up_anchor_req;
 
     for (genvar port = 0; port < NumPorts; port++) begin : g_port_tap
       assign link_rev[node][port] = g_node[node].u_router.g_out[port].u_output_unit.link_rev;
@@ -117,8 +122,11 @@ module gx_fv_probe
           g_node[node].u_router.u_allocator.g_sched[port].u_link_sched.head_sent_q;
       assign stall_count[node][port] =
           g_node[node].u_router.u_allocator.g_sched[port].u_link_sched.stall_count_q;
+      assign anchor_set[node][port] =
+          g_node[node].u_router.u_allocator.g_sched[port].u_link_sched.anchor_valid_q;
       assign front_payload[node][port] =
           g_node[node].u_router.g_in[port].u_input_unit.front_payload;
+      assign route_latched[node][port] = g_node[node].u_router.g_in[port].u_input_unit.route_q;
 
       for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc_tap
         assign credits[node][port][vc] =
@@ -135,6 +143,8 @@ module gx_fv_probe
             g_node[node].u_router.g_in[port].u_input_unit.g_vc[vc].wr_ptr_q;
         assign tails_held[node][port][vc] =
             g_node[node].u_router.g_in[port].u_input_unit.g_vc[vc].tails_q;
+        assign read_hot[node][port][vc] =
+            g_node[node].u_router.g_in[port].u_input_unit.g_vc[vc].rd_hot_q;
       end
     end
   end
@@ -249,7 +259,8 @@ module gx_fv_probe
       .vc_owned     (vc_owned),
       .vc_owner     (vc_owner),
       .anchored     (anchored),
-      .up_anchor    (up_anchor)
+      .up_anchor    (up_anchor),
+      .up_anchor_out(up_anchor_out)
     );
   end
 
@@ -294,8 +305,11 @@ module gx_fv_probe
       .sw_payload   (sw_payload),
       .vc_valid     (vc_valid),
       .vc_head      (vc_head),
+      .vc_tail      (vc_tail),
       .vc_active    (vc_active),
       .vc_route     (vc_route),
+      .route_latched(route_latched),
+      .read_hot     (read_hot),
       .vc_tail_held (vc_tail_held),
       .vc_owned     (vc_owned),
       .vc_owner     (vc_owner),
@@ -357,6 +371,7 @@ module gx_fv_probe
       .credit_avail(credit_avail),
       .vc_owner    (vc_owner),
       .anchored    (anchored),
+      .anchor_set  (anchor_set),
       .stall_count (stall_count)
     );
   end
@@ -429,6 +444,7 @@ module gx_fv_probe
       .vc_owned         (vc_owned),
       .vc_owner         (vc_owner),
       .anchored         (anchored),
+      .anchor_set       (anchor_set),
       .up_anchor        (up_anchor),
       .link_ready       (link_ready),
       .link_grant       (link_grant),

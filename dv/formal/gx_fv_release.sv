@@ -1,7 +1,7 @@
 // Packet lengths along the route and the time an anchor is held
 //
 // The flit counts of a packet agree across every link and router, so no open packet has more
-// than MaxFlits flits. An anchor then lasts at most (MaxFlits - 1) * (Timeout + 1) cycles: each
+// than MaxFlits flits. An anchor then lasts at most (MaxFlits - 1) * (Timeout + 1) + 1 cycles. Each
 // flit after the head is granted within Timeout cycles of the one before, unless the anchor
 // times out first. Cycles in which a critical flit takes the output or the owning input are
 // not counted, because critical traffic may preempt without limit. We prove the bound through a
@@ -38,11 +38,12 @@ module gx_fv_release
   input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]                     credit_avail,
   input gx_port_e     [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]                     vc_owner,
   input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]                     anchored,
+  input logic         [NumNodes-1:0][NumPorts-1:0]                                 anchor_set,
   input logic         [NumNodes-1:0][NumPorts-1:0][AnchorTimeoutWidth-1:0]         stall_count
 );
 
   localparam int unsigned Limit = (Timeout == 0) ? 1 : Timeout;
-  localparam int unsigned HoldBound = (MaxFlits - 1) * (Limit + 1);
+  localparam int unsigned HoldBound = (MaxFlits - 1) * (Limit + 1) + 1;
   localparam int unsigned HoldWidth = 12;
 
   typedef logic [FlitCountWidth-1:0] flits_t;
@@ -145,6 +146,15 @@ module gx_fv_release
       logic [ HoldWidth-1:0] grants_q;
       logic [ HoldWidth-1:0] gap_q;
       logic                    lost_q;
+      logic                    fresh_q;
+      logic                    held_q;
+      gx_vc_t                  held_vc_q;
+      logic                    restart;
+      logic [ HoldWidth-1:0] hold_now;
+      logic [ HoldWidth-1:0] grants_now;
+      logic [ HoldWidth-1:0] gap_now;
+      logic                    lost_now;
+      logic                    fresh_now;
       flits_t                  popped;
 
       always_comb begin
@@ -169,27 +179,64 @@ module gx_fv_release
         end
       end
 
+      // A candidate in force, before the scheduler registers it, starts a new hold. The
+      // scheduler counts no stall in that cycle, so it may add one cycle to the bound. A
+      // registered anchor on another VC than the one in force in the cycle before also starts
+      // one, because the scheduler may register a head granted on the last hop instead.
+      assign restart = anchor_set[node][port] && (!held_q || held_vc_q != held_vc);
+      assign hold_now   = restart ? '0 : hold_q;
+      assign grants_now = restart ? '0 : grants_q;
+      assign gap_now    = restart ? '0 : gap_q;
+      assign lost_now   = !restart && lost_q;
+      assign fresh_now  = !restart && fresh_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          held_q    <= 1'b0;
+          held_vc_q <= VcReqBulk;
+        end else begin
+          held_q    <= held;
+          held_vc_q <= held_vc;
+        end
+      end
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           hold_q   <= '0;
           grants_q <= '0;
           gap_q    <= '0;
           lost_q   <= 1'b0;
+          fresh_q  <= 1'b0;
         end else if (!held) begin
           hold_q   <= '0;
           grants_q <= '0;
           gap_q    <= '0;
           lost_q   <= 1'b0;
+          fresh_q  <= 1'b0;
+        end else if (!anchor_set[node][port]) begin
+          hold_q   <= HoldWidth'(!preempted);
+          grants_q <= HoldWidth'(!preempted && granted);
+          gap_q    <= '0;
+          lost_q   <= !preempted && !granted && !stalled;
+          fresh_q  <= !preempted;
         end else if (!preempted) begin
-          hold_q <= hold_q + 1'b1;
+          hold_q  <= hold_now + 1'b1;
+          fresh_q <= fresh_now;
           if (granted) begin
-            grants_q <= grants_q + 1'b1;
+            grants_q <= grants_now + 1'b1;
             gap_q    <= '0;
             lost_q   <= 1'b0;
           end else begin
-            gap_q  <= gap_q + 1'b1;
-            lost_q <= !stalled;
+            grants_q <= grants_now;
+            gap_q    <= gap_now + 1'b1;
+            lost_q   <= !stalled;
           end
+        end else begin
+          hold_q   <= hold_now;
+          grants_q <= grants_now;
+          gap_q    <= gap_now;
+          lost_q   <= lost_now;
+          fresh_q  <= fresh_now;
         end
       end
 
@@ -198,23 +245,25 @@ module gx_fv_release
           a_stall_limit : assert (stall_count[node][port] < AnchorTimeoutWidth'(Limit));
           if (!held) a_stall_idle : assert (stall_count[node][port] == '0);
 
-          if (held) begin
-            a_held_bound : assert (hold_q < HoldWidth'(HoldBound));
+          if (held && anchor_set[node][port]) begin
+            a_held_bound : assert (hold_now < HoldWidth'(HoldBound));
 
             // Ranking: every grant buys at most Limit + 1 cycles
-            a_hold_rank : assert (20'(hold_q) <= 20'(Limit + 1) * 20'(grants_q) + 20'(gap_q));
+            a_hold_rank : assert (20'(hold_now)
+                                  <= 20'(Limit + 1) * 20'(grants_now) + 20'(gap_now)
+                                     + 20'(fresh_now));
 
             // The head went before the anchor, and the tail has not been granted yet
-            a_hold_grants : assert (grants_q < HoldWidth'(popped));
+            a_hold_grants : assert (grants_now < HoldWidth'(popped));
             a_hold_tail_waits : assert (in_open_q[node][owner][held_vc]
                                         || occupancy[node][owner][held_vc] != '0);
 
             // A gap is a run of stalls, closed by at most one lost cycle
-            if (lost_q) begin
+            if (lost_now) begin
               a_lost_then_granted : assert (granted);
-              a_lost_gap : assert (gap_q <= HoldWidth'(Limit));
+              a_lost_gap : assert (gap_now <= HoldWidth'(Limit));
             end else begin
-              a_stall_gap : assert (gap_q == HoldWidth'(stall_count[node][port]));
+              a_stall_gap : assert (gap_now == HoldWidth'(stall_count[node][port]));
             end
           end
         end

@@ -30,8 +30,11 @@ module gx_fv_state
   input logic         [NumNodes-1:0][NumPorts-1:0][PayloadWidth-1:0]         sw_payload,
   input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]               vc_valid,
   input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]               vc_head,
+  input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]               vc_tail,
   input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]               vc_active,
   input gx_port_e     [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]               vc_route,
+  input gx_port_e     [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]               route_latched,
+  input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0][Cfg.VcDepth-1:0] read_hot,
   input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]               vc_tail_held,
   input logic         [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]               vc_owned,
   input gx_port_e     [NumNodes-1:0][NumPorts-1:0][NumVcs-1:0]               vc_owner,
@@ -230,6 +233,18 @@ module gx_fv_state
                                        & ~(Depth'(1) << rd)) == '0);
             a_tail_at_back : assert ((tail_flags[node][in_port][vc] & occupied & ~last) == '0);
             a_tail_count : assert (tails_held[node][in_port][vc] == CountWidth'(tail_inside));
+
+            // Registered front flags and route against the buffer
+            a_read_hot : assert (read_hot[node][in_port][vc] == Depth'(1) << rd);
+            a_front_valid : assert (vc_valid[node][in_port][vc] == (count != '0));
+            a_front_head : assert (vc_head[node][in_port][vc]
+                                   == (count != '0 && head_flags[node][in_port][vc][rd]));
+            a_front_tail : assert (vc_tail[node][in_port][vc]
+                                   == (count != '0 && tail_flags[node][in_port][vc][rd]));
+            a_front_route : assert (vc_route[node][in_port][vc]
+                                    == (vc_head[node][in_port][vc]
+                                        ? head_port(front_payload[node][in_port][vc])
+                                        : route_latched[node][in_port][vc]));
 
             // Front head routed for this router
             a_front_routed : assert (!vc_head[node][in_port][vc]

@@ -45,6 +45,7 @@ module gx_fv_sva
   input logic         [NumNodes-1:0][NumPorts-1:0][  NumVcs-1:0]           vc_owned,
   input gx_port_e     [NumNodes-1:0][NumPorts-1:0][  NumVcs-1:0]           vc_owner,
   input logic         [NumNodes-1:0][NumPorts-1:0][  NumVcs-1:0]           anchored,
+  input logic         [NumNodes-1:0][NumPorts-1:0]                         anchor_set,
   input logic         [NumNodes-1:0][NumPorts-1:0][NumBulkVcs-1:0]         up_anchor,
   input logic         [NumNodes-1:0][NumPorts-1:0]                         link_ready,
   input logic         [NumNodes-1:0][NumPorts-1:0]                         link_grant,
@@ -335,16 +336,35 @@ module gx_fv_sva
             end
           end
           hold_bound = HoldWidth'(MaxFlits - 1)
-                       * (HoldWidth'((anchor_timeout == '0) ? 1 : anchor_timeout) + 1'b1);
+                       * (HoldWidth'((anchor_timeout == '0) ? 1 : anchor_timeout) + 1'b1) + 1'b1;
         end
+
+        // A candidate in force that is not registered yet starts a new hold, and so does a
+        // registered anchor on another VC than the one in force in the cycle before
+        logic                 held_q;
+        gx_vc_t               held_vc_q;
+        logic                 restart;
+        logic [HoldWidth-1:0] hold_now;
+
+        assign restart  = anchor_set[node][port] && (!held_q || held_vc_q != held_vc);
+        assign hold_now = restart ? '0 : hold_q;
 
         always_ff @(posedge clk or negedge rst_n) begin
-          if (!rst_n) hold_q <= '0;
-          else if (!held_now) hold_q <= '0;
-          else if (!preempted) hold_q <= hold_q + 1'b1;
+          if (!rst_n) begin
+            hold_q    <= '0;
+            held_q    <= 1'b0;
+            held_vc_q <= VcReqBulk;
+          end else begin
+            held_q    <= held_now;
+            held_vc_q <= held_vc;
+            if (!held_now) hold_q <= '0;
+            else if (!anchor_set[node][port]) hold_q <= HoldWidth'(!preempted);
+            else if (!preempted) hold_q <= hold_now + 1'b1;
+            else hold_q <= hold_now;
+          end
         end
 
-        a_anchor_released : assert property (held_now |-> hold_q < hold_bound);
+        a_anchor_released : assert property (held_now |-> hold_now < hold_bound);
       end
     end
   end
