@@ -369,3 +369,46 @@ after the stages. ``link_anchored`` is the anchor in force at each output,
 one-hot or zero over the four VCs, in the cycle of the grant. With these a monitor can rebuild every credit counter
 (``VcDepth`` minus flits sent plus credits received) and check that a head
 is sent on a VC only when that counter is full.
+
+Proofs
+------
+
+We prove the router's credit, ownership and anchor rules with SymbiYosys on
+2 x 1 and 2 x 2 meshes of the shipped RTL. The meshes use a test-only
+configuration with 16-bit flits, which still carry the head fields the
+routers read, so neither the 128-bit nor the 256-bit build is proved as such.
+The traffic rules at the local ports are the ones under `VCs and packets`_,
+and reset, the anchor enables and the timeout may change in any cycle unless
+a proof fixes them. ``make formal`` runs the proofs that pass within the
+limit of 600 s each, and ``make formal_open`` the ones that do not. The
+table with depths, reductions and times is in ``dv/formal/README.rst``, and
+every property is also written as a concurrent assertion that the
+``sva_mesh_*`` tests run in simulation.
+
+These hold on both meshes by k-induction:
+
+* Every credit counter stays within 0 and ``VcDepth``, no input VC holds more
+  than ``VcDepth`` flits, and an output VC belongs to one input VC and one
+  packet at a time. The same holds on the 2 x 1 mesh with one link stage.
+* Each output port has at most one anchor, on a bulk VC of a packet whose
+  head has been sent and whose tail has not, and only while it is enabled.
+  An upstream request comes only from an anchored output.
+* With the timeout fixed at ``T`` and packets of at most ``F`` flits, an
+  anchor is released within ``(F - 1) * (T + 1) + 1`` cycles not taken by
+  critical flits, which is 49 cycles for 17 flits and ``T = 2``.
+
+On the 2 x 1 mesh, a critical flit with a credit downstream is forwarded
+within 4 cycles. The case of two packets that request the anchors of the same
+two links in opposite orders is reached, and while it lasts neither link
+idles when a flit could use it.
+
+Several results that the requirements ask for are not proved. The bound
+within which one of the two opposite-order packets holds all its anchors or
+leaves is stated as a ranking measure, but neither k-induction nor
+property-directed reachability decided it within the limit. The general form
+of the progress corollary (some requesting packet holds all its anchors
+within a bound) and a bound on the time a packet's tail takes to leave are
+not stated as proofs at all. Bulk forwarding bounds fail their induction step
+on this router, because the kept input makes a bulk flit wait for the rest of
+the other bulk packet of its input, and the critical bound on the 2 x 2 mesh
+ran past the limit on an earlier router and was not run on this one.
