@@ -398,7 +398,9 @@ These hold on both meshes by k-induction:
   critical flits, which is 49 cycles for 17 flits and ``T = 2``.
 
 On the 2 x 1 mesh, a critical flit with a credit downstream is forwarded
-within 4 cycles. The case of two packets that request the anchors of the same
+within 4 cycles. Without critical traffic and with packets of at most 2
+flits, a bulk flit is forwarded within 5 cycles with anchoring off and within
+6 with anchoring on. The case of two packets that request the anchors of the same
 two links in opposite orders is reached, and while it lasts neither link
 idles when a flit could use it.
 
@@ -408,7 +410,7 @@ leaves is stated as a ranking measure, but neither k-induction nor
 property-directed reachability decided it within the limit. The general form
 of the progress corollary (some requesting packet holds all its anchors
 within a bound) and a bound on the time a packet's tail takes to leave are
-not stated as proofs at all. Bulk forwarding bounds fail their induction step
-on this router, because the kept input makes a bulk flit wait for the rest of
-the other bulk packet of its input, and the critical bound on the 2 x 2 mesh
+not stated as proofs at all. Bulk forwarding bounds for longer packets fail
+their induction step on this router, because the kept input makes a bulk flit
+wait for the rest of the other bulk packet of its input, and the critical bound on the 2 x 2 mesh
 ran past the limit on an earlier router and was not run on this one.

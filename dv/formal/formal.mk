@@ -8,6 +8,8 @@ FORMAL_PROOFS := \
   release_2x1 \
   release_2x2 \
   progress_2x1 \
+  progress_rr_short_2x1 \
+  progress_anchor_short_2x1 \
   opposite_moves_2x1 \
   opposite_witness_2x1 \
   anchor_wait_2x1
