@@ -300,10 +300,9 @@ What the model leaves out
 * An input port whose two anchored VCs go to two outputs. In a row both bulk
   VCs of an input port take the same output, so this case does not occur. In
   a mesh the input stage can pass over an anchored VC that has a flit and a
-  credit, which is not a stall. The anchor then waits until the input's other
-  bulk packet has left or stalls, since a body flit of the packet granted
-  last keeps the input. It is not lost. The allocator testbench checks that
-  bound.
+  credit, which is not a stall. Two anchored VCs of one input go by round
+  robin, so the anchored VC loses at most one cycle in a row there. The
+  allocator testbench checks that bound.
 * Injection bubbles inside a packet. The network interface stages whole
   packets, so only the start of a packet is free. A tail held back at the
   source is reached through credit stalls instead.
