@@ -136,13 +136,23 @@ key first, and round robin among equal keys. The requesters of one key are
 all of one class, and each class has its own pointer. With a single pointer,
 critical grants in between bulk picks could send every bulk pick to the same
 bulk VC for as long as the critical traffic lasted. One exception to the
-round robin applies to the anchored and non-speculative keys: when the bulk
-VC that the input granted last is among the requesters and its front flit is
-not a head, it is picked again. An input therefore stays with one bulk
-packet until its tail, or until that packet has no flit or no credit, and
-two packets that share an input but leave on different outputs do not
-spread each other flit by flit. A new packet on that VC starts with a head,
-so it goes by round robin.
+round robin applies to the non-speculative key only: when the bulk VC that
+the input granted last is among its requesters and its front flit is not a
+head, it is picked again. An input therefore stays with one bulk packet
+until its tail, or until that packet has no flit or no credit, and two
+packets that share an input but leave on different outputs do not spread
+each other flit by flit. A new packet on that VC starts with a head, so it
+goes by round robin.
+
+The anchored key has no such exception. A packet whose VC is the anchor in
+force at its output takes the input ahead of a kept packet that is not
+anchored, because its key is higher, and two anchored packets of one input
+go by round robin. An anchored packet that has a flit and a credit
+therefore loses its input for at most one cycle in a row when no critical
+flit intervenes, so the anchor timeout bounds its hold time. For example,
+with VC 1 anchored at the local output and VC 3 at the west output of the
+same input, both in mid-packet, the input alternates between them, and
+neither waits for the whole of the other.
 
 The output stage of port ``p`` sees at most one candidate per output VC:
 each input stage pick that targets ``p``, where a speculative pick counts
@@ -313,10 +323,14 @@ Departures from the paper's pseudocode
      - A head granted in a gap of the anchored packet started a packet that
        then moved only in those gaps. This was the largest source of late
        packets.
-   * - In the allocator's input stage, a body flit of the bulk packet
-       granted last keeps the input.
+   * - In the allocator's input stage, a non-speculative body flit of the
+       bulk packet granted last keeps the input, unless the input's other
+       bulk VC is anchored.
      - Outside the paper, which has one request per input. Two packets on
-       one input, anchored at different outputs, alternated there.
+       one input that were not anchored alternated there, and each spread
+       over the links behind it. An anchored packet is left out of the rule
+       so that it never waits at its input for a whole packet of the other
+       VC, which the anchor timeout does not count.
 
 Every departure only reorders flits that are ready, so each output grants
 whenever it has a candidate and each input picks whenever it has a request.
@@ -355,3 +369,48 @@ after the stages. ``link_anchored`` is the anchor in force at each output,
 one-hot or zero over the four VCs, in the cycle of the grant. With these a monitor can rebuild every credit counter
 (``VcDepth`` minus flits sent plus credits received) and check that a head
 is sent on a VC only when that counter is full.
+
+Proofs
+------
+
+We prove the router's credit, ownership and anchor rules with SymbiYosys on
+2 x 1 and 2 x 2 meshes of the shipped RTL. The meshes use a test-only
+configuration with 16-bit flits, which still carry the head fields the
+routers read, so neither the 128-bit nor the 256-bit build is proved as such.
+The traffic rules at the local ports are the ones under `VCs and packets`_,
+and reset, the anchor enables and the timeout may change in any cycle unless
+a proof fixes them. ``make formal`` runs the proofs that pass within the
+limit of 600 s each, and ``make formal_open`` the ones that do not. The
+table with depths, reductions and times is in ``dv/formal/README.rst``, and
+every property is also written as a concurrent assertion that the
+``sva_mesh_*`` tests run in simulation.
+
+These hold on both meshes by k-induction:
+
+* Every credit counter stays within 0 and ``VcDepth``, no input VC holds more
+  than ``VcDepth`` flits, and an output VC belongs to one input VC and one
+  packet at a time. The same holds on the 2 x 1 mesh with one link stage.
+* Each output port has at most one anchor, on a bulk VC of a packet whose
+  head has been sent and whose tail has not, and only while it is enabled.
+  An upstream request comes only from an anchored output.
+* With the timeout fixed at ``T`` and packets of at most ``F`` flits, an
+  anchor is released within ``(F - 1) * (T + 1) + 1`` cycles not taken by
+  critical flits, which is 49 cycles for 17 flits and ``T = 2``.
+
+On the 2 x 1 mesh, a critical flit with a credit downstream is forwarded
+within 4 cycles. Without critical traffic and with packets of at most 2
+flits, a bulk flit is forwarded within 5 cycles with anchoring off and within
+6 with anchoring on. The case of two packets that request the anchors of the same
+two links in opposite orders is reached, and while it lasts neither link
+idles when a flit could use it.
+
+Several results that the requirements ask for are not proved. The bound
+within which one of the two opposite-order packets holds all its anchors or
+leaves is stated as a ranking measure, but neither k-induction nor
+property-directed reachability decided it within the limit. The general form
+of the progress corollary (some requesting packet holds all its anchors
+within a bound) and a bound on the time a packet's tail takes to leave are
+not stated as proofs at all. Bulk forwarding bounds for longer packets fail
+their induction step on this router, because the kept input makes a bulk flit
+wait for the rest of the other bulk packet of its input, and the critical bound on the 2 x 2 mesh
+ran past the limit on an earlier router and was not run on this one.
