@@ -842,7 +842,26 @@ and RRESP, and writes get BRESP SLVERR (merged as usual with the other
 pieces of their burst). W beats not yet sent are dropped. Requests that
 reach the target while the port is in reset, or that were waiting there,
 are answered the same way at once, so the network never stalls on a port in
-reset.
+reset. A request counts as outstanding once the target has handed it to
+the port's converter, even if the port has not yet presented it, so a piece
+still in the clock crossing is answered with SLVERR and never presented.
+
+At a port narrower than the flit a network read beat is gathered from
+several port beats, and the reset can cut it. The cut beat is answered once,
+like every other beat owed. The lanes of the port beats received before the
+reset carry their data, the lanes of the missing port beats carry zero, and
+its RRESP is the most severe of SLVERR and the RRESPs received. For example,
+at the 64-bit target of the small build a 128-bit beat whose low half
+arrived with OKAY returns the low half's data, a zero high half and SLVERR.
+The target cannot tell which port beats of a packed read carry the
+manager's bytes, so this holds even when the missing port beats are the
+trailing ones of a packed burst. Every manager beat packed into a cut
+network beat therefore gets SLVERR, with its data where its bytes arrived.
+
+Pieces of one burst can have the same AW. Every beat of a FIXED burst with
+``z > min(F, T)`` is a piece of its own over the same bytes (see `Burst
+splitting`_), and a reset may drop some of them in front of one that is
+presented later. Such pieces are told apart by their W data, not by the AW.
 
 A request that reaches the target more than 4 mesh cycles plus 3 port
 cycles after ``tgt_rst_n`` is released is presented normally. One that
