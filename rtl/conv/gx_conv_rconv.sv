@@ -8,7 +8,12 @@
 // severe RRESP. A wider input beat of a packed burst is held and gives one
 // output beat per step until its bytes are used up. A beat of an ID with
 // nothing queued passes unconverted. A flush forgets every queued burst.
-module gx_conv_rconv #(
+// With Cut set, a flush keeps the partly gathered beat of each queue, and
+// while no beat is presented the outputs show that beat for cut_key, so that a
+// port reset can answer it with the bytes already received.
+module gx_conv_rconv
+  import gx_conv_pkg::*;
+#(
   parameter int unsigned InBytesLog = 5,
   parameter int unsigned OutBytesLog = 3,
   parameter int unsigned KeyWidth = 8,
@@ -16,6 +21,7 @@ module gx_conv_rconv #(
   parameter bit Cam = 1'b1,
   parameter int unsigned Depth = 32,
   parameter bit PerSlot = 1'b0,
+  parameter bit Cut = 1'b0,
   localparam int unsigned InWidth = 8 << InBytesLog,
   localparam int unsigned OutWidth = 8 << OutBytesLog
 ) (
@@ -44,7 +50,10 @@ module gx_conv_rconv #(
   output logic [KeyWidth-1:0] out_id,
   output logic [OutWidth-1:0] out_data,
   output logic [         1:0] out_resp,
-  output logic                out_last
+  output logic                out_last,
+  // partly gathered beat answered after a port reset
+  input  logic [KeyWidth-1:0] cut_key = '0,
+  input  logic                cut_take = 1'b0
 );
 
   localparam int unsigned NarrowLog = (InBytesLog < OutBytesLog) ? InBytesLog : OutBytesLog;
@@ -186,10 +195,15 @@ module gx_conv_rconv #(
     end
   end
 
+  logic [OutWidth-1:0] cut_data;
+  logic [         1:0] cut_resp;
+  logic                cut_show;
+
+  assign cut_show  = Cut && !out_valid_q;
   assign out_valid = out_valid_q;
   assign out_id    = out_id_q;
-  assign out_data  = out_data_q;
-  assign out_resp  = out_resp_q;
+  assign out_data  = cut_show ? cut_data : out_data_q;
+  assign out_resp  = cut_show ? cut_resp : out_resp_q;
   assign out_last  = out_last_q;
 
   // Data lanes
@@ -199,6 +213,11 @@ module gx_conv_rconv #(
     assign in_done     = wide_end || !hit;
     assign beat_data   = hit ? in_data[chunk*OutWidth+:OutWidth] : in_data[OutWidth-1:0];
     assign beat_resp   = in_resp;
+    assign cut_data    = '0;
+    assign cut_resp    = RespSlverr;
+
+    logic unused_cut;
+    assign unused_cut = ^{cut_key, cut_take};
   end else if (InBytesLog < OutBytesLog) begin : g_gather
     logic unused_wide_end;
     assign unused_wide_end = wide_end;
@@ -210,6 +229,22 @@ module gx_conv_rconv #(
     logic [OutWidth/InWidth-1:0][         InWidth-1:0]              acc_data;
     logic [                 1:0]                                    acc_resp;
     logic [        AccWidth-1:0]                                    acc;
+
+    // Chunks of the beat being gathered, kept through a flush until the beat
+    // is answered. A beat is never gathered and answered in the same cycle,
+    // because answers come only once the port's responses are all through.
+    logic [          NumAcc-1:0][OutWidth/InWidth-1:0]              got_q;
+    logic [        AccWidth-1:0]                                    cut_acc;
+
+    if (NumAcc > 1) begin : g_cut_slot
+      logic unused_cut_high;
+      assign cut_acc         = AccWidth'(cut_key);
+      assign unused_cut_high = ^(cut_key >> AccWidth);
+    end else begin : g_cut_single
+      logic unused_cut_key;
+      assign unused_cut_key = ^cut_key;
+      assign cut_acc        = '0;
+    end
 
     if (NumAcc > 1) begin : g_per_slot
       assign acc      = slot;
@@ -234,15 +269,38 @@ module gx_conv_rconv #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         acc_resp_q <= '0;
-      end else if (flush) begin
+      end else if (flush && !Cut) begin
         acc_resp_q <= '0;
       end else if (take && hit) begin
         acc_resp_q[acc] <= beat_end ? 2'd0 : beat_resp;
+      end else if (cut_take) begin
+        acc_resp_q[cut_acc] <= '0;
       end
     end
 
     always_ff @(posedge clk) begin
       if (take && hit) acc_q[acc][chunk] <= in_data;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        got_q <= '0;
+      end else if (flush && !Cut) begin
+        got_q <= '0;
+      end else if (take && hit) begin
+        if (beat_end) got_q[acc] <= '0;
+        else got_q[acc][chunk] <= 1'b1;
+      end else if (cut_take) begin
+        got_q[cut_acc] <= '0;
+      end
+    end
+
+    // Chunks not received read as zero, and they count as SLVERR
+    always_comb begin
+      for (int part = 0; part < OutWidth / InWidth; part++) begin
+        cut_data[part*InWidth+:InWidth] = got_q[cut_acc][part] ? acc_q[cut_acc][part] : '0;
+      end
+      cut_resp = (acc_resp_q[cut_acc] > RespSlverr) ? acc_resp_q[cut_acc] : RespSlverr;
     end
   end else begin : g_pass
     logic unused_slot;
@@ -250,6 +308,11 @@ module gx_conv_rconv #(
     assign in_done     = 1'b1;
     assign beat_data   = in_data;
     assign beat_resp   = in_resp;
+    assign cut_data    = '0;
+    assign cut_resp    = RespSlverr;
+
+    logic unused_cut;
+    assign unused_cut = ^{cut_key, cut_take};
   end
 
 `ifndef SYNTHESIS

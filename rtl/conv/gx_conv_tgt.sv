@@ -254,8 +254,8 @@ module gx_conv_tgt
     // The port side below keeps the outputs low in reset
     assign mesh_open     = ep_live && !b_stale && !r_stale;
     assign port_up       = ep_live;
-    assign rsp_clear     = 1'b1;
-    assign r_flush       = !mesh_open;
+    assign rsp_clear     = !r_stale && !b_stale;
+    assign r_flush       = !mesh_open && rsp_clear;
     assign ep_rst        = ep_live;
     assign mesh_down     = !rst_n;
     assign u_aw_valid    = m_aw_valid;
@@ -269,44 +269,76 @@ module gx_conv_tgt
     assign u_ar          = m_ar;
     assign ar_sink_ready = u_ar_ready;
 
-    // A response the target is offered stays through the port's reset. R
-    // needs this only at the flit width, since the R converter holds its own.
-    gx_conv_hold #(
+    // B and R beats are taken into two-entry stages first, because the
+    // return-ID lookups of the target and of the read converter do not fit
+    // behind the port's input delay. Responses received before a port reset
+    // are still handed over, so the port counts as in reset until both stages
+    // are empty.
+    logic       b_push;
+    logic       b_pop;
+    logic       b_stage_full;
+    logic [1:0] b_stage_count;
+    logic [1:0] b_stage_next;
+    logic       b_stale_q;
+    logic       r_push;
+    logic       r_pop;
+    logic       r_stage_full;
+    logic [1:0] r_stage_count;
+    logic [1:0] r_stage_next;
+    logic       r_stale_q;
+
+    assign b_push = u_b_valid && u_b_ready;
+    assign b_pop  = m_b_valid && m_b_ready;
+    assign r_push = u_r_valid && u_r_ready;
+    assign r_pop  = m_r_valid && m_r_ready;
+
+    gx_fifo #(
+      .Depth(2),
       .Width(BWidth)
-    ) u_b_hold (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .up_down (!mesh_open),
-      .up_valid(u_b_valid),
-      .up_ready(u_b_ready),
-      .up_data (port_rsp.b),
-      .valid   (m_b_valid),
-      .ready   (m_b_ready),
-      .data    (m_b),
-      .stale   (b_stale)
+    ) u_b_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (b_push),
+      .push_data(port_rsp.b),
+      .pop      (b_pop),
+      .valid    (m_b_valid),
+      .front    (m_b),
+      .full     (b_stage_full),
+      .count    (b_stage_count)
     );
 
-    if (PortLog == FlitLog) begin : g_r_hold
-      gx_conv_hold #(
-        .Width(RWidth)
-      ) u_r_hold (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .up_down (!mesh_open),
-        .up_valid(u_r_valid),
-        .up_ready(u_r_ready),
-        .up_data (ep_r),
-        .valid   (m_r_valid),
-        .ready   (m_r_ready),
-        .data    (m_r),
-        .stale   (r_stale)
-      );
-    end else begin : g_r_direct
-      assign r_stale   = 1'b0;
-      assign m_r_valid = u_r_valid;
-      assign m_r       = ep_r;
-      assign u_r_ready = m_r_ready;
+    gx_fifo #(
+      .Depth(2),
+      .Width(RWidth)
+    ) u_r_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (r_push),
+      .push_data(ep_r),
+      .pop      (r_pop),
+      .valid    (m_r_valid),
+      .front    (m_r),
+      .full     (r_stage_full),
+      .count    (r_stage_count)
+    );
+
+    assign u_b_ready    = !b_stage_full;
+    assign u_r_ready    = !r_stage_full;
+    assign b_stage_next = b_stage_count + 2'(b_push) - 2'(b_pop);
+    assign r_stage_next = r_stage_count + 2'(r_push) - 2'(r_pop);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        b_stale_q <= 1'b0;
+        r_stale_q <= 1'b0;
+      end else begin
+        b_stale_q <= b_stage_next != '0 && (b_stale_q || !ep_live);
+        r_stale_q <= r_stage_next != '0 && (r_stale_q || !ep_live);
+      end
     end
+
+    assign b_stale = b_stale_q || (!ep_live && m_b_valid);
+    assign r_stale = r_stale_q || (!ep_live && m_r_valid);
   end
 
   // Port side through a mesh reset
@@ -385,6 +417,11 @@ module gx_conv_tgt
   logic                     made_r_last;
   logic                     made_b_valid;
   logic [      IdWidth-1:0] made_b_id;
+  logic [Cfg.FlitWidth-1:0] made_r_data;
+  logic [              1:0] made_r_resp;
+  logic                     wr_push;
+  logic                     w_commit;
+  logic [              7:0] w_owed_q;
 
   always_comb begin
     axi_rsp          = '0;
@@ -404,8 +441,8 @@ module gx_conv_tgt
     end
     if (!nif_r_valid) begin
       axi_rsp.r.id   = made_r_id;
-      axi_rsp.r.data = '0;
-      axi_rsp.r.resp = RespSlverr;
+      axi_rsp.r.data = made_r_data;
+      axi_rsp.r.resp = made_r_resp;
       axi_rsp.r.last = made_r_last;
     end
   end
@@ -420,22 +457,30 @@ module gx_conv_tgt
     logic unused_flush;
     assign unused_flush = r_flush;
 
+    // A W beat goes only behind its AW, so that the count of owed bursts
+    // never runs below zero and a port reset drops only beats of taken AWs
+    logic w_owned;
+
+    assign w_owned      = w_owed_q != '0 || wr_push;
+    assign w_commit     = wr_push;
     assign m_aw_valid   = axi_req.aw_valid && wr_room && open;
     assign m_aw         = axi_req.aw;
-    assign m_w_valid    = axi_req.w_valid && open;
+    assign m_w_valid    = axi_req.w_valid && open && w_owned;
     assign m_w          = '{data: axi_req.w.data, strb: axi_req.w.strb, last: axi_req.w.last};
     assign m_ar_valid   = axi_req.ar_valid && rd_room && open;
     assign m_ar         = axi_req.ar;
     assign m_r_ready    = axi_req.r_ready;
 
     assign nif_aw_ready = m_aw_ready && wr_room;
-    assign nif_w_ready  = m_w_ready;
+    assign nif_w_ready  = w_drop || (m_w_ready && w_owned);
     assign nif_ar_ready = m_ar_ready && rd_room;
     assign nif_r_valid  = m_r_valid;
     assign nif_r_id     = m_r.id;
     assign nif_r_data   = m_r.data;
     assign nif_r_resp   = m_r.resp;
     assign nif_r_last   = m_r.last;
+    assign made_r_data  = '0;
+    assign made_r_resp  = RespSlverr;
   end else begin : g_convert
     logic aw_pushed_q;
     logic info_ready;
@@ -493,6 +538,15 @@ module gx_conv_tgt
       else aw_pushed_q <= m_aw_valid && !m_aw_ready;
     end
 
+    // The W beats of a burst are owed from the cycle its walk is queued,
+    // which can be well before its AW is taken, because the W walk does not
+    // wait for the AW crossing. An AW dropped in a port reset before it was
+    // queued owes its beats from its handshake.
+    logic info_push;
+
+    assign info_push = m_aw_valid && !aw_pushed_q && info_ready;
+    assign w_commit = info_push || (wr_push && !aw_pushed_q && !info_push);
+
     assign nif_aw_ready = wr_room && ((m_aw_ready && aw_room) || !port_up);
     assign nif_ar_ready = rd_room && ((m_ar_ready && track_ready) || !port_up);
 
@@ -529,7 +583,8 @@ module gx_conv_tgt
       .NumSlots   (NumPortIds),
       .Cam        (1'b0),
       .Depth      (TrackDepth),
-      .PerSlot    (1'b1)
+      .PerSlot    (1'b1),
+      .Cut        (1'b1)
     ) u_rconv (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -553,8 +608,15 @@ module gx_conv_tgt
       .out_id     (nif_r_id),
       .out_data   (nif_r_data),
       .out_resp   (nif_r_resp),
-      .out_last   (nif_r_last)
+      .out_last   (nif_r_last),
+      .cut_key    (made_r_id),
+      .cut_take   (made_r_valid && axi_req.r_ready)
     );
+
+    // A network beat cut by a port reset keeps the port beats received before
+    // it, which the read converter shows while it presents nothing
+    assign made_r_data = nif_r_data;
+    assign made_r_resp = nif_r_resp;
   end
 
   // Answers for a port reset. Every AR and AW the target hands over is queued
@@ -568,7 +630,6 @@ module gx_conv_tgt
 
   logic                 answer_q;
   logic                 rd_push;
-  logic                 wr_push;
   logic                 rd_take;
   logic                 wr_take;
   logic [  IdWidth-1:0] rd_look_id;
@@ -583,7 +644,6 @@ module gx_conv_tgt
   logic [  IdWidth-1:0] rd_first_id;
   logic                 wr_first_valid;
   logic [  IdWidth-1:0] wr_first_id;
-  logic [          7:0] w_owed_q;
   logic                 made_r_shown_q;
   logic [  IdWidth-1:0] made_r_id_q;
   logic                 made_b_shown_q;
@@ -603,10 +663,10 @@ module gx_conv_tgt
       answer_q <= 1'b0;
   end
 
-  // W bursts the target still owes, AW to WLAST
+  // W bursts the target still owes, from the commit of the AW to WLAST
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) w_owed_q <= '0;
-    else w_owed_q <= w_owed_q + 8'(wr_push) - 8'(axi_req.w_valid && nif_w_ready && axi_req.w.last);
+    else w_owed_q <= w_owed_q + 8'(w_commit) - 8'(axi_req.w_valid && nif_w_ready && axi_req.w.last);
   end
 
   assign w_drop = !open && w_owed_q != '0;
@@ -696,7 +756,64 @@ module gx_conv_tgt
   end
 
 `ifndef SYNTHESIS
+  // Beats owed to each AW committed to the W path, in AW order. A port
+  // reset must neither lose nor add a W beat here, since beats of dropped
+  // bursts are taken and dropped too.
+  localparam int unsigned CheckDepth = 64;
+
+  logic [CheckDepth-1:0][8:0] w_check_beats_q;
+  logic [$clog2(CheckDepth):0] w_check_count_q;
+  logic [$clog2(CheckDepth)-1:0] w_check_head_q;
+  logic w_take;
+  logic w_check_any;
+  logic [8:0] w_check_left;
+
+  assign w_take = axi_req.w_valid && nif_w_ready;
+  assign w_check_any = w_check_count_q != '0 || w_commit;
+  assign w_check_left = (w_check_count_q != '0) ? w_check_beats_q[w_check_head_q] :
+      9'(axi_req.aw.len) + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_check_count_q <= '0;
+      w_check_head_q  <= '0;
+    end else begin
+      automatic logic [$clog2(CheckDepth)-1:0] tail;
+      automatic logic [  $clog2(CheckDepth):0] count;
+      count = w_check_count_q;
+      tail  = w_check_head_q + ($clog2(CheckDepth))'(count);
+      if (w_commit) begin
+        w_check_beats_q[tail] <= 9'(axi_req.aw.len) + 1'b1;
+        count = count + 1'b1;
+      end
+      if (w_take && w_check_any) begin
+        if (axi_req.w.last) begin
+          w_check_head_q <= w_check_head_q + 1'b1;
+          count = count - 1'b1;
+        end else if (w_check_count_q != '0) begin
+          w_check_beats_q[w_check_head_q] <= w_check_left - 1'b1;
+        end else begin
+          w_check_beats_q[tail] <= w_check_left - 1'b1;
+        end
+      end
+      w_check_count_q <= count;
+    end
+  end
+
   // verilog_format: off
+  w_beat_has_aw : assert property (@(posedge clk) disable iff (!rst_n)
+      w_take |-> w_check_any);
+
+  w_last_in_count : assert property (@(posedge clk) disable iff (!rst_n)
+      w_take && w_check_any |-> axi_req.w.last == (w_check_left == 9'd1));
+
+  w_check_room : assert property (@(posedge clk) disable iff (!rst_n)
+      w_check_count_q < ($clog2(CheckDepth) + 1)'(CheckDepth));
+
+  // Nothing enters the W crossing while the port is closed
+  w_quiet_when_closed : assert property (@(posedge clk) disable iff (!rst_n)
+      !open |-> !m_w_valid);
+
   // Port side, on the port clock
   port_aw_held : assert property (@(posedge port_clk) disable iff (!ep_rst)
       port_req.aw_valid && !port_rsp.aw_ready |=> port_req.aw_valid && $stable(port_req.aw));

@@ -71,7 +71,6 @@ module gx_conv_wconv #(
   logic dropping;
 
   assign push = info_valid && info_ready && !dropping;
-  assign head = queue_q[rd_ptr_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,6 +90,20 @@ module gx_conv_wconv #(
 
   always_ff @(posedge clk) begin
     if (push) queue_q[wr_ptr_q] <= '{info_addr, info_len, info_size, info_burst, info_pack};
+  end
+
+  // The head burst sits in a register of its own, loaded from the push or from
+  // the entry behind it on a pop, so that the walker and the input READY do not
+  // wait for the queue's read select
+  info_t head_q;
+  logic  head_from_push;
+
+  assign head_from_push = push && (count_q == '0 || (count_q == (PtrWidth + 1)'(1) && pop));
+  assign head           = head_q;
+
+  always_ff @(posedge clk) begin
+    if (head_from_push) head_q <= '{info_addr, info_len, info_size, info_burst, info_pack};
+    else if (pop) head_q <= queue_q[rd_ptr_q+1'b1];
   end
 
   // Walker over the head burst
@@ -232,6 +245,52 @@ module gx_conv_wconv #(
     always_ff @(posedge clk) begin
       if (step && !out_full) merged_q <= out_data;
     end
+
+`ifndef SYNTHESIS
+    // Each output beat is rebuilt chunk by chunk from the input beats stepped
+    // into it. A chunk that no beat stepped into must have strobe zero, and a
+    // strobed byte must hold the last data written to it.
+    localparam int unsigned Parts = OutWidth / InWidth;
+
+    logic [Parts-1:0][InWidth/8-1:0] seen_strb_q;
+    logic [Parts-1:0][  InWidth-1:0] seen_data_q;
+    logic [Parts-1:0][InWidth/8-1:0] expect_strb;
+    logic [Parts-1:0][  InWidth-1:0] expect_data;
+    logic                            data_match;
+
+    always_comb begin
+      expect_strb = seen_strb_q;
+      expect_data = seen_data_q;
+      expect_strb[chunk] = seen_strb_q[chunk] | beat_strb;
+      for (int byte_index = 0; byte_index < InWidth / 8; byte_index++) begin
+        if (beat_strb[byte_index]) begin
+          expect_data[chunk][byte_index*8+:8] = beat_data[byte_index*8+:8];
+        end
+      end
+      data_match = 1'b1;
+      for (int lane = 0; lane < OutWidth / 8; lane++) begin
+        if (expect_strb[lane/(InWidth/8)][lane%(InWidth/8)] &&
+            out_data[lane*8+:8] != expect_data[lane/(InWidth/8)][(lane%(InWidth/8))*8+:8]) begin
+          data_match = 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) seen_strb_q <= '0;
+      else if (dropping || (step && out_full)) seen_strb_q <= '0;
+      else if (step) seen_strb_q <= expect_strb;
+    end
+
+    always_ff @(posedge clk) begin
+      if (step) seen_data_q <= expect_data;
+    end
+
+    // verilog_format: off
+    packed_strobes_match : assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid |-> out_strb == expect_strb && data_match);
+    // verilog_format: on
+`endif
   end else begin : g_pass
     logic unused_chunk;
     assign unused_chunk = ^{chunk, wide_end};
@@ -263,6 +322,9 @@ module gx_conv_wconv #(
 
   pop_on_output : assert property (@(posedge clk) disable iff (!rst_n)
       pop |-> out_valid && out_ready);
+
+  head_matches_queue : assert property (@(posedge clk) disable iff (!rst_n)
+      have_burst |-> head_q == queue_q[rd_ptr_q]);
   // verilog_format: on
 `endif
 
