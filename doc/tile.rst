@@ -231,16 +231,30 @@ modifiable write piece of flit-width beats into port beats. Where it is
 narrower, ``gx_conv_tgt`` presents the piece at the port in port beats, as
 the burst splitting rules give it, splitting each W beat and joining the R
 beats back into network beats. It does this without a register on AR and
-AW for a same-clock port.
+AW for a same-clock port. On R and B a same-clock port has a two-entry stage
+of its own, so that the per-ID lookups of the converter and the target start
+from a register. The stage adds a cycle of response latency and keeps
+RREADY and BREADY high while the target takes a beat a cycle.
+
+The W walk of a burst is queued when its AW is first offered to the port
+side, which can be well before the AW is taken, because the W beats do not
+wait for the AW crossing. From that cycle the burst's W beats count as owed
+to the port, so a port reset drops exactly the beats of the bursts it cut and
+no beat of a later burst. At the flit width a W beat goes only with or after
+its own AW.
 
 When a target port is reset alone, ``gx_conv_tgt`` answers for it. Every
 AR and AW it hands to the port is queued under its ID until the last R beat
 or the B comes back, and after the reset each queue is answered from its
-head with SLVERR (zero data on R). The R and B crossings of an asynchronous
+head with SLVERR (zero data on R). A network beat that the read converter
+was gathering when the reset came is answered with the port beats it already
+holds and zero on the rest, as the interface specification requires, so the
+converter keeps the gathered chunks through its flush until that answer is
+taken. The R and B crossings of an asynchronous
 port are not emptied by the port reset. The mesh side goes on taking the
 beats and responses that the subordinate returned before it, and the made-up
-answers start only once the crossings are empty, three mesh cycles after the
-reset was seen, so those beats keep their data and RRESP. Requests that reach
+answers start only once the crossings (or the stages of a same-clock port)
+are empty, so those beats keep their data and RRESP. Requests that reach
 the converter while the port is in reset are taken and answered the same
 way. Once the port is back, new requests wait until every answer is out.
 
