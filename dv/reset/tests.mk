@@ -17,7 +17,7 @@ test-reset_r8_tgt:
 
 # Seed sweep of each domain's reset alone in mid-traffic, outside CI: make -j2 reset_sweep
 RESET_SWEEP_SEEDS := $(shell seq 1001 1020)
-RESET_SWEEP_LARGE_SEEDS := $(shell seq 1101 1105)
+RESET_SWEEP_LARGE_SEEDS := $(shell seq 1101 1120)
 RESET_SWEEP := \
   $(foreach domain,mesh init tgt,$(addprefix sweep_reset_$(domain)_,$(RESET_SWEEP_SEEDS))) \
   $(foreach domain,mesh init tgt,$(addprefix sweep_reset_large_$(domain)_,$(RESET_SWEEP_LARGE_SEEDS))) \
@@ -31,6 +31,10 @@ reset_sweep: $(addprefix check-test-,$(RESET_SWEEP))
 reset_sweep_%:
 	@$(MAKE) --no-print-directory $(addprefix check-test-,$(filter sweep_reset_$*_%,$(RESET_SWEEP)))
 	@$(call summary,$(addprefix test-,$(filter sweep_reset_$*_%,$(RESET_SWEEP))))
+
+# Sweep seeds that have failed, kept in CI
+RESET_SEED_TESTS := sweep_reset_tgt_1017 sweep_reset_tgt_1020 sweep_reset_large_tgt_1101
+TESTS += $(RESET_SEED_TESTS)
 
 sweep_domain = $(word $(1),$(subst _, ,$(2)))
 sweep_test = $(patsubst init,reset_initiator,$(patsubst tgt,reset_target,$(patsubst mesh,reset_mesh,$(1))))
