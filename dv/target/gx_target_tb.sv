@@ -893,10 +893,23 @@ module gx_target_tb;
     unknown_ids++;
   endfunction
 
+  // R handshake cycles and reads between AR and RLAST, for the read rate test
+  longint r_beat_cycles[$];
+  int reads_at_port;
+  longint reads_at_port_sum;
+  longint rate_cycles;
+
   function automatic void watch_r();
     tgt_piece p;
     if (!axi_req.r_ready && live_cycles > 1) fail("RREADY low out of reset");
+    if (axi_req.ar_valid && axi_rsp.ar_ready) reads_at_port++;
+    if (r_beat_cycles.size() != 0) begin
+      rate_cycles++;
+      reads_at_port_sum += reads_at_port;
+    end
     if (!(axi_rsp.r_valid && axi_req.r_ready)) return;
+    r_beat_cycles.push_back(now);
+    if (axi_rsp.r.last && !r_bogus) reads_at_port--;
     r_busy = 0;
     last_progress = now;
     if (r_bogus) begin
@@ -1383,6 +1396,46 @@ module gx_target_tb;
     run_random(40);
   endtask
 
+  // Reads of 16 full beats from every source at a fixed subordinate latency
+  // and with nothing held anywhere, so that only the target limits the rate
+  task automatic test_read_rate();
+    tgt_piece batch[$];
+    int latency;
+    int per_source;
+    int sources;
+    int low;
+    int high;
+    if (!$value$plusargs("latency=%d", latency)) latency = 100;
+    if (!$value$plusargs("per_source=%d", per_source)) per_source = 6;
+    sources = Nodes;
+    gap_percent = 0;
+    ar_ready_percent = 100;
+    r_valid_percent = 100;
+    inj_ready_percent = '{100, 100};
+    stick_percent = 100;
+    latency_min = latency;
+    latency_max = latency;
+    r_beat_cycles.delete();
+    reads_at_port = 0;
+    reads_at_port_sum = 0;
+    rate_cycles = 0;
+    for (int k = 0; k < per_source; k++) begin
+      for (int s = 0; s < sources; s++) begin
+        full_piece(s, 1, 0, 0, k * sources + s, batch);
+        send(batch);
+      end
+    end
+    wait_idle();
+    if (r_beat_cycles.size() != 16 * per_source * sources)
+      fail($sformatf("read rate: %0d R beats, expected %0d", r_beat_cycles.size(),
+                     16 * per_source * sources));
+    low  = r_beat_cycles.size() / 10;
+    high = r_beat_cycles.size() - 1 - r_beat_cycles.size() / 10;
+    $display("read rate: %0d sources, subordinate latency %0d cycles, steady state %.3f R beats per port cycle, %.1f reads between AR and RLAST on average",
+             sources, latency, real'(high - low) / (r_beat_cycles[high] - r_beat_cycles[low]),
+             real'(reads_at_port_sum) / rate_cycles);
+  endtask
+
   task automatic test_crit_first();
     tgt_piece bulk[$];
     tgt_piece critical[$];
@@ -1861,6 +1914,7 @@ module gx_target_tb;
         run_random(bursts);
       end
       "zero_load": test_zero_load();
+      "read_rate": test_read_rate();
       "crit_first": test_crit_first();
       "merge": test_merge();
       "retid_full": test_retid_full();

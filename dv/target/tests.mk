@@ -78,3 +78,11 @@ test-target_errors:
 	$(call target_sim,target_errors,20,errors)
 test-target_errors_large:
 	$(call target_sim,target_errors_large,21,errors,$(TARGET_LARGE))
+
+# Read rate of the target alone, every source reading 16-beat bursts at 100
+# cycles of subordinate latency, outside CI
+.PHONY: target_read_rate
+target_read_rate: check-test-target_read_rate_large
+	@grep -h "^read rate:" build/tests/target_read_rate_large.log
+test-target_read_rate_large:
+	$(call target_sim,target_read_rate_large,12,read_rate,$(TARGET_LARGE) +per_source=6 +latency=100)
