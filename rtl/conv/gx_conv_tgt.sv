@@ -43,7 +43,7 @@ module gx_conv_tgt
   localparam int unsigned AxWidth = $bits(port_req.aw);
   localparam int unsigned BWidth = $bits(port_rsp.b);
   localparam int unsigned NumPortIds = 2 * Cfg.RetIdShare;
-  localparam int unsigned TrackDepth = 32;
+  localparam int unsigned TrackDepth = Cfg.RespStageSlots;
   localparam int unsigned WDepth = (PortLog < FlitLog) ? 16 << (FlitLog - PortLog) : 16;
   localparam int unsigned WLevelWidth = $clog2(WDepth) + 2;
 
@@ -562,8 +562,13 @@ module gx_conv_tgt
   // afterwards until nothing is owed, requests are taken and dropped and each
   // queue is answered from its head with SLVERR, zero data on R. A made-up B
   // waits until the target has sent every W beat it owes.
-  localparam int unsigned RdDepth = 32;
-  localparam int unsigned WrDepth = 16;
+  // Both classes share these pools, so they are as deep as the target's own
+  // limits. Every read outstanding holds at least one response staging slot,
+  // and the target keeps 16 write trackers per class. A shallower pool lets
+  // bulk requests fill it and then hold a presented bulk AR or AW, with the
+  // critical ones waiting behind it.
+  localparam int unsigned RdDepth = TrackDepth;
+  localparam int unsigned WrDepth = 2 * 16;
   localparam int unsigned SlotWidth = $clog2(NumPortIds);
 
   logic                 answer_q;
@@ -727,6 +732,13 @@ module gx_conv_tgt
 
   made_b_owed : assert property (@(posedge clk) disable iff (!rst_n)
       made_b_valid |-> wr_hit);
+
+  // Sized to the target's own limits
+  rd_track_room : assert property (@(posedge clk) disable iff (!rst_n)
+      axi_req.ar_valid |-> rd_room);
+
+  wr_track_room : assert property (@(posedge clk) disable iff (!rst_n)
+      axi_req.aw_valid |-> wr_room);
   // verilog_format: on
 `endif
 
