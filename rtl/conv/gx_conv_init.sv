@@ -451,11 +451,13 @@ module gx_conv_init
     assign unused_w_last = m_w.last;
 
     // A wide beat at a mesh-clock port is taken whole before its pieces go
-    // out, so a port reset never leaves part of an untaken beat written
+    // out, so a port reset never leaves part of an untaken beat written.
+    // Eight bursts cover the five AWs the initiator takes before any W
+    // beat, so a converter port takes as many AWs as a port without one.
     gx_conv_wconv #(
       .InBytesLog (PortLog),
       .OutBytesLog(FlitLog),
-      .Depth      (4),
+      .Depth      (8),
       .InReg      (!Async && PortLog > FlitLog)
     ) u_wconv (
       .clk       (clk),
