@@ -182,10 +182,12 @@ before their anchors formed:
   within each group. The paper uses plain flit-by-flit round robin, which
   lets a new packet start spreading whenever the anchored one leaves a gap.
 * In the allocator's input stage, which the paper does not cover, a body
-  flit of the bulk packet that an input granted last keeps that input ahead
-  of the input's other bulk VC. Without this, two packets that share an
-  input port but leave on different outputs alternate there even when both
-  are anchored.
+  flit of the non-anchored bulk packet that an input granted last keeps
+  that input ahead of the input's other bulk VC, so two such packets that
+  share an input port but leave on different outputs do not alternate
+  there. An anchored packet ranks above that keep, and two anchored packets
+  of one input share it by round robin, so an anchored packet with a flit
+  and a credit never loses its input for more than one cycle in a row.
 
 On top of the paper we add the critical class, a release after
 ``AnchorTimeout`` stalled cycles (the ejection stall case), and a run-time

@@ -107,23 +107,19 @@ Checks not run
 
    * - check
      - reason
-   * - formal
-     - Not in CI. ``make formal`` runs every proof with a 900 s limit,
-       which counts as a failure when reached. Proved on the router before
-       the anchor in force, the body-first rule and the kept input: anchor
-       release within 48 cycles (2 x 1 and 2 x 2, induction at depth 3,
-       bulk only, timeout 2) and bulk forwarding with anchoring on (6
-       cycles on 2 x 1 at depth 7 with 3-flit packets, 5 cycles on 2 x 2
-       at depth 6 with 2-flit packets). On the current router the release
-       lemma and the 2 x 1 forwarding bound fail their induction step,
-       because a kept input can hold an anchored packet for a whole packet
-       of the other VC, and the lemmas have not been restated. The
-       opposite-order bound (a ranking measure, 365 cycles on 2 x 1 and
-       762 on 2 x 2) was undecided after 1,200 s on both meshes, and
-       ``progress_2x2`` and ``progress_rr_2x2`` took over 900 s on a
-       loaded machine. The table and the reductions are in
-       ``dv/formal/README.rst``. The simulation forms of the properties run
-       in CI (``sva_mesh_*``).
+   * - formal, open proofs
+     - ``make formal`` (11 proofs, 600 s limit each) runs in CI and passes
+       on the current router with a 16-bit test flit: credit and ownership
+       on 2 x 1, 2 x 2 and 2 x 1 with a link stage, anchor release within
+       49 cycles on both meshes, critical forwarding within 4 cycles and
+       bulk forwarding for packets of at most 2 flits on 2 x 1 (1,054 s for
+       ``make -j4 formal`` on a loaded machine). The opposite-order bound
+       (k-induction undecided at 1,200 s, property-directed reachability
+       stopped at 600 s with 34 lemmas proved), the general progress
+       corollary, a tail bound, bulk bounds for packets of 3 flits or more
+       and the 2 x 2 forwarding bounds are not proved. They stay in
+       ``make formal_open``, outside CI, and ``dv/formal/README.rst`` gives
+       each one's strongest result.
    * - coverage
      - Not in CI. ``make coverage`` runs 66 unit and small-build top tests
        under Verilator and measured 97.5% of lines and 96.7% of branches of
@@ -199,11 +195,15 @@ Weaknesses
        released by a timeout or a disable, so the upstream anchor lasts
        until its tail passes or it times out there. Progress holds because
        the wait is bounded.
-   * - kept input and anchors
-     - The input stage keeps the bulk packet it granted last while its
-       body flits request, so an anchored packet of the other bulk VC at
-       the same input can wait up to one packet longer than the anchor
-       timeout alone allows.
+   * - kept input and the target
+     - Two anchored packets of one input go by round robin, so an anchor's
+       hold time is bounded by the timeout, but each spreads over the
+       other. ``anchor_target_on`` fell from 87.7% to 83.8% with this rule.
+   * - kept input and bulk bounds
+     - A non-speculative bulk packet keeps its input until its tail, so a
+       bulk flit of the other VC has no short forwarding bound, and the
+       bulk proofs for packets of 3 flits or more fail their induction
+       step.
    * - wide target ports
      - Reads are never packed, and writes are packed only at asynchronous
        ports, because the target takes one flit a cycle with RREADY high

@@ -90,7 +90,7 @@ README says which tool runs each step.
 | `make test` | every self-checking test, from a random initial state with assertions on |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv`, each row on a copy of the tree |
 | `make model` | the Murphi model of the anchor protocol (outside CI) |
-| `make formal` | the SymbiYosys proofs on 2 x 1 and 2 x 2 meshes (outside CI) |
+| `make formal`, `make formal_open` | the SymbiYosys proofs on 2 x 1 and 2 x 2 meshes that pass (in CI), and those that fail or stay undecided (outside CI) |
 | `make synth`, `make synth_small` | synthesis and slow-corner setup timing of each build for ASAP7, failing on negative slack (outside CI) |
 | `make verilate`, `make coverage` | the unit and small-build top tests under Verilator, and line and branch coverage of the RTL from those runs (outside CI) |
 | `make bound`, `make bound_admit`, `make saturation`, `make read_latency`, `make clock_sweep`, `make reset_sweep` | the long runs behind the figures above (outside CI) |
