@@ -45,9 +45,9 @@ register that drives the link. Each input VC is a count of flits and the
 index of the flit at its front, from which head, tail and ``vc_tail_held``
 follow. Each link stage holds the flit, the credit pulses and the anchor
 request bits. The N2 west input stage keeps its round-robin pointer, because
-both VCs share that input port. Between two non-speculative requests
-there, a body flit of the VC granted last keeps the input, and two anchored
-requests go by round robin, as in the allocator. At N1 east the round robin serves body flits before new
+both VCs share that input port. Between two anchored or two non-speculative
+requests there, a body flit of the VC granted last keeps the input, as in
+the allocator. At N1 east the round robin serves body flits before new
 heads.
 
 The cycle is the specification's:

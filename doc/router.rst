@@ -136,23 +136,13 @@ key first, and round robin among equal keys. The requesters of one key are
 all of one class, and each class has its own pointer. With a single pointer,
 critical grants in between bulk picks could send every bulk pick to the same
 bulk VC for as long as the critical traffic lasted. One exception to the
-round robin applies to the non-speculative key only: when the bulk VC that
-the input granted last is among its requesters and its front flit is not a
-head, it is picked again. An input therefore stays with one bulk packet
-until its tail, or until that packet has no flit or no credit, and two
-packets that share an input but leave on different outputs do not spread
-each other flit by flit. A new packet on that VC starts with a head, so it
-goes by round robin.
-
-The anchored key has no such exception. A packet whose VC is the anchor in
-force at its output takes the input ahead of a kept packet that is not
-anchored, because its key is higher, and two anchored packets of one input
-go by round robin. An anchored packet that has a flit and a credit
-therefore loses its input for at most one cycle in a row when no critical
-flit intervenes, so the anchor timeout bounds its hold time. For example,
-with VC 1 anchored at the local output and VC 3 at the west output of the
-same input, both in mid-packet, the input alternates between them, and
-neither waits for the whole of the other.
+round robin applies to the anchored and non-speculative keys: when the bulk
+VC that the input granted last is among the requesters and its front flit is
+not a head, it is picked again. An input therefore stays with one bulk
+packet until its tail, or until that packet has no flit or no credit, and
+two packets that share an input but leave on different outputs do not
+spread each other flit by flit. A new packet on that VC starts with a head,
+so it goes by round robin.
 
 The output stage of port ``p`` sees at most one candidate per output VC:
 each input stage pick that targets ``p``, where a speculative pick counts
@@ -323,14 +313,10 @@ Departures from the paper's pseudocode
      - A head granted in a gap of the anchored packet started a packet that
        then moved only in those gaps. This was the largest source of late
        packets.
-   * - In the allocator's input stage, a non-speculative body flit of the
-       bulk packet granted last keeps the input, unless the input's other
-       bulk VC is anchored.
+   * - In the allocator's input stage, a body flit of the bulk packet
+       granted last keeps the input.
      - Outside the paper, which has one request per input. Two packets on
-       one input that were not anchored alternated there, and each spread
-       over the links behind it. An anchored packet is left out of the rule
-       so that it never waits at its input for a whole packet of the other
-       VC, which the anchor timeout does not count.
+       one input, anchored at different outputs, alternated there.
 
 Every departure only reorders flits that are ready, so each output grants
 whenever it has a candidate and each input picks whenever it has a request.

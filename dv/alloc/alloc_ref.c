@@ -190,9 +190,8 @@ int alloc_ref_eval(unsigned in_valid, unsigned in_head, unsigned in_tail, unsign
     pair[0] = eligible[bulk];
     pair[1] = eligible[2 + bulk];
     int index = best == NONE ? NONE : round_robin(now.input_ptr[i][bulk], 2, pair);
-    // A non-speculative bulk body flit of the VC granted last keeps the input. Anchored
-    // requests have no such exception and go by round robin.
-    if (bulk && best == KEY_NONSPEC && pair[now.input_ptr[i][1]] &&
+    // An anchored or non-speculative bulk body flit of the VC granted last keeps the input
+    if (bulk && (best == KEY_ANCHORED || best == KEY_NONSPEC) && pair[now.input_ptr[i][1]] &&
         !bit(in_head, i, 2 * now.input_ptr[i][1] + 1))
       index = now.input_ptr[i][1];
     pick[i] = index == NONE ? NONE : 2 * index + bulk;

@@ -156,7 +156,6 @@ module gx_alloc_tb;
   // Fairness counters
   int va_wait[Ports][Vcs];
   int input_wait[Ports][Vcs];
-  int input_wait_key[Ports][Vcs];
   int crit_wait[Ports][Vcs];
   int bulk_wait[Ports][Vcs];
   bit anchor_en_before;
@@ -502,17 +501,13 @@ module gx_alloc_tb;
           violation($sformatf("%s vc%0d lost VC allocation of output %s %0d times in a row",
                               port_name(i), v, port_name(p), va_wait[i][v]));
 
-        // Non-speculative bulk requests stay with the bulk VC granted last, which keeps them
-        // for at most one packet. An anchored request loses at most once in a row. A wait
-        // starts again when the request changes key, because each key has its own limit.
-        if (key[i][v] == KeyNone || key[i][v] != top_key[i] || granted ||
-            key[i][v] != input_wait_key[i][v])
-          input_wait[i][v] = 0;
+        // Anchored and non-speculative bulk requests stay with the bulk VC granted last, which
+        // keeps them for at most one packet
+        if (key[i][v] == KeyNone || key[i][v] != top_key[i] || granted) input_wait[i][v] = 0;
         else if (sw_grant_valid[i]) input_wait[i][v]++;
-        if (input_wait[i][v] > ((v % 2 == 1 && key[i][v] == KeyNonspec) ? MaxPacketFlits : 1))
+        if (input_wait[i][v] > ((v % 2 == 1 && key[i][v] >= KeyNonspec) ? MaxPacketFlits : 1))
           violation($sformatf("input %s passed over vc%0d %0d times within one key", port_name(i), v,
                               input_wait[i][v]));
-        input_wait_key[i][v] = key[i][v];
 
         if (v % 2 == 0) begin
           if (!nonspec[i][v] || granted) crit_wait[i][v] = 0;
@@ -536,7 +531,6 @@ module gx_alloc_tb;
       for (int v = 0; v < Vcs; v++) begin
         va_wait[i][v] = 0;
         input_wait[i][v] = 0;
-        input_wait_key[i][v] = KeyNone;
         crit_wait[i][v] = 0;
         bulk_wait[i][v] = 0;
       end

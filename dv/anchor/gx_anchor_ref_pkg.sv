@@ -292,10 +292,9 @@ package gx_anchor_ref_pkg;
           eligible[v] = key == best;
         end
         // Keys above the bulk ones are critical, and each class keeps its own pointer.
-        // A non-speculative bulk body flit of the VC granted last keeps the input, while
-        // anchored requests go by round robin.
+        // An anchored or non-speculative bulk body flit of the VC granted last keeps the input.
         if (best >= 4) pick = round_robin(input_last[port][0], NumVcs, eligible & 8'b0101);
-        else if (best == 1 && eligible[input_last[port][1]]
+        else if (best > 0 && eligible[input_last[port][1]]
                  && !buffer[port][input_last[port][1]][0].head) pick = input_last[port][1];
         else pick = round_robin(input_last[port][1], NumVcs, eligible & 8'b1010);
         if (nonspec[port][pick] || vc_alloc_winner[route[port][pick]][pick] == port) begin

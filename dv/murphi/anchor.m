@@ -346,15 +346,14 @@ begin
       end;
     end;
 
-    -- input stage of N2 west, where both VCs share one input port. Between two
-    -- non-speculative requests a body flit of the VC granted last keeps the input, and two
-    -- anchored requests go by round robin.
+    -- input stage of N2 west, where both VCs share one input port. Between two anchored or
+    -- two non-speculative requests a body flit of the VC granted last keeps the input.
     if h = 2 & cand[0] & cand[1] then
       if key[0] > key[1] then
         pick := 0;
       elsif key[1] > key[0] then
         pick := 1;
-      elsif key[0] = 1 & !FrontHead(s.pickLast, h) then
+      elsif key[0] > 0 & !FrontHead(s.pickLast, h) then
         pick := s.pickLast;
         cover "input kept by the VC granted last" true;
       else

@@ -108,9 +108,8 @@ module gx_allocator
   // Input stage, highest key first, then the class pointer
   // Each class has its own pointer. With one pointer over all four VCs, critical grants in
   // between bulk picks would keep sending the bulk pick back to the same bulk VC. Among
-  // non-speculative bulk requests the input stays with the packet it granted last, so two
-  // packets in progress on one input do not spread each other flit by flit. Anchored requests
-  // go by plain round robin, so that an anchored packet never waits a whole packet here.
+  // anchored or non-speculative bulk requests the input stays with the packet it granted
+  // last, so two packets in progress on one input do not spread each other flit by flit.
   logic     [NumPorts-1:0] crit_last_q;
   logic     [NumPorts-1:0] bulk_last_q;
   vc_mask_t [NumPorts-1:0] pick_hot;
@@ -140,11 +139,12 @@ module gx_allocator
       end
       class_crit = |critical;
 
-      // Two VCs per class, the upper one is VC 2 or VC 3. A non-speculative bulk body flit
-      // of the VC granted last keeps the input.
+      // Two VCs per class, the upper one is VC 2 or VC 3. An anchored or non-speculative
+      // bulk body flit of the VC granted last keeps the input.
       last_body = !in_head[i][{bulk_last_q[i], 1'b1}];
       crit_upper = critical[VcRespCrit] && (!critical[VcReqCrit] || !crit_last_q[i]);
-      anchored_upper = bulk_upper(key_anchored[i], bulk_last_q[i], 1'b0);
+      anchored_upper = bulk_upper(key_anchored[i], bulk_last_q[i],
+                                  key_anchored[i][{bulk_last_q[i], 1'b1}] && last_body);
       nonspec_upper = bulk_upper(req_nonspec[i], bulk_last_q[i],
                                  req_nonspec[i][{bulk_last_q[i], 1'b1}] && last_body);
       spec_upper = bulk_upper(req_spec[i], bulk_last_q[i], 1'b0);
