@@ -180,18 +180,69 @@ IDs and limits
 
 A manager may use any ``Cfg.AxiIdWidth``-bit ID (8 bits). At most
 ``NumIds`` (16) distinct IDs can be in flight per direction at one port. An
-ID is in flight from the handshake of its first outstanding AR (or AW) to
+ID is in flight from the cycle in which its first outstanding AR proceeds
+into the read path (or its AW leaves the AW queue, both described below) to
 the handshake of the last response of its last outstanding transaction. A
 request that would bring a seventeenth distinct ID into flight is held
 until an ID leaves, and the requests behind it on that channel wait with
 it. Responses carry the ID of their request.
 
-ARREADY depends on no AR payload. The initiator has a one-entry AR slot,
-and ARREADY is high whenever the slot is empty and the port is out of
-reset. An AR that the read path cannot take in its handshake cycle waits in
-the slot, with ARREADY low, until it can. So one AR more than the limits
-below allow can be handshaken, and it then waits inside. AWREADY is low
-while an AW is held.
+ARREADY and AWREADY depend on no AR or AW payload and on no other input of
+the port. Each is driven from registered state of the initiator, so a
+request is always accepted into a holding place first and its decode, ID
+and room are looked at afterwards.
+
+========  ==============================================================
+signal    high when
+========  ==============================================================
+ARREADY   the port is out of reset, no port reset is being flushed, and
+          the one-entry AR slot is empty
+AWREADY   the port is out of reset, no port reset is being flushed, and
+          the two-entry AW queue has a free entry
+========  ==============================================================
+
+An AR handshaken at the port proceeds in its handshake cycle, without
+entering the slot, when all of these hold in that cycle:
+
+* no later piece of an earlier burst is still to be cut (the earlier burst
+  was one piece, or its last piece has gone), and no paid critical piece
+  takes the reorder buffer reservation in that cycle;
+* its ID is in flight in the same class, or a local ID is free (fewer
+  than 16 distinct IDs in flight, the AR granted in the cycle before
+  included);
+* for a mapped bulk AR, the bulk request stream of the port is free (the
+  previous bulk read head has been taken by the local link) and the reorder
+  buffer has room for its first piece, as the reorder buffer specification
+  states, counting the reservation of the cycle before;
+* for a mapped critical AR, the held register is empty;
+* for an unmapped AR, a read tag of its class is free and the previous
+  unmapped event has been logged.
+
+Otherwise it waits in the slot, with ARREADY low, and proceeds in the
+first cycle in which the same rules hold for it. So one AR more than the
+limits below allow can be handshaken, and it then waits inside.
+
+For example, at an idle port of either build with the network idle and
+ARREADY high, three bulk ARs of one piece each (at most 16 network beats,
+no 4 KB boundary crossed, any of up to 16 IDs) offered in consecutive
+cycles are handshaken in those three cycles. The first two proceed at once.
+The third waits in the slot because the second read head cannot enter the
+network until the local link has its VC credits back, which takes a few
+cycles, so ARREADY is low in the fourth cycle. At most one bulk read head
+per VC credit round trip can leave a port, and the slot decouples ARREADY
+from that rate.
+
+An AW is taken into the AW queue whenever AWREADY is high. The queue
+front is decoded for its ID and written to the write sequencer once its ID
+is in flight in the same class or a local ID is free, and, for an unmapped
+AW, once the previous unmapped event has been logged. The sequencer takes
+one burst per cycle while write tags are free and the W intake's queue of
+two pieces has room. At an idle port of either build, five AWs of one
+piece each with up to 16 IDs are handshaken in five consecutive cycles even
+when no W beat has been offered yet (two in the queue, one in the
+sequencer, two pieces at the W intake). With W beats offered for each
+burst, AWs are accepted one per cycle as long as the write staging keeps
+up.
 
 The other limits of one port are the read tags (``ReadTags``, 64 read
 packets in flight), the write tags (``WriteTags``, 64 write bursts in
