@@ -41,6 +41,75 @@ function unit(name,   parts, count, i, node, path) {
   return (node == "" ? "" : "node " node " ") path
 }'
 
+# Registers and area per unit of node 0's tile and router. Register names keep
+# their hierarchy, the other cells do not, so only register area is per unit.
+units_awk='
+FNR == NR {
+  if (NF == 3 && $1 ~ /^[0-9]+$/ && $1 > 0) cell_area[$3] = $2 / $1
+  next
+}
+/^module gx_lint_noc\(/ { in_top = 1 }
+in_top && /\\u_noc\.g_tile\[0\]\.u_tile / { want[$1] = "tile" }
+in_top && /\\u_noc\.u_mesh\.g_node\[0\]\.u_router / { want[$1] = "router" }
+/^module / {
+  name = $2
+  sub(/\(.*/, "", name)
+  module_of[++modules] = name
+  current = name
+  next
+}
+/^endmodule/ { current = ""; next }
+current != "" && ($1 in cell_area) {
+  cell = $1
+  inst = $2
+  sub(/^\\/, "", inst)
+  area[current] += cell_area[cell]
+  if (cell !~ /^(DFF|DHL|DLL|SDF)/) next
+  path = inst
+  sub(/\$.*$/, "", path)
+  array = path
+  sub(/\[[0-9]+\]$/, "", array)
+  count = split(path, parts, ".")
+  unit = ""
+  depth = 0
+  for (i = 1; i < count && depth < 2; i++) {
+    if (parts[i] ~ /^u_/) {
+      unit = unit (unit == "" ? "" : ".") substr(parts[i], 3)
+      depth++
+    }
+  }
+  if (unit == "") unit = "top"
+  key = current SUBSEP unit
+  regs[key]++
+  reg_area[key] += cell_area[cell]
+  bits[current SUBSEP array]++
+}
+END {
+  printf "%-8s %-24s %10s %14s\n", "block", "unit (largest 12)", "registers", "register um2"
+  for (m = 1; m <= modules; m++) {
+    name = module_of[m]
+    if (!(name in want)) continue
+    block = want[name]
+    for (key in regs) {
+      split(key, k, SUBSEP)
+      if (k[1] == name) printf "%-8s %-24s %10d %14.1f\n", block, k[2], regs[key], reg_area[key] | "sort -k3,3nr | head -n 12"
+    }
+    close("sort -k3,3nr | head -n 12")
+    printf "%-8s %-24s %10s %14.1f  (all cells)\n", block, "total", "", area[name]
+  }
+  printf "\nflop arrays above 4096 bits in those blocks\n"
+  found = 0
+  for (key in bits) {
+    split(key, k, SUBSEP)
+    if ((k[1] in want) && bits[key] > 4096) {
+      printf "%-8s %-50s %8d bits\n", want[k[1]], k[2], bits[key]
+      found = 1
+    }
+  }
+  if (!found) print "none"
+}
+'
+
 summary=$dir/summary.txt
 {
   echo "Synthesis of the $build build, slow corner"
@@ -110,6 +179,19 @@ summary=$dir/summary.txt
       count++
     }
     END { exit count < 1 }' "$dir/ends.rpt" || fail "ends.rpt unparsed"
+  echo
+
+  # Registers per unit
+  netlist=$dir/gx_noc_$build.v
+  if [[ ! -s $netlist ]]; then
+    fail "netlist $netlist is missing"
+  else
+    units=$(awk "$units_awk" "$dir/cells.rpt" "$netlist")
+    if ! grep -q '^tile .*total' <<<"$units" || ! grep -q '^router .*total' <<<"$units"; then
+      fail "no tile or router found in the netlist"
+    fi
+    echo "$units"
+  fi
 } | tee "$summary"
 
 grep -q '^FAIL' "$summary" && failed=1
