@@ -205,32 +205,54 @@ An AR handshaken at the port proceeds in its handshake cycle, without
 entering the slot, when all of these hold in that cycle:
 
 * no later piece of an earlier burst is still to be cut (the earlier burst
-  was one piece, or its last piece has gone), and no paid critical piece
-  takes the reorder buffer reservation in that cycle;
+  was one piece, or its last piece has gone);
 * its ID is in flight in the same class, or a local ID is free (fewer
-  than 16 distinct IDs in flight, the AR granted in the cycle before
+  than 16 distinct IDs in flight, the AR that proceeded in the cycle before
   included);
-* for a mapped bulk AR, the bulk request stream of the port is free (the
-  previous bulk read head has been taken by the local link) and the reorder
-  buffer has room for its first piece, as the reorder buffer specification
-  states, counting the reservation of the cycle before;
+* for a mapped bulk AR, no paid critical piece takes the reorder buffer
+  reservation in that cycle, the bulk request stream of the port is free
+  (the previous bulk read head has been taken by the local link), and the
+  reorder buffer's registered room for a bulk first piece of 16 beats is
+  set, as the reorder buffer specification states;
+* for a mapped critical AR, the held register is empty.
+
+An unmapped AR always enters the slot. An AR in the slot proceeds in the
+first cycle in which no later piece of an earlier burst is still to be cut,
+its ID can be mapped as above, and:
+
+* for a mapped bulk AR, no paid critical piece takes the reservation, the
+  bulk request stream is free, and the reorder buffer has room for its
+  first piece, checked exactly as the reorder buffer specification states;
 * for a mapped critical AR, the held register is empty;
-* for an unmapped AR, a read tag of its class is free and the previous
-  unmapped event has been logged.
+* for an unmapped AR, no paid critical piece takes the reservation, a read
+  tag of its class is free, and the previous unmapped event has been
+  logged. A critical unmapped AR also waits while the held register is
+  full.
 
-Otherwise it waits in the slot, with ARREADY low, and proceeds in the
-first cycle in which the same rules hold for it. So one AR more than the
-limits below allow can be handshaken, and it then waits inside.
+ARREADY is low while an AR waits in the slot, so one AR more than the
+limits below allow can be handshaken, and it then waits inside. A burst of
+several pieces has its second piece requested two cycles after the first,
+and each later piece one cycle after the one before, as room allows.
 
-For example, at an idle port of either build with the network idle and
-ARREADY high, three bulk ARs of one piece each (at most 16 network beats,
-no 4 KB boundary crossed, any of up to 16 IDs) offered in consecutive
-cycles are handshaken in those three cycles. The first two proceed at once.
-The third waits in the slot because the second read head cannot enter the
-network until the local link has its VC credits back, which takes a few
-cycles, so ARREADY is low in the fourth cycle. At most one bulk read head
-per VC credit round trip can leave a port, and the slot decouples ARREADY
-from that rate.
+For example, take bulk ARs of one piece each (at most 16 network beats, no
+4 KB boundary crossed, up to 16 distinct IDs), offered in consecutive cycles
+to an idle port with the network idle. The read head of the second cannot
+enter the network until the local link has its VC credits back, which takes
+a few cycles, and at most one bulk read head per VC credit round trip can
+leave a port.
+
+=====  ==========================================================  ===========
+build  what happens                                                handshakes
+                                                                   in a row
+=====  ==========================================================  ===========
+large  The first two proceed at once. The third waits in the slot      3
+       for the bulk stream, so ARREADY is low in the fourth cycle.
+small  The first proceeds at once. The registered room of the          2
+       32-slot reorder buffer cannot cover a second first piece
+       behind a possible grant, so the second waits in the slot for
+       one cycle, with ARREADY low in the third cycle, and proceeds
+       from the slot.
+=====  ==========================================================  ===========
 
 An AW is taken into the AW queue whenever AWREADY is high. The queue
 front is decoded for its ID and written to the write sequencer once its ID
