@@ -64,6 +64,8 @@ module gx_rob_bchan
   assign grant = wr_req_valid && wr_req_ready;
   assign wr_req_tag = TagWidth'(alloc_tag);
 
+  tag_t unused_next_tag;
+
   gx_rob_tags #(
     .NumTags(NumTags),
     .NumIds (Cfg.NumIds)
@@ -73,6 +75,7 @@ module gx_rob_bchan
     .alloc_valid  (grant),
     .alloc_id     (wr_req_id),
     .alloc_tag    (alloc_tag),
+    .next_tag     (unused_next_tag),
     .free_count   (free_count),
     .release_valid(release_valid),
     .release_tag  (b_tag_q),
@@ -104,11 +107,13 @@ module gx_rob_bchan
     end
   end
 
-  // Pick of the next response, the next one of the same ID included
+  // Pick of the next response, the next one of the same ID included. The next
+  // one is offered whether or not BREADY is high, because the pick is used only
+  // on a load, which is also when the B register is released, so BREADY stays
+  // out of the pick.
   for (genvar tag = 0; tag < NumTags; tag++) begin : g_tag
-    assign cur_onehot[tag] = b_valid && b_tag_q == tag_t'(tag);
-    assign next_onehot[tag] = release_valid && tag_has_next[b_tag_q] &&
-        tag_next[b_tag_q] == tag_t'(tag);
+    assign cur_onehot[tag]  = b_valid && b_tag_q == tag_t'(tag);
+    assign next_onehot[tag] = b_valid && tag_has_next[b_tag_q] && tag_next[b_tag_q] == tag_t'(tag);
   end
 
   assign pick_req = done_q & ((tag_head & ~cur_onehot) | next_onehot);
@@ -151,7 +156,7 @@ module gx_rob_bchan
 
   b_payload_stable :
   assert property (@(posedge clk) disable iff (!rst_n) b_valid && !b_ready |=> $stable(
-      {b_id, b_resp}
+    {b_id, b_resp}
   ));
 
   resp_for_outstanding_tag :
