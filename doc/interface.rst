@@ -778,7 +778,8 @@ sampled high at edge ``2R + 3``, where ``R`` is the number of routers on the
 XY route (``R = H + 1`` for ``H`` links between routers). This holds for
 every port width. For a read from a node to its own target port it is edge
 5. The requirement is 2 cycles per hop plus at most 3 of injection and 2 of
-ejection, which is the same figure. A critical read whose charge is in the
+ejection, which is the same figure. The tile document, section "Initiator ports",
+shows where each of those cycles is spent. A critical read whose charge is in the
 bucket spends one more cycle in the held register, so its ARVALID rises at
 edge ``2R + 4``.
 

@@ -64,7 +64,17 @@ port                  dir    width                     meaning
 ``rd_req_beats_m1``   in     10                        beats minus one (0 to 15 for a
                                                        packet, up to 1023 for a DECERR
                                                        entry)
-``rd_req_tag``        out    ``TagWidth``              read tag given to the request
+``rd_req_tag``        out    ``TagWidth``              read tag given to a grant on either
+                                                       read port in this cycle
+``rd_room``           out    1                         registered room for a bulk first
+                                                       packet of 16 beats
+``rd_fast_valid``     in     1                         bulk first packet granted on
+                                                       ``rd_room``, no check here
+``rd_fast_id``        in     ``LocalIdWidth``          its local AXI ID
+``rd_fast_last``      in     1                         it is also the last packet
+``rd_fast_beats_m1``  in     10                        its beats minus one (0 to 15)
+``rd_grant_possible`` in     1                         a read grant may happen in this
+                                                       cycle (conservative)
 ``wr_req_valid``      in     1                         write tag request
 ``wr_req_ready``      out    1                         write tag granted if valid
 ``wr_req_id``         in     ``LocalIdWidth``          local AXI ID
@@ -100,6 +110,29 @@ been granted. ``rd_req_tag`` and ``wr_req_tag`` come from registers and show
 the tag that a grant in this cycle would take. The initiator writes that tag
 into the head of the packet it issues in the same cycle. Both ready outputs
 are low while ``rst_n`` is low and in the first cycle after it rises.
+
+A read grant is registered, and the registered grant is what takes its tag
+from the free FIFO, appends it to the list of its ID, writes the tag's
+attributes and enters the slot and tag counts, all in the next cycle. So no
+request field reaches the tag lists or the counters in the cycle of the
+grant. The room checks of the next request already count the registered
+grant. Because that grant has not yet taken the front of the free FIFO,
+``rd_req_tag`` is the entry behind the front while a registered grant is
+pending, and the front otherwise.
+
+The second read port takes a bulk first packet that the initiator grants in
+the AR handshake cycle, without any check here. The initiator may raise
+``rd_fast_valid`` only while ``rd_room`` is high and ``rd_req_valid`` is
+low. ``rd_room`` is a register. It is set when, counting the registered
+grant, at least ``16 + CritSlots`` slots and ``1 + CritTags`` read tags are
+free, or ``32 + CritSlots`` slots and ``2 + CritTags`` tags when
+``rd_grant_possible`` was high, because a grant in that cycle can take up to
+16 slots and one tag before the room is seen. For example, in the small
+build an idle ROB has 32 free slots, so ``rd_room`` is high while nothing is
+requested. After a bulk grant of four beats 28 slots are free, and
+``rd_room`` stays low until those beats have left on R. A bulk first packet
+of four beats in the meantime is checked on the first port, where it needs
+only ``4 + CritSlots`` free slots.
 
 A burst is split by the initiator into one or more packets (the interface
 document calls them pieces) of at most 16 beats. Each read packet takes one

@@ -42,9 +42,9 @@ a register of the interface, because the local link passes it to the
 router's local input in the same cycle.
 
 The head of a bulk read request is presented in the cycle after the AR
-handshake when the read path takes the AR in its handshake cycle, and the
-router writes it into its local input buffer at the end of that cycle.
-Otherwise the AR waits in the initiator's AR slot. That is the NI stage of the zero-load budget. A critical read
+handshake when the AR passes the slot in its handshake cycle (the fast path
+described under `Initiator ports`_). That is the NI stage of the zero-load
+budget. Otherwise the AR waits in the initiator's AR slot. A critical read
 head passes through the read path's held register first, so with tokens in
 the bucket it is presented one cycle later.
 
@@ -94,9 +94,11 @@ QoS settings                    ``qos_thresh`` (in, 4 bits), ``qos_rate`` (in,
                                 11 bits), ``qos_depth`` (in, 10 bits), the
                                 fields of ``QOS_THRESH(n)`` and ``QOS_REG(n)``
 timestamp                       ``timestamp`` (in, 16 bits)
-reorder buffer                  the ROB's ``rd_req_*`` and ``wr_req_*``
-                                (driven), and its ``r_*`` and ``b_*`` channels
-                                (taken and mapped back to the AXI ID)
+reorder buffer                  the ROB's ``rd_req_*``, ``rd_fast_*``,
+                                ``rd_grant_possible`` and ``wr_req_*``
+                                (driven), ``rd_room`` (taken), and its ``r_*``
+                                and ``b_*`` channels (taken and mapped back to
+                                the AXI ID)
 packet streams                  ``inj_*[2]`` as above, VC 0 and 1
 error events                    ``err`` (out, ``gx_err_t``), a one-cycle
                                 event per unmapped burst (kind 1)
@@ -109,6 +111,51 @@ port reset                      ``ep_in_reset`` (in, mesh clock), from the
 While ``ep_in_reset`` is high, and afterwards until nothing is outstanding,
 the initiator takes no AR or AW, fills the W beats it is still owed with
 zero strobes, and drops R and B responses.
+
+ARREADY and AWREADY come from registers: ARREADY is high while the AR slot
+is empty and AWREADY while the AW queue has room. In the AR handshake cycle
+the read path computes only the region decode, the ID lookup, the 4 KB cut
+of the first piece and the head fields from the port. The AR passes the
+slot (the fast path) when it is a mapped bulk AR, its ID can be mapped, no
+earlier burst is still being cut, the bulk stream register is free and the
+ROB's registered ``rd_room`` is high. Its head is then loaded into the
+stream register and its reservation goes to the ROB on ``rd_fast_*``. A
+mapped critical AR goes to the held register in the same way when it is
+empty. Any other AR is written into the slot with its decode and first
+piece, and proceeds from there on the checked ``rd_req_*`` port, with its
+exact need compared against the ROB's counts. A burst of several pieces
+gets its later pieces from a splitter register that takes the burst's
+initial state and steps past the first piece in the next cycle, so the
+second piece is requested two cycles after the first.
+
+The ID maps and the ROB take a grant into their tables one cycle later,
+from registers. The ID map compares a lookup against the registered grant
+as well as its table, so an ID granted in one cycle is found in the next.
+The AW queue holds the decode of each AW and its AXI ID. The ID of the
+queue front is looked up when the write sequencer takes it, and an
+unmapped AW is logged at that point.
+
+The five cycles of the zero-load figure in the interface specification are
+spent as follows, for a bulk read at a same-clock port with ``R`` routers on
+its route.
+
+==========================  ================  ==============================================
+cycle, ending at edge       unit              work
+==========================  ================  ==============================================
+handshake cycle, edge 0     initiator         decode, ID lookup, first piece, head into the
+                                              bulk stream register, reservation registered
+1                           local link        head into the router's local input buffer,
+                                              while the ROB and ID map take the reservation
+2 to 2R + 1                 routers           two cycles per router
+2R + 2                      target            head from the ejection buffer to the AR
+                                              register
+2R + 3                      target port       ARVALID high, first sampled at this edge
+==========================  ================  ==============================================
+
+With ``R = H + 1`` the routers take ``2H + 2`` cycles, so we count the local
+link and the first router's two cycles as the three cycles of injection and
+the target's two as the two of ejection. The handshake cycle ends at edge 0
+and is not part of the figure.
 
 QoS regulator
 -------------

@@ -3,63 +3,127 @@
 // An entry holds an AXI ID, its class and a count of its outstanding bursts. A
 // request with a mapped ID takes its entry, provided the class matches, and a
 // new ID takes the lowest entry whose count is zero. Responses with the last
-// beat of a burst count the entry down.
+// beat of a burst count the entry down. Two lookups run side by side, one for
+// a request straight from a port and one for a request held in a register, so
+// that neither path passes through the other. Accepts and releases are
+// registered and enter the table in the next cycle. A lookup also compares
+// against the registered accept, whose entry counts as busy meanwhile.
 module gx_init_idmap #(
   parameter int unsigned NumIds = 16,
   parameter int unsigned IdWidth = 8,
   parameter int unsigned CountWidth = 8,
   localparam int unsigned LocalWidth = (NumIds > 1) ? $clog2(NumIds) : 1
 ) (
-  input  logic                               clk,
-  input  logic                               rst_n,
-  // lookup of the request now presented
-  input  logic [   IdWidth-1:0]              lookup_id,
-  input  logic                               lookup_crit,
-  output logic                               lookup_ok,
-  output logic [LocalWidth-1:0]              lookup_local,
-  input  logic                               accept,
+  input  logic                                  clk,
+  input  logic                                  rst_n,
+  // lookups of the requests now presented, at most one accepted
+  input  logic [           1:0][   IdWidth-1:0] lookup_id,
+  input  logic [           1:0]                 lookup_crit,
+  output logic [           1:0]                 lookup_ok,
+  output logic [           1:0][LocalWidth-1:0] lookup_local,
+  input  logic [           1:0]                 accept,
   // completed bursts
-  input  logic                               release_valid,
-  input  logic [LocalWidth-1:0]              release_local,
+  input  logic                                  release_valid,
+  input  logic [LocalWidth-1:0]                 release_local,
   // AXI ID of every entry
-  output logic [    NumIds-1:0][IdWidth-1:0] id_table,
-  output logic                               any_busy
+  output logic [    NumIds-1:0][   IdWidth-1:0] id_table,
+  output logic                                  any_busy
 );
 
   typedef logic [LocalWidth-1:0] local_t;
   typedef logic [CountWidth-1:0] count_t;
 
-  count_t [NumIds-1:0]              count_q;
-  logic   [NumIds-1:0][IdWidth-1:0] id_q;
-  logic   [NumIds-1:0]              crit_q;
-  logic   [NumIds-1:0]              busy;
-  logic   [NumIds-1:0]              match;
-  logic                             hit;
-  local_t                           hit_index;
-  logic                             free_any;
-  local_t                           free_index;
+  // One below the top, so that the registered accept and this one both fit
+  localparam count_t CountLimit = count_t'((1 << CountWidth) - 2);
+
+  count_t [ NumIds-1:0]              count_q;
+  logic   [ NumIds-1:0][IdWidth-1:0] id_q;
+  logic   [ NumIds-1:0]              crit_q;
+  logic   [ NumIds-1:0]              busy;
+  logic                              free_any;
+  local_t                            free_index;
+
+  // Registered accept and release
+  logic                              acc_q;
+  logic                              acc_new_q;
+  local_t                            acc_local_q;
+  logic   [IdWidth-1:0]              acc_id_q;
+  logic                              acc_crit_q;
+  logic                              rel_q;
+  local_t                            rel_local_q;
+
+  // Lookups
+  logic   [        1:0][ NumIds-1:0] match;
+  logic   [        1:0]              table_hit;
+  local_t [        1:0]              table_index;
+  logic   [        1:0]              acc_match;
+  logic   [        1:0]              hit;
+  local_t [        1:0]              hit_index;
+  logic   [        1:0]              hit_crit;
+  logic                              take;
+  logic                              take_side;
 
   for (genvar i = 0; i < NumIds; i++) begin : g_entry
-    assign busy[i]  = count_q[i] != '0;
-    assign match[i] = busy[i] && id_q[i] == lookup_id;
+    assign busy[i] = count_q[i] != '0 || (acc_q && acc_local_q == local_t'(i));
   end
 
   always_comb begin
-    hit_index  = '0;
     free_index = '0;
     for (int i = NumIds - 1; i >= 0; i--) begin
-      if (match[i]) hit_index = local_t'(i);
       if (!busy[i]) free_index = local_t'(i);
     end
   end
 
-  assign hit = |match;
   assign free_any = !(&busy);
-  assign lookup_local = hit ? hit_index : free_index;
-  assign lookup_ok = hit ? crit_q[hit_index] == lookup_crit && count_q[hit_index] != '1 : free_any;
-  assign id_table = id_q;
-  assign any_busy = |busy;
 
+  for (genvar side = 0; side < 2; side++) begin : g_lookup
+    for (genvar i = 0; i < NumIds; i++) begin : g_match
+      assign match[side][i] = count_q[i] != '0 && id_q[i] == lookup_id[side];
+    end
+
+    always_comb begin
+      table_index[side] = '0;
+      for (int i = NumIds - 1; i >= 0; i--) begin
+        if (match[side][i]) table_index[side] = local_t'(i);
+      end
+    end
+
+    assign acc_match[side] = acc_q && acc_id_q == lookup_id[side];
+    assign table_hit[side] = |match[side];
+    assign hit[side] = table_hit[side] || acc_match[side];
+    assign hit_index[side] = acc_match[side] ? acc_local_q : table_index[side];
+    assign hit_crit[side] = acc_match[side] ? acc_crit_q : crit_q[table_index[side]];
+    assign lookup_local[side] = hit[side] ? hit_index[side] : free_index;
+    assign lookup_ok[side] = hit[side] ?
+        hit_crit[side] == lookup_crit[side] && count_q[hit_index[side]] < CountLimit : free_any;
+  end
+
+  assign id_table  = id_q;
+  assign any_busy  = |busy || rel_q;
+  assign take      = |accept;
+  assign take_side = accept[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q       <= 1'b0;
+      acc_new_q   <= 1'b0;
+      acc_local_q <= '0;
+      acc_id_q    <= '0;
+      acc_crit_q  <= 1'b0;
+      rel_q       <= 1'b0;
+      rel_local_q <= '0;
+    end else begin
+      acc_q       <= take;
+      acc_new_q   <= !hit[take_side];
+      acc_local_q <= lookup_local[take_side];
+      acc_id_q    <= lookup_id[take_side];
+      acc_crit_q  <= lookup_crit[take_side];
+      rel_q       <= release_valid;
+      rel_local_q <= release_local;
+    end
+  end
+
+  // Table, from the registered accept and release
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
@@ -69,35 +133,43 @@ module gx_init_idmap #(
       for (int i = 0; i < NumIds; i++) begin
         logic up;
         logic down;
-        up   = accept && lookup_local == local_t'(i);
-        down = release_valid && release_local == local_t'(i);
+        up   = acc_q && acc_local_q == local_t'(i);
+        down = rel_q && rel_local_q == local_t'(i);
         if (up && !down) count_q[i] <= count_q[i] + 1'b1;
         else if (down && !up) count_q[i] <= count_q[i] - 1'b1;
       end
-      if (accept && !hit) begin
-        id_q[free_index]   <= lookup_id;
-        crit_q[free_index] <= lookup_crit;
+      if (acc_q && acc_new_q) begin
+        id_q[acc_local_q]   <= acc_id_q;
+        crit_q[acc_local_q] <= acc_crit_q;
       end
     end
   end
 
 `ifndef SYNTHESIS
+  one_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(accept));
+
   one_entry_per_id :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match[0]) && $onehot0(match[1]));
+
+  registered_accept_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!(acc_match[0] && table_hit[0]) || table_index[0] == acc_local_q) &&
+      (!(acc_match[1] && table_hit[1]) || table_index[1] == acc_local_q));
 
   accept_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> lookup_ok);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!accept[0] || lookup_ok[0]) && (!accept[1] || lookup_ok[1]));
 
   release_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> busy[release_local]);
+  assert property (@(posedge clk) disable iff (!rst_n) rel_q |-> count_q[rel_local_q] != '0);
 
   count_never_wraps :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept && !(release_valid && release_local == lookup_local) |-> count_q[lookup_local] != '1);
+      acc_q && !(rel_q && rel_local_q == acc_local_q) |-> count_q[acc_local_q] != '1);
 
-  class_locked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      accept && hit |-> crit_q[hit_index] == lookup_crit);
+  new_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_q && acc_new_q |-> count_q[acc_local_q] == '0);
 `endif
 
 endmodule

@@ -20,6 +20,7 @@ module gx_init_inject
   input  logic         [TimestampWidth-1:0]                   timestamp,
   // read heads
   input  logic         [               1:0]                   read_valid,
+  input  logic         [               1:0]                   read_may,
   input  gx_head_t     [               1:0]                   read_head,
   output logic         [               1:0]                   read_taken,
   output logic         [               1:0]                   stream_ok,
@@ -117,7 +118,9 @@ module gx_init_inject
     assign stream_ok[c] = boundary[c] && (!write_ready[c] || !last_read_q[c]);
     assign read_go[c] = read_valid[c] && stream_ok[c];
     assign read_taken[c] = read_go[c];
-    assign write_go[c] = boundary[c] && write_ready[c] && !read_go[c];
+    // A write yields to any read that may come, so the late read decision
+    // stays out of the write staging
+    assign write_go[c] = boundary[c] && write_ready[c] && !(read_may[c] && stream_ok[c]);
     assign staged_pop[c] = write_go[c];
 
     always_comb begin
@@ -241,6 +244,9 @@ module gx_init_inject
 
     paid_write_only :
     assert property (@(posedge clk) disable iff (!rst_n) write_go[c] |-> staged_paid[c]);
+
+    read_announced :
+    assert property (@(posedge clk) disable iff (!rst_n) read_valid[c] |-> read_may[c]);
 
     occupancy_in_range :
     assert property (@(posedge clk) disable iff (!rst_n) occupancy[c] <= 3'(QueueDepth));

@@ -1,65 +1,79 @@
 // Read request path of the initiator
 //
-// The first piece of a bulk burst is cut straight from the AR channel, so its
-// reservation in the reorder buffer, the AR handshake and the load of its head
-// into the stream register all fall in one cycle. Later pieces come from the
-// splitter register, one per cycle while the reorder buffer grants them, and
-// ARREADY stays low until the last one has gone. A mapped critical burst is
-// taken into a held register instead, and each of its pieces reserves its room
-// only once the regulator has paid it, so bulk bursts keep passing it. An
-// unmapped burst takes a single DECERR entry and sends nothing.
+// A bulk AR whose first piece fits the registered room of the reorder buffer
+// is granted in its handshake cycle: its head goes to the stream register and
+// its reservation is registered for the reorder buffer, with only the decode,
+// the ID lookup and the cut of the first piece computed from the port. Any
+// other AR is decoded into the one-entry slot and proceeds from there with its
+// exact need checked. Later pieces come from the splitter register, and a
+// mapped critical burst waits in a held register, each of its pieces
+// reserving room only once the regulator has paid it.
 module gx_init_read
   import gx_pkg::*;
 #(
   parameter gx_cfg_t Cfg = GxCfgSmall,
   parameter int unsigned MyX = 0,
-  parameter int unsigned MyY = 0
+  parameter int unsigned MyY = 0,
+  localparam int unsigned IdWidth = Cfg.AxiIdWidth
 ) (
-  input  logic                            clk,
-  input  logic                            rst_n,
-  input  logic                            run,
+  input  logic                                              clk,
+  input  logic                                              rst_n,
+  input  logic                                              run,
+  input  logic                                              accept_run,
   // AR channel
-  input  logic                            ar_valid,
-  output logic                            ar_ready,
-  input  logic       [     AddrWidth-1:0] ar_addr,
-  input  logic       [               7:0] ar_len,
-  input  logic       [               2:0] ar_size,
-  input  logic       [               1:0] ar_burst,
-  input  logic       [               3:0] ar_cache,
-  input  logic       [               2:0] ar_prot,
-  input  logic       [               3:0] ar_qos,
-  input  logic                            ar_crit,
-  input  gx_region_t [Cfg.NumRegions-1:0] regions,
-  input  logic       [TimestampWidth-1:0] timestamp,
+  input  logic                                              ar_valid,
+  output logic                                              ar_ready,
+  input  logic       [       IdWidth-1:0]                   ar_id,
+  input  logic       [     AddrWidth-1:0]                   ar_addr,
+  input  logic       [               7:0]                   ar_len,
+  input  logic       [               2:0]                   ar_size,
+  input  logic       [               1:0]                   ar_burst,
+  input  logic       [               3:0]                   ar_cache,
+  input  logic       [               2:0]                   ar_prot,
+  input  logic       [               3:0]                   ar_qos,
+  input  logic                                              ar_crit,
+  input  gx_region_t [Cfg.NumRegions-1:0]                   regions,
+  input  logic       [TimestampWidth-1:0]                   timestamp,
+  output logic                                              slot_busy,
   // ID map
-  input  logic                            id_ok,
-  input  logic       [  LocalIdWidth-1:0] id_local,
-  output logic                            id_accept,
+  output logic       [               1:0][     IdWidth-1:0] id_lookup,
+  output logic       [               1:0]                   id_lookup_crit,
+  input  logic       [               1:0]                   id_ok,
+  input  logic       [               1:0][LocalIdWidth-1:0] id_local,
+  output logic       [               1:0]                   id_accept,
   // packet streams, index 0 critical
-  input  logic       [               1:0] stream_ok,
+  input  logic       [               1:0]                   stream_ok,
   // held critical piece and its regulator release
-  output logic                            held_valid,
-  output logic       [               3:0] held_beats_m1,
-  input  logic                            held_paid,
-  output logic                            held_taken,
-  output logic                            issue_valid,
-  output logic                            issue_crit,
-  output gx_head_t                        issue_head,
-  // reorder buffer reservation
-  output logic                            rd_req_valid,
-  input  logic                            rd_req_ready,
-  output logic       [  LocalIdWidth-1:0] rd_req_id,
-  output logic                            rd_req_crit,
-  output logic                            rd_req_first,
-  output logic                            rd_req_last,
-  output logic                            rd_req_decerr,
-  output logic       [               9:0] rd_req_beats_m1,
-  input  logic       [      TagWidth-1:0] rd_req_tag,
+  output logic                                              held_valid,
+  output logic       [               3:0]                   held_beats_m1,
+  input  logic                                              held_paid,
+  output logic                                              held_taken,
+  output logic                                              issue_valid,
+  output logic                                              issue_crit,
+  output gx_head_t                                          issue_head,
+  output logic       [               1:0]                   issue_may,
+  // reorder buffer reservation, checked there
+  output logic                                              rd_req_valid,
+  input  logic                                              rd_req_ready,
+  output logic       [  LocalIdWidth-1:0]                   rd_req_id,
+  output logic                                              rd_req_crit,
+  output logic                                              rd_req_first,
+  output logic                                              rd_req_last,
+  output logic                                              rd_req_decerr,
+  output logic       [               9:0]                   rd_req_beats_m1,
+  input  logic       [      TagWidth-1:0]                   rd_req_tag,
+  // reorder buffer reservation granted here on its registered room
+  input  logic                                              rd_room,
+  output logic                                              rd_fast_valid,
+  output logic       [  LocalIdWidth-1:0]                   rd_fast_id,
+  output logic                                              rd_fast_last,
+  output logic       [               9:0]                   rd_fast_beats_m1,
+  output logic                                              rd_grant_possible,
   // unmapped burst event
-  input  logic                            err_ready,
-  output logic                            err_valid,
-  output logic                            err_crit,
-  output logic       [     AddrWidth-1:0] err_addr
+  input  logic                                              err_ready,
+  output logic                                              err_valid,
+  output logic                                              err_crit,
+  output logic       [     AddrWidth-1:0]                   err_addr
 );
 
   localparam int unsigned FlitBytesLog = $clog2(Cfg.FlitWidth / 8);
@@ -87,44 +101,75 @@ module gx_init_read
     logic                 last;
   } piece_t;
 
+  // Decoded AR with its first piece
+  typedef struct packed {
+    logic [IdWidth-1:0]    id;
+    logic                  crit;
+    logic                  hit;
+    gx_coord_t             dst_x;
+    gx_coord_t             dst_y;
+    gx_port_e              port;
+    logic [3:0]            cache;
+    logic [2:0]            prot;
+    logic [3:0]            qos;
+    piece_t                piece;
+    logic [9:0]            total_beats_m1;
+    logic [StateWidth-1:0] state;
+  } entry_t;
+
+  logic                       slot_q;
+  entry_t                     slot_entry_q;
   logic                       cont_q;
+  logic                       cont_skip_q;
   burst_t                     cont_burst_q;
   logic      [StateWidth-1:0] cont_state_q;
   logic                       held_q;
+  logic                       held_skip_q;
   burst_t                     held_burst_q;
   piece_t                     held_piece_q;
   logic      [StateWidth-1:0] held_state_q;
 
+  // Port decode and first piece
   logic                       hit;
   gx_coord_t                  dst_x;
   gx_coord_t                  dst_y;
   gx_port_e                   port;
   logic      [           2:0] tgt_bytes_log;
-  burst_t                     new_burst;
-  burst_t                     burst;
+  logic      [StateWidth-1:0] fits_state;
+  logic      [StateWidth-1:0] wide_state;
   logic      [StateWidth-1:0] init_state;
-  logic      [StateWidth-1:0] cur_state;
-  logic      [StateWidth-1:0] next_state;
-  logic      [ AddrWidth-1:0] piece_addr;
-  logic      [           3:0] piece_beats_m1;
-  logic      [           2:0] piece_size;
-  logic      [           1:0] piece_burst;
-  logic                       piece_first;
-  logic                       piece_last;
-  logic      [           9:0] total_beats_m1;
-  logic                       decerr;
-  logic                       stream_free;
-  logic                       want;
-  logic                       grant;
-  logic                       to_held;
-  logic                       held_go;
-  logic                       held_grant;
-  logic                       ar_take;
-  piece_t                     new_piece;
+  piece_t                     first_piece;
+  logic      [           9:0] first_total_beats_m1;
+  logic      [StateWidth-1:0] unused_first_next;
+  entry_t                     port_entry;
+  entry_t                     cur;
+  burst_t                     new_burst;
+
+  // Splitters of the later pieces
+  piece_t                     cont_piece;
+  logic      [StateWidth-1:0] cont_next_state;
+  logic      [           9:0] unused_cont_total;
   piece_t                     held_next_piece;
   logic      [StateWidth-1:0] held_next_state;
   logic      [           9:0] unused_held_total;
-  gx_head_t                   bulk_head;
+
+  // Decisions
+  logic                       port_take;
+  logic                       held_take_port;
+  logic                       slot_decerr;
+  logic                       held_take;
+  logic                       held_take_slot;
+  logic                       held_go;
+  logic                       held_grant;
+  logic                       cont_want;
+  logic                       cont_grant;
+  logic                       slot_want;
+  logic                       slot_grant;
+  logic                       fast_go;
+  logic                       new_grant;
+  logic                       new_last;
+  gx_head_t                   new_head;
+  gx_head_t                   cont_head;
   gx_head_t                   held_head;
 
   gx_init_decode #(
@@ -143,9 +188,6 @@ module gx_init_read
 
   // The split state is cut for both answers of the decode and picked at the
   // end, so the region compare runs beside the splitter and not ahead of it.
-  logic [StateWidth-1:0] fits_state;
-  logic [StateWidth-1:0] wide_state;
-
   gx_init_split_init #(
     .FlitBytesLog(FlitBytesLog),
     .StateWidth  (StateWidth)
@@ -172,32 +214,67 @@ module gx_init_read
 
   assign init_state = (ar_size <= tgt_bytes_log) ? fits_state : wide_state;
 
-  assign cur_state  = cont_q ? cont_state_q : init_state;
-
   gx_init_split #(
     .StateWidth(StateWidth)
-  ) u_split (
-    .state         (cur_state),
-    .next_state    (next_state),
-    .piece_addr    (piece_addr),
-    .piece_beats_m1(piece_beats_m1),
-    .piece_size    (piece_size),
-    .piece_burst   (piece_burst),
-    .piece_first   (piece_first),
-    .piece_last    (piece_last),
-    .total_beats_m1(total_beats_m1)
+  ) u_first_split (
+    .state         (init_state),
+    .next_state    (unused_first_next),
+    .piece_addr    (first_piece.addr),
+    .piece_beats_m1(first_piece.beats_m1),
+    .piece_size    (first_piece.size),
+    .piece_burst   (first_piece.burst),
+    .piece_first   (first_piece.first),
+    .piece_last    (first_piece.last),
+    .total_beats_m1(first_total_beats_m1)
   );
 
-  assign new_piece = '{
-          addr: piece_addr,
-          beats_m1: piece_beats_m1,
-          size: piece_size,
-          burst: piece_burst,
-          first: piece_first,
-          last: piece_last
-      };
+  assign port_entry = '{
+      id: ar_id,
+      crit: ar_crit,
+      hit: hit,
+      dst_x: dst_x,
+      dst_y: dst_y,
+      port: port,
+      cache: ar_cache,
+      prot: ar_prot,
+      qos: ar_qos,
+      piece: first_piece,
+      total_beats_m1: first_total_beats_m1,
+      state: init_state
+    };
 
-  // Next piece of the held burst, cut ahead of its payment
+  // The AR in the slot, else the one at the port
+  assign cur = slot_q ? slot_entry_q : port_entry;
+
+  assign id_lookup = {slot_entry_q.id, port_entry.id};
+  assign id_lookup_crit = {slot_entry_q.crit, port_entry.crit};
+
+  assign new_burst = '{
+      local_id: slot_q ? id_local[1] : id_local[0],
+      crit: cur.crit,
+      dst_x: cur.dst_x,
+      dst_y: cur.dst_y,
+      port: cur.port,
+      cache: cur.cache,
+      prot: cur.prot,
+      qos: cur.qos
+    };
+
+  // Splitters of the burst in progress and of the held burst
+  gx_init_split #(
+    .StateWidth(StateWidth)
+  ) u_cont_split (
+    .state         (cont_state_q),
+    .next_state    (cont_next_state),
+    .piece_addr    (cont_piece.addr),
+    .piece_beats_m1(cont_piece.beats_m1),
+    .piece_size    (cont_piece.size),
+    .piece_burst   (cont_piece.burst),
+    .piece_first   (cont_piece.first),
+    .piece_last    (cont_piece.last),
+    .total_beats_m1(unused_cont_total)
+  );
+
   gx_init_split #(
     .StateWidth(StateWidth)
   ) u_held_split (
@@ -212,53 +289,71 @@ module gx_init_read
     .total_beats_m1(unused_held_total)
   );
 
-  assign new_burst = '{
-          local_id: id_local,
-          crit: ar_crit,
-          dst_x: dst_x,
-          dst_y: dst_y,
-          port: port,
-          cache: ar_cache,
-          prot: ar_prot,
-          qos: ar_qos
-      };
+  // ARREADY from the slot alone
+  assign ar_ready = accept_run && !slot_q;
+  assign port_take = ar_valid && ar_ready;
+  assign slot_busy = slot_q;
 
-  assign burst = cont_q ? cont_burst_q : new_burst;
+  // A critical burst is held, from the port or the slot
+  assign held_take_port = port_take && run && !cont_q && id_ok[0] && port_entry.crit &&
+      port_entry.hit && !held_q;
+  assign held_take_slot = slot_q && run && !cont_q && id_ok[1] && slot_entry_q.crit &&
+      slot_entry_q.hit && !held_q;
+  assign held_take = held_take_port || held_take_slot;
 
-  // A paid held piece has the reservation port first
+  // A paid held piece has the reservation port first. The first piece of a
+  // held burst of several pieces waits one cycle while its splitter steps past it.
   assign held_valid = held_q;
   assign held_beats_m1 = held_piece_q.beats_m1;
-  assign held_go = held_q && held_paid && stream_ok[0];
+  assign held_go = held_q && held_paid && stream_ok[0] && (!held_skip_q || held_piece_q.last);
   assign held_grant = held_go && rd_req_ready;
   assign held_taken = held_grant;
 
-  // Reservation, the AR handshake riding on the grant of the first piece. A
-  // critical AR waits while a held burst is there, to keep its ID in order.
-  assign decerr = !cont_q && !hit;
-  assign to_held = !cont_q && ar_crit && hit;
-  assign stream_free = stream_ok[1] || decerr;
-  assign want = cont_q || (run && ar_valid && id_ok && !to_held && !(ar_crit && held_q) &&
-      (!decerr || err_ready));
+  // Later pieces of a bulk burst, after the same one-cycle step
+  assign cont_want = cont_q && !cont_skip_q && stream_ok[1];
+  assign cont_grant = !held_go && cont_want && rd_req_ready;
 
-  assign rd_req_valid = held_go || (want && stream_free);
-  assign rd_req_id = held_go ? held_burst_q.local_id : burst.local_id;
-  assign rd_req_crit = held_go || burst.crit;
-  assign rd_req_first = held_go ? held_piece_q.first : decerr || piece_first;
-  assign rd_req_last = held_go ? held_piece_q.last : decerr || piece_last;
-  assign rd_req_decerr = !held_go && decerr;
+  // The slot, checked exactly from its registers. A critical AR waits while a
+  // held burst is there, to keep its ID in order.
+  assign slot_decerr = !slot_entry_q.hit;
+  assign slot_want = slot_q && run && !cont_q && id_ok[1] && !(slot_entry_q.crit && slot_entry_q.hit) &&
+      !(slot_entry_q.crit && held_q) && (slot_decerr ? err_ready : stream_ok[1]);
+  assign slot_grant = !held_go && slot_want && rd_req_ready;
+
+  // The port, on the registered room for the largest first piece
+  assign fast_go = port_take && run && !cont_q && !held_go && rd_room && stream_ok[1] &&
+      port_entry.hit && !port_entry.crit && id_ok[0];
+
+  assign rd_grant_possible = held_q || cont_q || slot_q || ar_valid;
+
+  assign id_accept = {slot_grant || held_take_slot, fast_go || held_take_port};
+
+  // Checked reservation
+  assign rd_req_valid = held_go || cont_want || slot_want;
+  assign rd_req_id = held_go ? held_burst_q.local_id : cont_q ? cont_burst_q.local_id : id_local[1];
+  assign rd_req_crit = held_go || (cont_q ? cont_burst_q.crit : slot_entry_q.crit);
+  assign rd_req_first = held_go ? held_piece_q.first : cont_q ? cont_piece.first :
+      slot_decerr || slot_entry_q.piece.first;
+  assign rd_req_last = held_go ? held_piece_q.last : cont_q ? cont_piece.last :
+      slot_decerr || slot_entry_q.piece.last;
+  assign rd_req_decerr = !held_go && !cont_q && slot_decerr;
   assign rd_req_beats_m1 = held_go ? 10'(held_piece_q.beats_m1) :
-      decerr ? total_beats_m1 : 10'(piece_beats_m1);
+      cont_q ? 10'(cont_piece.beats_m1) :
+      slot_decerr ? slot_entry_q.total_beats_m1 : 10'(slot_entry_q.piece.beats_m1);
 
-  assign grant = !held_go && want && stream_free && rd_req_ready;
-  assign ar_take = to_held ? !held_q : !held_go && stream_free && rd_req_ready &&
-      !(ar_crit && held_q) && (!decerr || err_ready);
-  assign ar_ready = !cont_q && run && id_ok && ar_take;
-  assign id_accept = ar_valid && ar_ready;
+  // Reservation granted on the room
+  assign rd_fast_valid = fast_go;
+  assign rd_fast_id = id_local[0];
+  assign rd_fast_last = port_entry.piece.last;
+  assign rd_fast_beats_m1 = 10'(port_entry.piece.beats_m1);
 
   // Read request heads
-  assign issue_valid = held_grant || (grant && !decerr);
+  assign new_grant = fast_go || (slot_grant && !slot_decerr);
+  assign new_last = cur.piece.last;
+  assign issue_valid = held_grant || cont_grant || new_grant;
   assign issue_crit = held_grant;
-  assign issue_head = held_grant ? held_head : bulk_head;
+  assign issue_may = {ar_valid || slot_q || cont_q, held_q};
+  assign issue_head = held_go ? held_head : cont_q ? cont_head : new_head;
 
   function automatic gx_head_t head_of(piece_t piece, burst_t owner, logic [TagWidth-1:0] tag,
                                        logic [TimestampWidth-1:0] stamp);
@@ -286,67 +381,99 @@ module gx_init_read
     return head;
   endfunction
 
-  assign bulk_head = head_of(new_piece, burst, rd_req_tag, timestamp);
+  assign new_head  = head_of(cur.piece, new_burst, rd_req_tag, timestamp);
+  assign cont_head = head_of(cont_piece, cont_burst_q, rd_req_tag, timestamp);
   assign held_head = head_of(held_piece_q, held_burst_q, rd_req_tag, timestamp);
 
-  // Held critical burst
+  // Slot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q <= 1'b0;
-    end else if (ar_valid && ar_ready && to_held) begin
-      held_q <= 1'b1;
-    end else if (held_grant && held_piece_q.last) begin
-      held_q <= 1'b0;
+      slot_q <= 1'b0;
+    end else if (slot_q) begin
+      if (slot_grant || held_take) slot_q <= 1'b0;
+    end else if (port_take && !fast_go && !held_take) begin
+      slot_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ar_valid && ar_ready && to_held) begin
+    if (!slot_q) slot_entry_q <= port_entry;
+  end
+
+  // Held critical burst
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q      <= 1'b0;
+      held_skip_q <= 1'b0;
+    end else if (held_take) begin
+      held_q      <= 1'b1;
+      held_skip_q <= 1'b1;
+    end else begin
+      held_skip_q <= 1'b0;
+      if (held_grant && held_piece_q.last) held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (held_take) begin
       held_burst_q <= new_burst;
-      held_piece_q <= new_piece;
-      held_state_q <= next_state;
+      held_piece_q <= cur.piece;
+      held_state_q <= cur.state;
+    end else if (held_skip_q) begin
+      held_state_q <= held_next_state;
     end else if (held_grant) begin
       held_piece_q <= held_next_piece;
       held_state_q <= held_next_state;
     end
   end
 
-  // Later pieces
+  // Later pieces. The first piece was cut from the AR, so the splitter
+  // register takes the AR's initial state and steps past that piece in the
+  // next cycle, which keeps a second splitter off the port's path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cont_q <= 1'b0;
-    end else if (grant) begin
-      cont_q <= !decerr && !piece_last;
+      cont_q      <= 1'b0;
+      cont_skip_q <= 1'b0;
+    end else if (new_grant && !new_last) begin
+      cont_q      <= 1'b1;
+      cont_skip_q <= 1'b1;
+    end else begin
+      cont_skip_q <= 1'b0;
+      if (cont_grant && cont_piece.last) cont_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (grant) begin
-      cont_burst_q <= burst;
-      cont_state_q <= next_state;
+    if (new_grant && !new_last) begin
+      cont_burst_q <= new_burst;
+      cont_state_q <= cur.state;
+    end else if (cont_skip_q || cont_grant) begin
+      cont_state_q <= cont_next_state;
     end
   end
 
   // Unmapped burst event
-  assign err_valid = grant && decerr;
-  assign err_crit  = ar_crit;
-  assign err_addr  = ar_addr;
+  assign err_valid = slot_grant && slot_decerr;
+  assign err_crit  = slot_entry_q.crit;
+  assign err_addr  = slot_entry_q.piece.addr;
+
+  // Bits of the splitter outputs that these paths do not use
+  logic unused_bits;
+  assign unused_bits = ^{unused_first_next, unused_cont_total, unused_held_total, cur.total_beats_m1, cur.id, cur.hit};
 
 `ifndef SYNTHESIS
   ar_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !run) ar_valid && !ar_ready |=> ar_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !accept_run)
+      ar_valid && !ar_ready |=> ar_valid);
 
   ar_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || !run) ar_valid && !ar_ready |=> $stable(
-      {ar_addr, ar_len, ar_size, ar_burst, ar_cache, ar_prot, ar_qos, ar_crit}
+  assert property (@(posedge clk) disable iff (!rst_n || !accept_run)
+      ar_valid && !ar_ready |=> $stable(
+    {ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_cache, ar_prot, ar_qos, ar_crit}
   ));
 
-  ar_handshake_is_grant :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ar_valid && ar_ready && !to_held |-> grant && !cont_q);
-
   held_only_critical :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && ar_ready && to_held |-> !held_q);
+  assert property (@(posedge clk) disable iff (!rst_n) held_take |-> !held_q && cur.crit);
 
   held_burst_critical :
   assert property (@(posedge clk) disable iff (!rst_n) held_q |-> held_burst_q.crit);
@@ -355,12 +482,24 @@ module gx_init_read
   assert property (@(posedge clk) disable iff (!rst_n) held_grant |-> held_q && held_paid);
 
   one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) !(held_grant && grant));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+    {held_grant, cont_grant, slot_grant, fast_go}
+  ));
+
+  one_new_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) !(held_take && (slot_grant || fast_go)));
+
+  fast_only_from_port :
+  assert property (@(posedge clk) disable iff (!rst_n) fast_go |-> !slot_q && !rd_req_valid);
+
+  cont_only_bulk :
+  assert property (@(posedge clk) disable iff (!rst_n) cont_q |-> !cont_burst_q.crit);
 
   piece_within_page :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_valid && piece_burst == 2'b01 |->
-      13'(piece_addr[11:0] >> piece_size) + 13'(piece_beats_m1) < (13'h1000 >> piece_size));
+      issue_valid && issue_head.burst == 2'b01 |->
+      13'(issue_head.addr[11:0] >> issue_head.size) + 13'(issue_head.beats_m1) <
+      (13'h1000 >> issue_head.size));
 
   wrap_start_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,8 +1,9 @@
 // Write burst sequencer of the initiator
 //
-// Accepted AWs wait in a short queue with their decode and local ID. The
-// sequencer takes them in order, requests one write tag per burst and cuts the
-// burst into pieces for the W intake. An unmapped burst is handed over as one
+// Accepted AWs wait in a short queue with their decode, so that AWREADY is the
+// queue's own room. The sequencer takes them in order once the front's ID has
+// a local ID, requests one write tag per burst and cuts the burst into pieces
+// for the W intake. An unmapped burst is handed over as one
 // drop entry, and its DECERR tag is requested only once the intake has dropped
 // all its beats, which keeps the write tags of every ID in AW order.
 module gx_init_wseq
@@ -10,7 +11,8 @@ module gx_init_wseq
 #(
   parameter gx_cfg_t Cfg = GxCfgSmall,
   parameter int unsigned MyX = 0,
-  parameter int unsigned MyY = 0
+  parameter int unsigned MyY = 0,
+  localparam int unsigned IdWidth = Cfg.AxiIdWidth
 ) (
   input  logic                            clk,
   input  logic                            rst_n,
@@ -18,6 +20,8 @@ module gx_init_wseq
   // AW channel
   input  logic                            aw_valid,
   output logic                            aw_ready,
+  input  logic       [       IdWidth-1:0] aw_id,
+  output logic                            queue_busy,
   input  logic       [     AddrWidth-1:0] aw_addr,
   input  logic       [               7:0] aw_len,
   input  logic       [               2:0] aw_size,
@@ -27,7 +31,9 @@ module gx_init_wseq
   input  logic       [               3:0] aw_qos,
   input  logic                            aw_crit,
   input  gx_region_t [Cfg.NumRegions-1:0] regions,
-  // ID map
+  // ID map, looked up for the queue front
+  output logic       [       IdWidth-1:0] id_lookup,
+  output logic                            id_lookup_crit,
   input  logic                            id_ok,
   input  logic       [  LocalIdWidth-1:0] id_local,
   output logic                            id_accept,
@@ -58,20 +64,20 @@ module gx_init_wseq
   localparam int unsigned PieceDepth = 2;
 
   typedef struct packed {
-    logic [LocalIdWidth-1:0] local_id;
-    logic                    crit;
-    logic                    decerr;
-    gx_coord_t               dst_x;
-    gx_coord_t               dst_y;
-    gx_port_e                port;
-    logic [2:0]              tgt_bytes_log;
-    logic [AddrWidth-1:0]    addr;
-    logic [7:0]              len;
-    logic [2:0]              size;
-    logic [1:0]              burst;
-    logic [3:0]              cache;
-    logic [2:0]              prot;
-    logic [3:0]              qos;
+    logic [IdWidth-1:0]   id;
+    logic                 crit;
+    logic                 decerr;
+    gx_coord_t            dst_x;
+    gx_coord_t            dst_y;
+    gx_port_e             port;
+    logic [2:0]           tgt_bytes_log;
+    logic [AddrWidth-1:0] addr;
+    logic [7:0]           len;
+    logic [2:0]           size;
+    logic [1:0]           burst;
+    logic [3:0]           cache;
+    logic [2:0]           prot;
+    logic [3:0]           qos;
   } aw_entry_t;
 
   typedef struct packed {
@@ -149,15 +155,11 @@ module gx_init_wseq
     .tgt_bytes_log(tgt_bytes_log)
   );
 
-  assign aw_ready = run && !aw_full && id_ok && (hit || err_ready);
+  assign aw_ready = run && !aw_full;
   assign aw_push = aw_valid && aw_ready;
-  assign id_accept = aw_push;
-  assign err_valid = aw_push && !hit;
-  assign err_crit = aw_crit;
-  assign err_addr = aw_addr;
 
   assign aw_entry = '{
-      local_id: id_local,
+      id: aw_id,
       crit: aw_crit,
       decerr: !hit,
       dst_x: dst_x,
@@ -193,12 +195,12 @@ module gx_init_wseq
     .FlitBytesLog(FlitBytesLog),
     .StateWidth  (StateWidth)
   ) u_split_init (
-    .ax_addr      (aw_front.addr),
-    .ax_len       (aw_front.len),
-    .ax_size      (aw_front.size),
-    .ax_burst     (aw_front.burst),
-    .fits_target  (aw_front.size <= aw_front.tgt_bytes_log),
-    .state        (init_state)
+    .ax_addr    (aw_front.addr),
+    .ax_len     (aw_front.len),
+    .ax_size    (aw_front.size),
+    .ax_burst   (aw_front.burst),
+    .fits_target(aw_front.size <= aw_front.tgt_bytes_log),
+    .state      (init_state)
   );
 
   // Pieces of the burst in the sequencer
@@ -217,16 +219,26 @@ module gx_init_wseq
   );
 
   // Write tag, one per burst, and for an unmapped burst only after its beats
-  assign wr_req_valid  = busy_q && (seq_q.decerr ? drop_done_q : !tag_held_q);
-  assign wr_req_id     = seq_q.local_id;
-  assign wr_req_crit   = seq_q.crit;
+  assign wr_req_valid = busy_q && (seq_q.decerr ? drop_done_q : !tag_held_q);
+  assign wr_req_id = seq_q.local_id;
+  assign wr_req_crit = seq_q.crit;
   assign wr_req_decerr = seq_q.decerr;
-  assign grant         = wr_req_valid && wr_req_ready;
-  assign tag_now       = tag_held_q || grant;
+  assign grant = wr_req_valid && wr_req_ready;
+  assign tag_now = tag_held_q || grant;
 
-  assign push          = busy_q && !piece_full && (seq_q.decerr ? !drop_sent_q : tag_now);
-  assign finish        = seq_q.decerr ? grant : push && piece_last;
-  assign aw_pop        = aw_front_valid && (!busy_q || finish);
+  assign push = busy_q && !piece_full && (seq_q.decerr ? !drop_sent_q : tag_now);
+  assign finish = seq_q.decerr ? grant : push && piece_last;
+  assign aw_pop = aw_front_valid && (!busy_q || finish) && id_ok && (!aw_front.decerr || err_ready);
+
+  assign queue_busy = aw_front_valid;
+
+  // ID and unmapped event of the burst entering the sequencer
+  assign id_lookup = aw_front.id;
+  assign id_lookup_crit = aw_front.crit;
+  assign id_accept = aw_pop;
+  assign err_valid = aw_pop && aw_front.decerr;
+  assign err_crit = aw_front.crit;
+  assign err_addr = aw_front.addr;
 
   always_comb begin
     piece                  = '0;
@@ -275,7 +287,7 @@ module gx_init_wseq
   always_ff @(posedge clk) begin
     if (aw_pop) begin
       seq_q <= '{
-        local_id: aw_front.local_id,
+        local_id: id_local,
         crit: aw_front.crit,
         decerr: aw_front.decerr,
         dst_x: aw_front.dst_x,

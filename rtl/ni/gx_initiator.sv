@@ -40,6 +40,12 @@ module gx_initiator
   output logic                                                rd_req_decerr,
   output logic         [               9:0]                   rd_req_beats_m1,
   input  logic         [      TagWidth-1:0]                   rd_req_tag,
+  input  logic                                                rd_room,
+  output logic                                                rd_fast_valid,
+  output logic         [  LocalIdWidth-1:0]                   rd_fast_id,
+  output logic                                                rd_fast_last,
+  output logic         [               9:0]                   rd_fast_beats_m1,
+  output logic                                                rd_grant_possible,
   output logic                                                wr_req_valid,
   input  logic                                                wr_req_ready,
   output logic         [  LocalIdWidth-1:0]                   wr_req_id,
@@ -99,7 +105,8 @@ module gx_initiator
 
   // Port side reset. We take no new request until everything accepted before it
   // has finished, fill the W beats still owed and drop the responses.
-  logic ar_slot_q;
+  logic ar_slot_busy;
+  logic aw_queue_busy;
   logic rd_any_busy;
   logic wr_any_busy;
   logic flush_q;
@@ -108,66 +115,42 @@ module gx_initiator
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) flush_q <= 1'b0;
-    else flush_q <= ep_in_reset || (flush_q && (rd_any_busy || wr_any_busy || ar_slot_q));
+    else
+      flush_q <= ep_in_reset || (flush_q && (rd_any_busy || wr_any_busy || ar_slot_busy || aw_queue_busy));
   end
 
   assign flush      = ep_in_reset || flush_q;
   assign ep_hold    = flush_q;
   assign accept_run = run_q && !flush;
 
-  // AR slot. ARREADY comes from this register alone, which keeps the decode,
-  // the splitter and the reorder buffer out of its cone. An AR that the read
-  // path cannot take in its handshake cycle waits here.
-  gx_axi_pkg::gx_axi_ax_t ar_slot_data_q;
-  gx_axi_pkg::gx_axi_ax_t ar_src;
-  logic                   ar_port_ready;
-  logic                   ar_src_valid;
-  logic                   ar_src_taken;
-
-  assign ar_port_ready = accept_run && !ar_slot_q;
-  assign ar_src_valid = ar_slot_q || (axi_req.ar_valid && ar_port_ready);
-  assign ar_src = ar_slot_q ? ar_slot_data_q : axi_req.ar;
-
-  // Exclusive access is not supported, so AxLOCK goes no further
-  logic unused_ar_lock;
-  assign unused_ar_lock = ar_src.lock;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_slot_q <= 1'b0;
-    end else if (ar_src_valid && ar_src_taken) begin
-      ar_slot_q <= 1'b0;
-    end else if (ar_src_valid) begin
-      ar_slot_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!ar_slot_q) ar_slot_data_q <= axi_req.ar;
-  end
-
   // Class of new bursts and the regulator's releases
-  logic                                     ar_crit;
-  logic                                     aw_crit;
-  logic                                     held_valid;
-  logic     [             3:0]              held_beats_m1;
-  logic                                     held_paid;
-  logic                                     held_taken;
-  logic     [             1:0]              read_valid;
-  gx_head_t [             1:0]              read_head;
-  logic     [             1:0]              read_taken;
-  logic     [             1:0]              staged_paid;
-  logic                                     write_paid;
+  logic                                          ar_crit;
+  logic                                          aw_crit;
+  logic                                          held_valid;
+  logic     [             3:0]                   held_beats_m1;
+  logic                                          held_paid;
+  logic                                          held_taken;
+  logic     [             1:0]                   read_valid;
+  gx_head_t [             1:0]                   read_head;
+  logic     [             1:0]                   read_taken;
+  logic     [             1:0]                   staged_paid;
+  logic                                          write_paid;
 
   // ID maps
-  logic                                     rd_id_ok;
-  logic     [LocalIdWidth-1:0]              rd_id_local;
-  logic                                     rd_id_accept;
-  logic     [  Cfg.NumIds-1:0][IdWidth-1:0] rd_id_table;
-  logic                                     wr_id_ok;
-  logic     [LocalIdWidth-1:0]              wr_id_local;
-  logic                                     wr_id_accept;
-  logic     [  Cfg.NumIds-1:0][IdWidth-1:0] wr_id_table;
+  logic     [             1:0][     IdWidth-1:0] rd_id_lookup;
+  logic     [             1:0]                   rd_id_lookup_crit;
+  logic     [             1:0]                   rd_id_ok;
+  logic     [             1:0][LocalIdWidth-1:0] rd_id_local;
+  logic     [             1:0]                   rd_id_accept;
+  logic     [  Cfg.NumIds-1:0][     IdWidth-1:0] rd_id_table;
+  logic     [     IdWidth-1:0]                   wr_id_lookup;
+  logic                                          wr_id_lookup_crit;
+  logic                                          wr_id_ok;
+  logic     [LocalIdWidth-1:0]                   wr_id_local;
+  logic                                          wr_id_accept;
+  logic     [  Cfg.NumIds-1:0][     IdWidth-1:0] wr_id_table;
+  logic                                          unused_wr_second_ok;
+  logic     [LocalIdWidth-1:0]                   unused_wr_second_local;
 
   gx_init_idmap #(
     .NumIds (Cfg.NumIds),
@@ -175,8 +158,8 @@ module gx_initiator
   ) u_rd_ids (
     .clk          (clk),
     .rst_n        (rst_n),
-    .lookup_id    (ar_src.id),
-    .lookup_crit  (ar_crit),
+    .lookup_id    (rd_id_lookup),
+    .lookup_crit  (rd_id_lookup_crit),
     .lookup_ok    (rd_id_ok),
     .lookup_local (rd_id_local),
     .accept       (rd_id_accept),
@@ -192,11 +175,11 @@ module gx_initiator
   ) u_wr_ids (
     .clk          (clk),
     .rst_n        (rst_n),
-    .lookup_id    (axi_req.aw.id),
-    .lookup_crit  (aw_crit),
-    .lookup_ok    (wr_id_ok),
-    .lookup_local (wr_id_local),
-    .accept       (wr_id_accept),
+    .lookup_id    ({IdWidth'(0), wr_id_lookup}),
+    .lookup_crit  ({1'b0, wr_id_lookup_crit}),
+    .lookup_ok    ({unused_wr_second_ok, wr_id_ok}),
+    .lookup_local ({unused_wr_second_local, wr_id_local}),
+    .accept       ({1'b0, wr_id_accept}),
     .release_valid(b_valid && b_ready),
     .release_local(b_id),
     .id_table     (wr_id_table),
@@ -204,10 +187,12 @@ module gx_initiator
   );
 
   // Read path
+  logic           ar_ready;
   logic     [1:0] stream_ok;
   logic           issue_valid;
   logic           issue_crit;
   gx_head_t       issue_head;
+  logic     [1:0] issue_may;
   logic     [1:0] err_ready;
   logic     [1:0] err_new;
   event_t   [1:0] err_event;
@@ -217,45 +202,57 @@ module gx_initiator
     .MyX(MyX),
     .MyY(MyY)
   ) u_read (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .run            (run_q),
-    .ar_valid       (ar_src_valid),
-    .ar_ready       (ar_src_taken),
-    .ar_addr        (ar_src.addr),
-    .ar_len         (ar_src.len),
-    .ar_size        (ar_src.size),
-    .ar_burst       (ar_src.burst),
-    .ar_cache       (ar_src.cache),
-    .ar_prot        (ar_src.prot),
-    .ar_qos         (ar_src.qos),
-    .ar_crit        (ar_crit),
-    .regions        (regions),
-    .timestamp      (timestamp),
-    .id_ok          (rd_id_ok),
-    .id_local       (rd_id_local),
-    .id_accept      (rd_id_accept),
-    .stream_ok      (stream_ok),
-    .held_valid     (held_valid),
-    .held_beats_m1  (held_beats_m1),
-    .held_paid      (held_paid),
-    .held_taken     (held_taken),
-    .issue_valid    (issue_valid),
-    .issue_crit     (issue_crit),
-    .issue_head     (issue_head),
-    .rd_req_valid   (rd_req_valid),
-    .rd_req_ready   (rd_req_ready),
-    .rd_req_id      (rd_req_id),
-    .rd_req_crit    (rd_req_crit),
-    .rd_req_first   (rd_req_first),
-    .rd_req_last    (rd_req_last),
-    .rd_req_decerr  (rd_req_decerr),
-    .rd_req_beats_m1(rd_req_beats_m1),
-    .rd_req_tag     (rd_req_tag),
-    .err_ready      (err_ready[0]),
-    .err_valid      (err_new[0]),
-    .err_crit       (err_event[0].crit),
-    .err_addr       (err_event[0].addr)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .run              (run_q),
+    .accept_run       (accept_run),
+    .ar_valid         (axi_req.ar_valid),
+    .ar_ready         (ar_ready),
+    .ar_id            (axi_req.ar.id),
+    .ar_addr          (axi_req.ar.addr),
+    .ar_len           (axi_req.ar.len),
+    .ar_size          (axi_req.ar.size),
+    .ar_burst         (axi_req.ar.burst),
+    .ar_cache         (axi_req.ar.cache),
+    .ar_prot          (axi_req.ar.prot),
+    .ar_qos           (axi_req.ar.qos),
+    .ar_crit          (ar_crit),
+    .regions          (regions),
+    .timestamp        (timestamp),
+    .slot_busy        (ar_slot_busy),
+    .id_lookup        (rd_id_lookup),
+    .id_lookup_crit   (rd_id_lookup_crit),
+    .id_ok            (rd_id_ok),
+    .id_local         (rd_id_local),
+    .id_accept        (rd_id_accept),
+    .stream_ok        (stream_ok),
+    .held_valid       (held_valid),
+    .held_beats_m1    (held_beats_m1),
+    .held_paid        (held_paid),
+    .held_taken       (held_taken),
+    .issue_valid      (issue_valid),
+    .issue_crit       (issue_crit),
+    .issue_head       (issue_head),
+    .issue_may        (issue_may),
+    .rd_req_valid     (rd_req_valid),
+    .rd_req_ready     (rd_req_ready),
+    .rd_req_id        (rd_req_id),
+    .rd_req_crit      (rd_req_crit),
+    .rd_req_first     (rd_req_first),
+    .rd_req_last      (rd_req_last),
+    .rd_req_decerr    (rd_req_decerr),
+    .rd_req_beats_m1  (rd_req_beats_m1),
+    .rd_req_tag       (rd_req_tag),
+    .rd_room          (rd_room),
+    .rd_fast_valid    (rd_fast_valid),
+    .rd_fast_id       (rd_fast_id),
+    .rd_fast_last     (rd_fast_last),
+    .rd_fast_beats_m1 (rd_fast_beats_m1),
+    .rd_grant_possible(rd_grant_possible),
+    .err_ready        (err_ready[0]),
+    .err_valid        (err_new[0]),
+    .err_crit         (err_event[0].crit),
+    .err_addr         (err_event[0].addr)
   );
 
   // Both classes of read head go straight to their stream
@@ -289,6 +286,8 @@ module gx_initiator
     .run                (accept_run),
     .aw_valid           (axi_req.aw_valid),
     .aw_ready           (aw_ready),
+    .aw_id              (axi_req.aw.id),
+    .queue_busy         (aw_queue_busy),
     .aw_addr            (axi_req.aw.addr),
     .aw_len             (axi_req.aw.len),
     .aw_size            (axi_req.aw.size),
@@ -298,6 +297,8 @@ module gx_initiator
     .aw_qos             (axi_req.aw.qos),
     .aw_crit            (aw_crit),
     .regions            (regions),
+    .id_lookup          (wr_id_lookup),
+    .id_lookup_crit     (wr_id_lookup_crit),
     .id_ok              (wr_id_ok),
     .id_local           (wr_id_local),
     .id_accept          (wr_id_accept),
@@ -353,7 +354,7 @@ module gx_initiator
     .qos_thresh   (qos_thresh),
     .qos_rate     (qos_rate),
     .qos_depth    (qos_depth),
-    .ar_qos       (ar_src.qos),
+    .ar_qos       (axi_req.ar.qos),
     .aw_qos       (axi_req.aw.qos),
     .ar_crit      (ar_crit),
     .aw_crit      (aw_crit),
@@ -377,6 +378,7 @@ module gx_initiator
     .rst_n       (rst_n),
     .timestamp   (timestamp),
     .read_valid  (read_valid),
+    .read_may    (issue_may),
     .read_head   (read_head),
     .read_taken  (read_taken),
     .stream_ok   (stream_ok),
@@ -405,7 +407,7 @@ module gx_initiator
     axi_rsp.b_valid  = b_valid && !flush;
     axi_rsp.b.id     = wr_id_table[b_id];
     axi_rsp.b.resp   = b_resp;
-    axi_rsp.ar_ready = ar_port_ready;
+    axi_rsp.ar_ready = ar_ready;
     axi_rsp.r_valid  = r_valid && !flush;
     axi_rsp.r.id     = rd_id_table[r_id];
     axi_rsp.r.data   = r_data;
@@ -460,7 +462,7 @@ module gx_initiator
   r_payload_stable :
   assert property (@(posedge clk) disable iff (!rst_n || flush) axi_rsp.r_valid && !axi_req.r_ready |=>
       $stable(
-      axi_rsp.r
+    axi_rsp.r
   ));
 
   b_valid_held :
@@ -470,7 +472,7 @@ module gx_initiator
   b_payload_stable :
   assert property (@(posedge clk) disable iff (!rst_n || flush) axi_rsp.b_valid && !axi_req.b_ready |=>
       $stable(
-      axi_rsp.b
+    axi_rsp.b
   ));
 
   no_transfer_in_first_cycle :
@@ -485,11 +487,10 @@ module gx_initiator
 
   bulk_read_head_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      axi_req.ar_valid && axi_rsp.ar_ready && ar_src_taken && !rd_req_decerr && !ar_crit |=>
-      inj_valid[1] && inj_ctl[1].head);
+      rd_fast_valid |=> inj_valid[1] && inj_ctl[1].head);
 
   ar_slot_holds_one :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_slot_q |-> !axi_rsp.ar_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) ar_slot_busy |-> !axi_rsp.ar_ready);
 
   read_on_free_stream :
   assert property (@(posedge clk) disable iff (!rst_n) read_valid == read_taken);

@@ -2,7 +2,9 @@
 //
 // Read packets reserve a tag and data slots here before they are issued, and
 // their response beats are stored per tag until the R channel returns them in
-// per-ID order. A burst split into several packets holds a floor of 16 slots and
+// per-ID order. A grant is registered and enters the tag lists and counters in
+// the next cycle, so that the request fields, which the initiator derives from
+// its AXI port, reach no bookkeeping in the cycle they are computed. A burst split into several packets holds a floor of 16 slots and
 // one tag until its last packet is granted, so a burst that R has started can
 // always finish. Write bursts take a write tag and their responses leave on B in
 // per-ID order. Response flits are registered on arrival and never stalled.
@@ -25,6 +27,13 @@ module gx_rob
   input  logic                             rd_req_decerr,
   input  logic         [   BeatsWidth-1:0] rd_req_beats_m1,
   output logic         [     TagWidth-1:0] rd_req_tag,
+  // bulk first packets that the initiator grants itself on rd_room
+  output logic                             rd_room,
+  input  logic                             rd_fast_valid,
+  input  logic         [ LocalIdWidth-1:0] rd_fast_id,
+  input  logic                             rd_fast_last,
+  input  logic         [   BeatsWidth-1:0] rd_fast_beats_m1,
+  input  logic                             rd_grant_possible,
   // write tags
   input  logic                             wr_req_valid,
   output logic                             wr_req_ready,
@@ -114,7 +123,6 @@ module gx_rob
   logic         [  NumClasses-1:0]                    open_q;
   slot_count_t  [  NumClasses-1:0]                    open_beats_q;
   tag_count_t   [  NumClasses-1:0]                    open_tags_q;
-  acc_t                                               req_beats;
   logic         [             4:0]                    req_count;
   logic         [  NumClasses-1:0][ MaxPacketBeats:0] new_fits;
   logic         [  NumClasses-1:0][ MaxPacketBeats:1] more_fits;
@@ -123,7 +131,6 @@ module gx_rob
   logic                                               slot_ok;
   logic                                               tag_ok;
   logic                                               req_class;
-  logic                                               req_multi;
   logic                                               issue_open;
   logic         [  NumClasses-1:0]                    class_grant;
   logic         [  NumClasses-1:0]                    class_close;
@@ -134,6 +141,19 @@ module gx_rob
   logic                                               pend_last_q;
   logic                                               pend_decerr_q;
   acc_t                                               pend_beats_q;
+  logic         [LocalIdWidth-1:0]                    pend_id_q;
+  logic         [  BeatsWidth-1:0]                    pend_beats_m1_q;
+  tag_t                                               pend_tag_q;
+  tag_t                                               next_alloc_tag;
+  logic                                               room_q;
+  logic                                               grant_id_crit;
+  logic         [LocalIdWidth-1:0]                    grant_id;
+  logic                                               grant_first;
+  logic                                               grant_last;
+  logic                                               grant_decerr;
+  logic         [  BeatsWidth-1:0]                    grant_beats_m1;
+  acc_t                                               grant_beats;
+  logic                                               grant_multi;
   acc_t                                               slots_free;
   acc_t                                               tags_free;
   logic         [  NumClasses-1:0]                    open_now;
@@ -173,9 +193,7 @@ module gx_rob
   // Read reservation
   assign req_class = rd_req_crit;
   // Only DECERR entries, which reserve no slots, use the upper bits
-  assign req_beats = acc_t'(rd_req_beats_m1[PacketBeatsWidth-1:0]) + acc_t'(1);
   assign req_count = 5'(rd_req_beats_m1[PacketBeatsWidth-1:0]) + 5'd1;
-  assign req_multi = !rd_req_decerr && !(rd_req_first && rd_req_last);
 
   // Room checks from the accounting state alone, so that the request fields,
   // which come late from the address decode and the splitter, only pick a
@@ -210,8 +228,39 @@ module gx_rob
   assign tag_ok = !tag_needed || tag_room[req_class];
 
   assign rd_req_ready = run_q && slot_ok && tag_ok;
-  assign rd_grant = rd_req_valid && rd_req_ready;
-  assign rd_req_tag = TagWidth'(rd_alloc_tag);
+
+  // Grant of either port. A fast grant is a bulk first packet whose room the
+  // initiator saw in rd_room, so it needs no check here. The fields are picked
+  // by rd_req_valid, which is early, and not by the late rd_fast_valid.
+  assign rd_grant = (rd_req_valid && rd_req_ready) || rd_fast_valid;
+  assign grant_id_crit = rd_req_valid && rd_req_crit;
+  assign grant_id = rd_req_valid ? rd_req_id : rd_fast_id;
+  assign grant_first = !rd_req_valid || rd_req_first;
+  assign grant_last = rd_req_valid ? rd_req_last : rd_fast_last;
+  assign grant_decerr = rd_req_valid && rd_req_decerr;
+  assign grant_beats_m1 = rd_req_valid ? rd_req_beats_m1 : rd_fast_beats_m1;
+  assign grant_beats = acc_t'(grant_beats_m1[PacketBeatsWidth-1:0]) + acc_t'(1);
+  assign grant_multi = !grant_decerr && !(grant_first && grant_last);
+
+  // The registered grant takes the front of the free tag FIFO, so a grant in
+  // this cycle gets the entry behind it
+  assign rd_req_tag = TagWidth'(pend_q ? next_alloc_tag : rd_alloc_tag);
+
+  // Room for a bulk first packet of 16 beats and its tag in the next cycle.
+  // A grant in this cycle, which the room cannot see, is taken to cost 16
+  // slots and one tag whenever one is possible.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_q <= 1'b0;
+    end else begin
+      room_q <= run_q && (rd_grant_possible ?
+          acc_t'(2 * SlotFloor + CritSlots) <= slots_free &&
+          acc_t'(2 + CritTags) <= tags_free :
+          acc_t'(SlotFloor + CritSlots) <= slots_free && acc_t'(1 + CritTags) <= tags_free);
+    end
+  end
+
+  assign rd_room = room_q;
 
   gx_rob_tags #(
     .NumTags(NumTags),
@@ -219,9 +268,10 @@ module gx_rob
   ) u_tags (
     .clk          (clk),
     .rst_n        (rst_n),
-    .alloc_valid  (rd_grant),
-    .alloc_id     (rd_req_id),
+    .alloc_valid  (pend_q),
+    .alloc_id     (pend_id_q),
     .alloc_tag    (rd_alloc_tag),
+    .next_tag     (next_alloc_tag),
     .free_count   (rd_tags_free),
     .release_valid(finish_valid),
     .release_tag  (issue_tag),
@@ -240,24 +290,30 @@ module gx_rob
   assign issue_open = tag_open_q[issue_tag];
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_live
-    assign grant_close[c] = rd_grant && req_multi && req_class == c[0] && rd_req_last;
+    assign grant_close[c] = pend_q && pend_multi_q && pend_class_q == c[0] && pend_last_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_q        <= 1'b0;
-      pend_class_q  <= 1'b0;
-      pend_multi_q  <= 1'b0;
-      pend_last_q   <= 1'b0;
-      pend_decerr_q <= 1'b0;
-      pend_beats_q  <= '0;
+      pend_q          <= 1'b0;
+      pend_class_q    <= 1'b0;
+      pend_multi_q    <= 1'b0;
+      pend_last_q     <= 1'b0;
+      pend_decerr_q   <= 1'b0;
+      pend_beats_q    <= '0;
+      pend_id_q       <= '0;
+      pend_beats_m1_q <= '0;
+      pend_tag_q      <= '0;
     end else begin
-      pend_q        <= rd_grant;
-      pend_class_q  <= req_class;
-      pend_multi_q  <= req_multi;
-      pend_last_q   <= rd_req_last;
-      pend_decerr_q <= rd_req_decerr;
-      pend_beats_q  <= req_beats;
+      pend_q          <= rd_grant;
+      pend_class_q    <= grant_id_crit;
+      pend_multi_q    <= grant_multi;
+      pend_last_q     <= grant_last;
+      pend_decerr_q   <= grant_decerr;
+      pend_beats_q    <= grant_beats;
+      pend_id_q       <= grant_id;
+      pend_beats_m1_q <= grant_beats_m1;
+      pend_tag_q      <= tag_t'(rd_req_tag);
     end
   end
 
@@ -383,12 +439,12 @@ module gx_rob
       for (int tag = 0; tag < NumTags; tag++) begin
         if (grant_close[tag_crit_q[tag]]) tag_open_q[tag] <= 1'b0;
       end
-      if (rd_grant) begin
-        tag_crit_q[rd_alloc_tag]     <= rd_req_crit;
-        tag_decerr_q[rd_alloc_tag]   <= rd_req_decerr;
-        tag_last_q[rd_alloc_tag]     <= rd_req_last;
-        tag_open_q[rd_alloc_tag]     <= req_multi && !rd_req_last;
-        tag_beats_m1_q[rd_alloc_tag] <= rd_req_beats_m1;
+      if (pend_q) begin
+        tag_crit_q[pend_tag_q]     <= pend_class_q;
+        tag_decerr_q[pend_tag_q]   <= pend_decerr_q;
+        tag_last_q[pend_tag_q]     <= pend_last_q;
+        tag_open_q[pend_tag_q]     <= pend_multi_q && !pend_last_q;
+        tag_beats_m1_q[pend_tag_q] <= pend_beats_m1_q;
       end
     end
   end
@@ -457,9 +513,9 @@ module gx_rob
     .tag_last      (tag_last_q),
     .tag_beats_m1  (tag_beats_m1_q),
     .tag_has_beat  (tag_has_beat),
-    .alloc_valid   (rd_grant),
-    .alloc_id      (rd_req_id),
-    .alloc_tag     (rd_alloc_tag),
+    .alloc_valid   (pend_q),
+    .alloc_id      (pend_id_q),
+    .alloc_tag     (pend_tag_q),
     .issue_valid   (issue_valid),
     .issue_decerr  (issue_decerr),
     .issue_tag     (issue_tag),
@@ -500,6 +556,10 @@ module gx_rob
   typedef logic [NumTags-1:0][BeatsWidth:0] remaining_t;
 
   remaining_t                                remaining_q;
+  logic       [   NumTags-1:0]               model_busy_q;
+  logic       [   NumTags-1:0]               model_decerr_q;
+  logic       [   NumTags-1:0]               model_open_q;
+  logic       [   NumTags-1:0]               model_crit_q;
   logic       [   NumTags-1:0][BeatsWidth:0] arrived_q;
   logic       [   NumTags-1:0]               resp_started_q;
   logic       [Cfg.NumIds-1:0]               id_open_q;
@@ -518,10 +578,33 @@ module gx_rob
         resp_started_q[tag_t'(in_head.tag)] <= 1'b1;
       end
       if (rd_grant) begin
-        remaining_q[rd_alloc_tag]    <= rd_req_decerr ? '0 : (BeatsWidth + 1)'(req_beats);
-        arrived_q[rd_alloc_tag]      <= '0;
-        resp_started_q[rd_alloc_tag] <= 1'b0;
-        id_open_q[rd_req_id]         <= !rd_req_last;
+        remaining_q[tag_t'(rd_req_tag)]    <= grant_decerr ? '0 : (BeatsWidth + 1)'(grant_beats);
+        arrived_q[tag_t'(rd_req_tag)]      <= '0;
+        resp_started_q[tag_t'(rd_req_tag)] <= 1'b0;
+        id_open_q[grant_id]                <= !grant_last;
+      end
+    end
+  end
+
+  // Tag state as of the grant, one cycle ahead of the registered tables
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_busy_q   <= '0;
+      model_decerr_q <= '0;
+      model_open_q   <= '0;
+      model_crit_q   <= '0;
+    end else begin
+      if (finish_valid) model_busy_q[issue_tag] <= 1'b0;
+      if (rd_grant && grant_multi && grant_last) begin
+        for (int t = 0; t < NumTags; t++) begin
+          if (model_crit_q[t] == grant_id_crit) model_open_q[t] <= 1'b0;
+        end
+      end
+      if (rd_grant) begin
+        model_busy_q[tag_t'(rd_req_tag)]   <= 1'b1;
+        model_decerr_q[tag_t'(rd_req_tag)] <= grant_decerr;
+        model_open_q[tag_t'(rd_req_tag)]   <= grant_multi && !grant_last;
+        model_crit_q[tag_t'(rd_req_tag)]   <= grant_id_crit;
       end
     end
   end
@@ -572,14 +655,29 @@ module gx_rob
 
   first_matches_open_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_grant |-> rd_req_first == !id_open_q[rd_req_id]);
+      rd_grant |-> grant_first == !id_open_q[grant_id]);
 
   one_open_burst_per_class :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_grant && req_multi |-> (rd_req_first ? !open_now[req_class] : open_now[req_class]));
+      rd_grant && grant_multi |->
+      (grant_first ? !open_now[grant_id_crit] : open_now[grant_id_crit]));
 
   grant_has_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_grant |-> rd_tags_free != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) pend_q |-> rd_tags_free != '0);
+
+  registered_grant_takes_front :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_q |-> pend_tag_q == rd_alloc_tag);
+
+  fast_grant_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_fast_valid |-> room_q && new_fits[0][SlotFloor] && tag_room[0] && !rd_req_valid);
+
+  fast_grant_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_fast_valid |-> rd_fast_beats_m1 < BeatsWidth'(MaxPacketBeats));
+
+  room_after_possible_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_grant |-> rd_grant_possible);
 
   // Counts
   slots_free_in_range :
@@ -596,13 +694,17 @@ module gx_rob
 
   slots_match_reservations :
   assert property (@(posedge clk) disable iff (!rst_n) int'(slots_free) + held_slots(
-      tag_busy, tag_decerr_q, tag_open_q, tag_crit_q, remaining_q, open_now
+    model_busy_q, model_decerr_q, model_open_q, model_crit_q, remaining_q, open_now
   ) == NumSlots);
 
   tags_match_reservations :
   assert property (@(posedge clk) disable iff (!rst_n) int'(tags_free) + held_tags(
-      tag_busy, tag_open_q, tag_crit_q, open_now
+    model_busy_q, model_open_q, model_crit_q, open_now
   ) == NumTags);
+
+  model_follows_tables :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pend_q |-> model_busy_q == tag_busy && model_open_q == tag_open_q);
 
   tags_free_within_list :
   assert property (@(posedge clk) disable iff (!rst_n) tags_free <= acc_t'(rd_tags_free));

@@ -1,4 +1,5 @@
-// Free list of reorder buffer entries, a FIFO that resets full with 0, 1, 2 and so on
+// Free list of reorder buffer entries, a FIFO that resets full with 0, 1, 2 and so on.
+// The entry behind the front is shown too, for a taker that is a cycle late.
 module gx_rob_free #(
   parameter int unsigned Entries = 64,
   localparam int unsigned IndexWidth = (Entries > 1) ? $clog2(Entries) : 1,
@@ -8,6 +9,7 @@ module gx_rob_free #(
   input  logic                  rst_n,
   input  logic                  take,
   output logic [IndexWidth-1:0] front,
+  output logic [IndexWidth-1:0] second,
   input  logic                  give,
   input  logic [IndexWidth-1:0] give_index,
   output logic [CountWidth-1:0] count
@@ -44,8 +46,9 @@ module gx_rob_free #(
     end
   end
 
-  assign front = fifo_q[rd_q];
-  assign count = count_q;
+  assign front  = fifo_q[rd_q];
+  assign second = fifo_q[wrap_inc(rd_q)];
+  assign count  = count_q;
 
 `ifndef SYNTHESIS
   take_not_empty :

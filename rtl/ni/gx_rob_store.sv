@@ -48,6 +48,8 @@ module gx_rob_store
   logic                       wr_links;
 
   // Free slots
+  slot_t                      unused_second_slot;
+
   gx_rob_free #(
     .Entries(NumSlots)
   ) u_free (
@@ -55,6 +57,7 @@ module gx_rob_store
     .rst_n     (rst_n),
     .take      (wr_valid),
     .front     (new_slot),
+    .second    (unused_second_slot),
     .give      (rd_valid),
     .give_index(rd_slot),
     .count     (free_count)
@@ -155,11 +158,11 @@ module gx_rob_store
 
   slots_accounted :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) + stored_beats(
-      beats_q
+    beats_q
   ) == NumSlots && $countones(
-      slot_used_q
+    slot_used_q
   ) == stored_beats(
-      beats_q
+    beats_q
   ));
 `endif
 

@@ -18,6 +18,7 @@ module gx_rob_tags #(
   input  logic                                        alloc_valid,
   input  logic [      IdWidth-1:0]                    alloc_id,
   output logic [TagIndexWidth-1:0]                    alloc_tag,
+  output logic [TagIndexWidth-1:0]                    next_tag,
   output logic [   CountWidth-1:0]                    free_count,
   // give back the front tag of a list
   input  logic                                        release_valid,
@@ -47,6 +48,7 @@ module gx_rob_tags #(
     .rst_n     (rst_n),
     .take      (alloc_valid),
     .front     (alloc_tag),
+    .second    (next_tag),
     .give      (release_valid),
     .give_index(release_tag),
     .count     (free_count)
@@ -104,7 +106,7 @@ module gx_rob_tags #(
 
   count_matches_busy :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) + $countones(
-      tag_busy
+    tag_busy
   ) == NumTags);
 
   head_is_busy :
@@ -112,9 +114,9 @@ module gx_rob_tags #(
 
   one_head_per_id :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      tag_head
+    tag_head
   ) == $countones(
-      nonempty_q
+    nonempty_q
   ));
 `endif
 
