@@ -118,8 +118,9 @@ module gx_init_inject
     assign stream_ok[c] = boundary[c] && (!write_ready[c] || !last_read_q[c]);
     assign read_go[c] = read_valid[c] && stream_ok[c];
     assign read_taken[c] = read_go[c];
-    // A write yields to any read that may come, so the late read decision
-    // stays out of the write staging
+    // A write yields to a read handshake at the AR port even when that AR
+    // goes to the slot instead, which keeps the port's late decode out of the
+    // write staging. It costs the write at most that one cycle.
     assign write_go[c] = boundary[c] && write_ready[c] && !(read_may[c] && stream_ok[c]);
     assign staged_pop[c] = write_go[c];
 

@@ -352,7 +352,7 @@ module gx_init_read
   assign new_last = cur.piece.last;
   assign issue_valid = held_grant || cont_grant || new_grant;
   assign issue_crit = held_grant;
-  assign issue_may = {ar_valid || slot_q || cont_q, held_q};
+  assign issue_may = {port_take || cont_grant || (slot_grant && !slot_decerr), held_grant};
   assign issue_head = held_go ? held_head : cont_q ? cont_head : new_head;
 
   function automatic gx_head_t head_of(piece_t piece, burst_t owner, logic [TagWidth-1:0] tag,
