@@ -180,18 +180,91 @@ IDs and limits
 
 A manager may use any ``Cfg.AxiIdWidth``-bit ID (8 bits). At most
 ``NumIds`` (16) distinct IDs can be in flight per direction at one port. An
-ID is in flight from the handshake of its first outstanding AR (or AW) to
+ID is in flight from the cycle in which its first outstanding AR proceeds
+into the read path (or its AW leaves the AW queue, both described below) to
 the handshake of the last response of its last outstanding transaction. A
 request that would bring a seventeenth distinct ID into flight is held
 until an ID leaves, and the requests behind it on that channel wait with
 it. Responses carry the ID of their request.
 
-ARREADY depends on no AR payload. The initiator has a one-entry AR slot,
-and ARREADY is high whenever the slot is empty and the port is out of
-reset. An AR that the read path cannot take in its handshake cycle waits in
-the slot, with ARREADY low, until it can. So one AR more than the limits
-below allow can be handshaken, and it then waits inside. AWREADY is low
-while an AW is held.
+ARREADY and AWREADY depend on no AR or AW payload and on no other input of
+the port. Each is driven from registered state of the initiator, so a
+request is always accepted into a holding place first and its decode, ID
+and room are looked at afterwards.
+
+========  ==============================================================
+signal    high when
+========  ==============================================================
+ARREADY   the port is out of reset, no port reset is being flushed, and
+          the one-entry AR slot is empty
+AWREADY   the port is out of reset, no port reset is being flushed, and
+          the two-entry AW queue has a free entry
+========  ==============================================================
+
+An AR handshaken at the port proceeds in its handshake cycle, without
+entering the slot, when all of these hold in that cycle:
+
+* no later piece of an earlier burst is still to be cut (the earlier burst
+  was one piece, or its last piece has gone);
+* its ID is in flight in the same class, or a local ID is free (fewer
+  than 16 distinct IDs in flight, the AR that proceeded in the cycle before
+  included);
+* for a mapped bulk AR, no paid critical piece takes the reorder buffer
+  reservation in that cycle, the bulk request stream of the port is free
+  (the previous bulk read head has been taken by the local link), and the
+  reorder buffer's registered room for a bulk first piece of 16 beats is
+  set, as the reorder buffer specification states;
+* for a mapped critical AR, the held register is empty.
+
+An unmapped AR always enters the slot. An AR in the slot proceeds in the
+first cycle in which no later piece of an earlier burst is still to be cut,
+its ID can be mapped as above, and:
+
+* for a mapped bulk AR, no paid critical piece takes the reservation, the
+  bulk request stream is free, and the reorder buffer has room for its
+  first piece, checked exactly as the reorder buffer specification states;
+* for a mapped critical AR, the held register is empty;
+* for an unmapped AR, no paid critical piece takes the reservation, a read
+  tag of its class is free, and the previous unmapped event has been
+  logged. A critical unmapped AR also waits while the held register is
+  full.
+
+ARREADY is low while an AR waits in the slot, so one AR more than the
+limits below allow can be handshaken, and it then waits inside. A burst of
+several pieces has its second piece requested two cycles after the first,
+and each later piece one cycle after the one before, as room allows.
+
+For example, take bulk ARs of one piece each (at most 16 network beats, no
+4 KB boundary crossed, up to 16 distinct IDs), offered in consecutive cycles
+to an idle port with the network idle. The read head of the second cannot
+enter the network until the local link has its VC credits back, which takes
+a few cycles, and at most one bulk read head per VC credit round trip can
+leave a port.
+
+=====  ==========================================================  ===========
+build  what happens                                                handshakes
+                                                                   in a row
+=====  ==========================================================  ===========
+large  The first two proceed at once. The third waits in the slot      3
+       for the bulk stream, so ARREADY is low in the fourth cycle.
+small  The first proceeds at once. The registered room of the          2
+       32-slot reorder buffer cannot cover a second first piece
+       behind a possible grant, so the second waits in the slot for
+       one cycle, with ARREADY low in the third cycle, and proceeds
+       from the slot.
+=====  ==========================================================  ===========
+
+An AW is taken into the AW queue whenever AWREADY is high. The queue
+front is decoded for its ID and written to the write sequencer once its ID
+is in flight in the same class or a local ID is free, and, for an unmapped
+AW, once the previous unmapped event has been logged. The sequencer takes
+one burst per cycle while write tags are free and the W intake's queue of
+two pieces has room. At an idle port of either build, five AWs of one
+piece each with up to 16 IDs are handshaken in five consecutive cycles even
+when no W beat has been offered yet (two in the queue, one in the
+sequencer, two pieces at the W intake). With W beats offered for each
+burst, AWs are accepted one per cycle as long as the write staging keeps
+up.
 
 The other limits of one port are the read tags (``ReadTags``, 64 read
 packets in flight), the write tags (``WriteTags``, 64 write bursts in
@@ -705,7 +778,8 @@ sampled high at edge ``2R + 3``, where ``R`` is the number of routers on the
 XY route (``R = H + 1`` for ``H`` links between routers). This holds for
 every port width. For a read from a node to its own target port it is edge
 5. The requirement is 2 cycles per hop plus at most 3 of injection and 2 of
-ejection, which is the same figure. A critical read whose charge is in the
+ejection, which is the same figure. The tile document, section "Initiator ports",
+shows where each of those cycles is spent. A critical read whose charge is in the
 bucket spends one more cycle in the held register, so its ARVALID rises at
 edge ``2R + 4``.
 
