@@ -56,6 +56,7 @@ package gx_link_attrib_pkg;
     int     node_at[MaxLinks];
     int     port_at[MaxLinks];
     int     lost[MaxLinks][NumReasons];
+    int     span_lost[MaxLinks][NumReasons];
   } gx_attrib_packet_t;
 
   // The testbench fills the link inputs of a cycle and calls step(). A cycle lost by a packet
@@ -118,6 +119,7 @@ package gx_link_attrib_pkg;
     longint late_extra;
     longint late_lost[NumKinds][NumReasons];
     longint all_lost[NumKinds][NumReasons];
+    longint late_span_lost[NumKinds][NumReasons];
 
     function new(int mesh_x, int mesh_y, int depth);
       int nodes;
@@ -152,6 +154,7 @@ package gx_link_attrib_pkg;
       foreach (late_lost[kind, reason]) begin
         late_lost[kind][reason] = 0;
         all_lost[kind][reason] = 0;
+        late_span_lost[kind][reason] = 0;
       end
     endfunction
 
@@ -241,6 +244,9 @@ package gx_link_attrib_pkg;
         return;
       end
       packets[id].lost[link][reason]++;
+
+      // Only cycles after the head left the mesh stretch the head-to-tail span
+      if (packets[id].eject_head != 0) packets[id].span_lost[link][reason]++;
     endfunction
 
     // One cycle of observed links
@@ -417,6 +423,7 @@ package gx_link_attrib_pkg;
         for (int reason = 0; reason < NumReasons; reason++) begin
           all_lost[link_kind(packet, link)][reason] += packet.lost[link][reason];
           if (is_late) late_lost[link_kind(packet, link)][reason] += packet.lost[link][reason];
+          if (is_late) late_span_lost[link_kind(packet, link)][reason] += packet.span_lost[link][reason];
         end
       end
     endfunction
@@ -469,6 +476,36 @@ package gx_link_attrib_pkg;
       $display("%s:   %-34s %10d %10d %10d %10d %12d", name, "total", late_total[KindInject],
                late_total[KindRouter], late_total[KindEject],
                late_total[KindInject] + late_total[KindRouter] + late_total[KindEject], all_total);
+    endfunction
+
+    function string padded(string text, int width);
+      string result;
+      result = text;
+      while (result.len() < width) result = {result, " "};
+      return result;
+    endfunction
+
+    // The same for late packets, counting only the cycles after the head was ejected
+    function void report_span(string name);
+      longint kind_total[NumKinds];
+      $display("%s: lost cycles of the late packets after their head was ejected, per link and reason:", name);
+      $display("%s:   %s %10s %10s %10s %10s", name, padded("reason", 34), "injection", "routers",
+               "ejection", "all");
+      foreach (kind_total[kind]) kind_total[kind] = 0;
+      for (int reason = 0; reason < NumReasons; reason++) begin
+        longint sum;
+        sum = 0;
+        for (int kind = 0; kind < NumKinds; kind++) begin
+          sum += late_span_lost[kind][reason];
+          kind_total[kind] += late_span_lost[kind][reason];
+        end
+        $display("%s:   %s %10d %10d %10d %10d", name, padded(reason_name(reason), 34),
+                 late_span_lost[KindInject][reason], late_span_lost[KindRouter][reason],
+                 late_span_lost[KindEject][reason], sum);
+      end
+      $display("%s:   %s %10d %10d %10d %10d", name, padded("total", 34), kind_total[KindInject],
+               kind_total[KindRouter], kind_total[KindEject],
+               kind_total[KindInject] + kind_total[KindRouter] + kind_total[KindEject]);
     endfunction
 
   endclass

@@ -96,6 +96,7 @@ module gx_mesh_tb;
   longint drain_limit;
   longint stall_limit;
   int     zero_load_vcs;
+  int     bulk_only;
   longint warmup_cycles;
   longint window_cycles;
 
@@ -805,14 +806,18 @@ module gx_mesh_tb;
     end
   endfunction
 
-  // Destinations exclude the source, so every packet crosses at least one link
+  // Destinations exclude the source, so every packet crosses at least one link. With bulk_only
+  // set, packets take VC 1 or 3 as the network interfaces send bulk requests and responses.
   function automatic void generate_saturation();
     int dst;
+    int vc;
     if (!generating) return;
     for (int node = 0; node < NumNodes; node++) begin
       if ($urandom_range(MaxPacketFlits * 1000 - 1) < load_permille) begin
         dst = (node + 1 + $urandom_range(NumNodes - 2)) % NumNodes;
-        enqueue(make_packet(node, dst, $urandom_range(NumVcs - 1), MaxPacketFlits));
+        vc = $urandom_range(NumVcs - 1);
+        if (bulk_only != 0) vc = vc | 1;
+        enqueue(make_packet(node, dst, vc, MaxPacketFlits));
       end
     end
   endfunction
@@ -1060,6 +1065,7 @@ module gx_mesh_tb;
     if (!$value$plusargs("drain_limit=%d", drain_limit)) drain_limit = 40000;
     if (!$value$plusargs("stall_limit=%d", stall_limit)) stall_limit = 5000;
     if (!$value$plusargs("zero_load_vcs=%d", zero_load_vcs)) zero_load_vcs = 1;
+    if (!$value$plusargs("bulk_only=%d", bulk_only)) bulk_only = 0;
     if (!$value$plusargs("warmup=%d", warmup_cycles)) warmup_cycles = 1000;
     if (!$value$plusargs("window=%d", window_cycles)) window_cycles = 3000;
     hotspot_node = $urandom_range(NumNodes - 1);

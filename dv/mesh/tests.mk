@@ -15,6 +15,7 @@ MESH_TESTS := \
   mesh_zero_load_small \
   mesh_zero_load_large \
   mesh_saturation_large \
+  mesh_saturation_bulk_large \
   mesh_small_anchor \
   mesh_large_anchor \
   mesh_small_anchor_toggle \
@@ -50,6 +51,10 @@ test-mesh_zero_load_large:
 	$(call mesh_sim,mesh_zero_load_large,110,+define+GX_LARGE +traffic=zero_load)
 test-mesh_saturation_large:
 	$(call mesh_sim,mesh_saturation_large,111,+define+GX_LARGE +traffic=saturation)
+
+# The same on the two bulk VCs only, which is all that bulk AXI traffic uses
+test-mesh_saturation_bulk_large:
+	$(call mesh_sim,mesh_saturation_bulk_large,116,+define+GX_LARGE +traffic=saturation +bulk_only=1)
 
 # Anchoring enabled on every port
 test-mesh_small_anchor:

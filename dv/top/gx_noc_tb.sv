@@ -1578,6 +1578,7 @@ module gx_noc_tb;
       "read_latency": run_read_latency();
       "random_fill": run_random_fill();
       "perf": run_perf();
+      "throughput": run_throughput();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 

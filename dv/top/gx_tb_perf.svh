@@ -2,16 +2,102 @@
 
   localparam int PerfLimit = 19;
   localparam int PerfLoadPermille = 400;
+  localparam real ThroughputTarget = 0.40;
 
   gx_link_attrib_pkg::gx_link_attrib #(gx_payload_width(Cfg)) perf_attrib;
   bit     perf_watching;
+  bit     perf_counting;
   bit     perf_generating;
+  int     perf_load_permille = PerfLoadPermille;
+  int     perf_queue_cap = 0;
+  longint perf_refused_flits;
   longint perf_window_start;
   longint perf_window_end;
   int     perf_spans[$];
   longint perf_offered_flits;
   longint perf_window_flits;
   string  perf_late_text[$];
+
+  // Per node over the window: offered, injected and ejected flits, and target ejection stalls
+  typedef enum int {
+    StallFull,
+    StallStageFull,
+    StallWriteEntry,
+    StallAwQueue,
+    StallReadEntry,
+    StallReadRoom,
+    StallArBusy,
+    NumStalls
+  } perf_stall_e;
+
+  longint perf_node_offered[Nodes];
+  longint perf_node_injected[Nodes];
+  longint perf_node_ejected[Nodes];
+  longint perf_node_stall[Nodes][NumStalls];
+  int     perf_node_queued[Nodes];
+  longint perf_node_ar_wait[Nodes];
+  longint perf_node_aw_wait[Nodes];
+  longint perf_node_w_wait[Nodes];
+
+  function automatic bit perf_in_window();
+    return mesh_cycle >= perf_window_start && mesh_cycle < perf_window_end;
+  endfunction
+
+  for (genvar n = 0; n < Nodes; n++) begin : g_perf_probe
+    localparam int Bulk = 0;
+
+    always @(posedge clk) begin
+      if (perf_counting && rst_n && perf_in_window()) begin
+        if (dut.u_mesh.inj_ctl[n].valid) perf_node_injected[n]++;
+        if (init_req[n].ar_valid && !init_rsp[n].ar_ready) perf_node_ar_wait[n]++;
+        if (init_req[n].aw_valid && !init_rsp[n].aw_ready) perf_node_aw_wait[n]++;
+        if (init_req[n].w_valid && !init_rsp[n].w_ready) perf_node_w_wait[n]++;
+        if (dut.u_mesh.link_ctl[n][PortLocal].valid) perf_node_ejected[n]++;
+        if (dut.g_tile[n].u_tile.u_target.u_req.ej_full[Bulk]) perf_node_stall[n][StallFull]++;
+        if (dut.g_tile[n].u_tile.u_target.u_req.front_valid[Bulk]
+            && !dut.g_tile[n].u_tile.u_target.u_req.ej_pop[Bulk]) begin
+          if (dut.g_tile[n].u_tile.u_target.u_req.is_write[Bulk]) begin
+            if (!dut.g_tile[n].u_tile.u_target.u_req.stage_fits[Bulk]) perf_node_stall[n][StallStageFull]++;
+            else if (!dut.g_tile[n].u_tile.u_target.u_req.wr_lookup_ok[Bulk]) perf_node_stall[n][StallWriteEntry]++;
+            else if (dut.g_tile[n].u_tile.u_target.u_req.awq_full[Bulk]) perf_node_stall[n][StallAwQueue]++;
+          end
+          if (dut.g_tile[n].u_tile.u_target.u_req.is_read[Bulk]) begin
+            if (!dut.g_tile[n].u_tile.u_target.u_req.rd_lookup_ok[Bulk]) perf_node_stall[n][StallReadEntry]++;
+            else if (!dut.g_tile[n].u_tile.u_target.u_req.read_fits[Bulk]) perf_node_stall[n][StallReadRoom]++;
+            else perf_node_stall[n][StallArBusy]++;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic void perf_report_nodes(int window);
+    real offered;
+    real injected;
+    real ejected;
+    offered = 0;
+    injected = 0;
+    ejected = 0;
+    $display("%s: per node over the window, flits per cycle and target ejection stall cycles:", target_name);
+    $display("%s:   %4s %5s %5s %8s %8s %8s %6s %6s %6s %6s %6s %6s %6s %6s", target_name, "node", "init", "tgt",
+             "offered", "injected", "ejected", "queued", "full", "stage", "wentry", "awq", "rentry", "rroom", "ar");
+    for (int node = 0; node < Nodes; node++) begin
+      $display("%s:   %4d %5d %5d %8.3f %8.3f %8.3f %6d %6d %6d %6d %6d %6d %6d %6d", target_name, node,
+               port_bytes(Cfg.InitWidth[node]) * 8, port_bytes(Cfg.TgtWidth[node]) * 8,
+               real'(perf_node_offered[node]) / window, real'(perf_node_injected[node]) / window,
+               real'(perf_node_ejected[node]) / window, perf_node_queued[node], perf_node_stall[node][StallFull],
+               perf_node_stall[node][StallStageFull], perf_node_stall[node][StallWriteEntry],
+               perf_node_stall[node][StallAwQueue], perf_node_stall[node][StallReadEntry],
+               perf_node_stall[node][StallReadRoom], perf_node_stall[node][StallArBusy]);
+      $display("%s:   node %0d waits at the initiator port: AR %0d, AW %0d, W %0d", target_name, node,
+               perf_node_ar_wait[node], perf_node_aw_wait[node], perf_node_w_wait[node]);
+      offered += real'(perf_node_offered[node]) / (Nodes * window);
+      injected += real'(perf_node_injected[node]) / (Nodes * window);
+      ejected += real'(perf_node_ejected[node]) / (Nodes * window);
+    end
+    $display("%s: over the window of %0d cycles, per node and cycle: offered %0.3f, injected %0.3f, ejected %0.3f flits",
+             target_name, window, offered, injected, ejected);
+  endfunction
 
   // 16 beats of the initiator's width become this many 17-flit packets
   function automatic int perf_pieces(int node);
@@ -42,14 +128,23 @@
     return txn;
   endfunction
 
-  // Each transaction offers 18 flits per piece, request and response together
+  // Each transaction offers 18 flits per piece, request and response together. With a queue
+  // cap, a source whose read or write queue is full refuses the transaction but still counts it
+  // as offered.
   always @(posedge clk) begin
     if (perf_generating) begin
       for (int node = 0; node < Nodes; node++) begin
-        if ($urandom_range(18 * 1000 * perf_pieces(node) - 1) >= PerfLoadPermille) continue;
-        if ($urandom_range(1)) write_queue[node].push_back(perf_txn(node, 1));
-        else read_queue[node].push_back(perf_txn(node, 0));
+        bit write;
+        if ($urandom_range(18 * 1000 * perf_pieces(node) - 1) >= perf_load_permille) continue;
+        write = $urandom_range(1);
         perf_offered_flits += 18 * perf_pieces(node);
+        if (perf_in_window()) perf_node_offered[node] += 18 * perf_pieces(node);
+        if (perf_queue_cap != 0 && (write ? write_queue[node].size() : read_queue[node].size()) >= perf_queue_cap) begin
+          if (perf_in_window()) perf_refused_flits += 18 * perf_pieces(node);
+          continue;
+        end
+        if (write) write_queue[node].push_back(perf_txn(node, 1));
+        else read_queue[node].push_back(perf_txn(node, 0));
       end
     end
   end
@@ -90,18 +185,8 @@
     end
   end
 
-  // Plain map, fast subordinates and managers, anchoring on every port, then the window
-  task automatic run_perf();
-    int warmup;
-    int window;
-    int on_time;
-    int histogram[int];
-    real share;
-    real accepted;
-
-    if (!$value$plusargs("warmup=%d", warmup)) warmup = 1000;
-    if (!$value$plusargs("window=%d", window)) window = 3000;
-    if (Cfg.LinkStages != 0) fail("the link attribution assumes routers joined without link stages");
+  // Plain map, fast subordinates and managers, anchoring on every port
+  task automatic perf_settings();
     program_plain_map();
     for (int node = 0; node < Nodes; node++) apb_write('h200 + 4 * node, 'h1F);
     apb_write('h050, 16);
@@ -117,18 +202,42 @@
     interleave_pct = 0;
     latency_min = 1;
     latency_max = 8;
+    perf_offered_flits = 0;
+    perf_refused_flits = 0;
+    perf_window_flits = 0;
+    foreach (perf_node_offered[node]) begin
+      perf_node_offered[node] = 0;
+      perf_node_injected[node] = 0;
+      perf_node_ejected[node] = 0;
+      foreach (perf_node_stall[node][stall]) perf_node_stall[node][stall] = 0;
+    end
+  endtask
+
+  task automatic run_perf();
+    int warmup;
+    int window;
+    int on_time;
+    int histogram[int];
+    real share;
+    real accepted;
+
+    if (!$value$plusargs("warmup=%d", warmup)) warmup = 1000;
+    if (!$value$plusargs("window=%d", window)) window = 3000;
+    if (Cfg.LinkStages != 0) fail("the link attribution assumes routers joined without link stages");
+    perf_settings();
 
     perf_attrib = new(Cfg.MeshX, Cfg.MeshY, Cfg.VcDepth);
-    perf_offered_flits = 0;
-    perf_window_flits = 0;
     perf_window_start = mesh_cycle + warmup;
     perf_window_end = perf_window_start + window;
     perf_watching = 1;
+    perf_counting = 1;
     perf_generating = 1;
     while (mesh_cycle < perf_window_end) @(posedge clk);
     perf_generating = 0;
+    foreach (perf_node_queued[node]) perf_node_queued[node] = read_queue[node].size() + write_queue[node].size();
     wait_idle(target_name);
     perf_watching = 0;
+    perf_counting = 0;
 
     accepted = real'(perf_window_flits) / real'(Nodes * window);
     if (perf_spans.size() == 0) fail("perf: no 17-flit packet measured");
@@ -142,6 +251,8 @@
     foreach (perf_late_text[index]) $display("%s: late packet %s", target_name, perf_late_text[index]);
     foreach (histogram[span]) $display("%s: %0d packets took %0d cycles head to tail", target_name, histogram[span], span);
     perf_attrib.report(target_name);
+    perf_attrib.report_span(target_name);
+    perf_report_nodes(window);
     share = 100.0 * real'(on_time) / real'(perf_spans.size());
     $display("%s: 16-beat writes and reads, offered %0.3f flits per node per cycle, ejected %0.3f in the window of %0d cycles",
              target_name, real'(perf_offered_flits) / real'(Nodes * (warmup + window)), accepted, window);
@@ -150,5 +261,52 @@
     if (on_time * 10 < perf_spans.size() * 9) begin
       fail($sformatf("perf: %0.1f%% of 17-flit packets within %0d cycles, requirement at least 90%%",
                      share, PerfLimit));
+    end
+  endtask
+
+  // Uniform-random 16-beat reads and writes at the offered load of +load (flits per node and
+  // cycle, in thousandths), each source holding at most +queue_cap waiting reads and as many writes
+  task automatic run_throughput();
+    int warmup;
+    int window;
+    real offered;
+    real refused;
+    real accepted;
+
+    if (!$value$plusargs("warmup=%d", warmup)) warmup = 1000;
+    if (!$value$plusargs("window=%d", window)) window = 2000;
+    if (!$value$plusargs("load=%d", perf_load_permille)) perf_load_permille = 1000;
+    if (!$value$plusargs("queue_cap=%d", perf_queue_cap)) perf_queue_cap = 4;
+    if (perf_queue_cap < 1) fail("throughput: the queue cap must be at least one transaction");
+    perf_settings();
+
+    perf_window_start = mesh_cycle + warmup;
+    perf_window_end = perf_window_start + window;
+    perf_counting = 1;
+    perf_generating = 1;
+    while (mesh_cycle < perf_window_end) @(posedge clk);
+    perf_generating = 0;
+    perf_counting = 0;
+    foreach (perf_node_queued[node]) perf_node_queued[node] = read_queue[node].size() + write_queue[node].size();
+    wait_idle(target_name);
+
+    perf_report_nodes(window);
+    offered = 0;
+    accepted = 0;
+    foreach (perf_node_offered[node]) begin
+      offered += real'(perf_node_offered[node]) / (Nodes * window);
+      accepted += real'(perf_node_ejected[node]) / (Nodes * window);
+    end
+    refused = real'(perf_refused_flits) / (Nodes * window);
+    $display("%s: offered %0.3f, refused at the sources %0.3f, accepted %0.3f flits per node per cycle (%s build, load setting %0.3f)",
+             target_name, offered, refused, accepted, BuildName, perf_load_permille / 1000.0);
+
+    // Nothing lost before the figure counts. Below saturation the sources refuse nothing and the
+    // offered load is what is accepted.
+    model_check(gx_model_final_check(), "final check");
+    if (gx_model_errors() != 0) fail($sformatf("%0d model errors", gx_model_errors()));
+    if (accepted < ThroughputTarget && refused > 0.0) begin
+      fail($sformatf("throughput: %0.3f flits per node per cycle accepted with the sources saturated, requirement at least %0.2f",
+                     accepted, ThroughputTarget));
     end
   endtask
