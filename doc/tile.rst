@@ -161,7 +161,13 @@ error event.
 
 The ejection port is a downstream buffer of ``VcDepth`` flits per VC in the
 router's sense. The target raises one credit per flit that leaves its
-ejection buffer. The head of a read request is in that buffer at the start
+ejection buffer, with one exception. The credit of a VC 1 tail is held back
+while the bulk write staging share has no room for a whole 17-flit packet,
+and raised in the first cycle that it has. Because the router grants a head
+only with every credit back, the next bulk request is then sent only when
+its packet can stream into the staging at one flit a cycle. Without this, a
+write head would wait in the ejection buffer for a narrow port to drain an
+earlier packet, with its flits stalled on every link behind it. The head of a read request is in that buffer at the start
 of the cycle after it crossed the link, and ARVALID rises at the start of
 the cycle after that, which is the target's one cycle in the zero-load
 budget.

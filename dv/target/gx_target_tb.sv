@@ -1730,7 +1730,8 @@ module gx_target_tb;
     inj_ready_percent = '{30, 30};
     wait_idle();
 
-    // Write staging: two bulk packets fit, a third waits, the critical share takes one
+    // Write staging: two bulk packets fit, and the credit of the second tail is held while the
+    // share has no room for a third, so the third head is never sent. The critical share takes one.
     aw_ready_percent = 0;
     w_ready_percent = 0;
     inj_ready_percent = '{100, 100};
@@ -1740,10 +1741,14 @@ module gx_target_tb;
     end
     send(writes);
     wait_staged(writes[0], 500, "first bulk write");
-    wait_staged(writes[1], 500, "second bulk write");
+    repeat (500) begin
+      if (writes[1].flits_out == 16) break;
+      @(posedge clk);
+    end
     wait_cycles(100);
-    if (writes[2].head_cycle == 0 || writes[2].flits_out == 17)
-      fail("third bulk write not waiting in the ejection buffer beside two staged ones");
+    if (writes[1].flits_out != 16)
+      fail($sformatf("second bulk write with %0d flits credited, expected all but its tail", writes[1].flits_out));
+    if (writes[2].head_cycle != 0) fail("third bulk write sent while the bulk share has no room for it");
     full_piece(3 % Nodes, 9, 1, 1, 1100, batch);
     critical = '{batch[0]};
     full_piece(1, 10, 1, 1, 1101, batch);

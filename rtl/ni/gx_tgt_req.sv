@@ -155,14 +155,37 @@ module gx_tgt_req
     else ej_pop_q <= ej_pop;
   end
 
+  // We keep back the credit of a bulk tail while the bulk staging share has no room for a
+  // whole packet, so the router grants the next bulk head only once its packet can stream in.
+  // Otherwise that head waits in the ejection buffer with its packet stalled across the mesh.
+  logic bulk_tail_q;
+  logic bulk_room_q;
+  logic bulk_owed_q;
+  logic bulk_credit;
+
+  assign bulk_credit = (ej_pop_q[Bulk] && (!bulk_tail_q || bulk_room_q)) ||
+      (bulk_owed_q && bulk_room_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bulk_tail_q <= 1'b0;
+      bulk_owed_q <= 1'b0;
+    end else begin
+      bulk_tail_q <= ej_pop[Bulk] && front[Bulk].tail;
+      if (ej_pop_q[Bulk] && bulk_tail_q && !bulk_room_q) bulk_owed_q <= 1'b1;
+      else if (bulk_room_q) bulk_owed_q <= 1'b0;
+    end
+  end
+
   always_comb begin
     ej_credit            = '0;
     ej_credit[VcReqCrit] = ej_pop_q[Crit];
-    ej_credit[VcReqBulk] = ej_pop_q[Bulk];
+    ej_credit[VcReqBulk] = bulk_credit;
   end
 
   // Write staging accounting, [class]
   share_t [1:0] stage_used_q;
+  share_t [1:0] stage_used_next;
   stage_t [1:0] stage_wr_q;
   stage_t [1:0] stage_rd_q;
   beats_t [1:0] data_left_q;
@@ -462,6 +485,11 @@ module gx_tgt_req
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bulk_room_q <= 1'b1;
+    else bulk_room_q <= 32'(stage_used_next[Bulk]) + MaxPacketFlits <= Cfg.WrStageBulk;
+  end
+
   // Staging pointers and counts, [class]
   for (genvar cls = 0; cls < 2; cls++) begin : g_stage
     localparam int unsigned Share = (cls == Crit) ? Cfg.WrStageCrit : Cfg.WrStageBulk;
@@ -470,9 +498,11 @@ module gx_tgt_req
     logic [     ShareWidth-1:0] beats_in;
     logic [$clog2(Share+1)-1:0] staged_count_q;
 
-    assign data_in  = data_go[cls];
+    assign data_in = data_go[cls];
     assign data_out = w_read && w_read_cls == cls[0];
     assign beats_in = write_go[cls] ? ShareWidth'(front_beats[cls]) + 1'b1 : '0;
+    assign stage_used_next[cls] = stage_used_q[cls] + beats_in - share_t'(awq_pop[cls]) -
+        share_t'(data_out);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -482,8 +512,7 @@ module gx_tgt_req
         data_left_q[cls]  <= '0;
         staged_count_q    <= '0;
       end else begin
-        stage_used_q[cls] <= stage_used_q[cls] + beats_in - share_t'(awq_pop[cls]) -
-            share_t'(data_out);
+        stage_used_q[cls] <= stage_used_next[cls];
         if (data_in) begin
           stage_wr_q[cls] <= (stage_wr_q[cls] == stage_t'(Share - 1)) ? '0 : stage_wr_q[cls] + 1'b1;
         end
@@ -559,6 +588,10 @@ module gx_tgt_req
   assert property (@(posedge clk) disable iff (!rst_n) 32'(crq_count) <= Entries);
   a_one_dispatch :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ej_pop));
+  a_owed_buffer_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) bulk_owed_q |-> !front_valid[Bulk]);
+  a_bulk_head_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) is_write[Bulk] |-> stage_fits[Bulk]);
 `endif
 
 endmodule
