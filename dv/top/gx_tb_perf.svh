@@ -78,19 +78,20 @@
     offered = 0;
     injected = 0;
     ejected = 0;
-    $display("%s: per node over the window, flits per cycle and target ejection stall cycles:", target_name);
-    $display("%s:   %4s %5s %5s %8s %8s %8s %6s %6s %6s %6s %6s %6s %6s %6s", target_name, "node", "init", "tgt",
-             "offered", "injected", "ejected", "queued", "full", "stage", "wentry", "awq", "rentry", "rroom", "ar");
+    $display("%s: per node over the window, flits per cycle, cycles of AR, AW and W waiting at the initiator port, and target ejection stall cycles:",
+             target_name);
+    $display("%s:   %4s %5s %5s %8s %8s %8s %6s %6s %6s %6s %6s %6s %6s %6s %6s %6s %6s", target_name, "node",
+             "init", "tgt", "offered", "injected", "ejected", "queued", "AR", "AW", "W", "full", "stage",
+             "wentry", "awq", "rentry", "rroom", "ar");
     for (int node = 0; node < Nodes; node++) begin
-      $display("%s:   %4d %5d %5d %8.3f %8.3f %8.3f %6d %6d %6d %6d %6d %6d %6d %6d", target_name, node,
-               port_bytes(Cfg.InitWidth[node]) * 8, port_bytes(Cfg.TgtWidth[node]) * 8,
+      $display("%s:   %4d %5d %5d %8.3f %8.3f %8.3f %6d %6d %6d %6d %6d %6d %6d %6d %6d %6d %6d", target_name,
+               node, port_bytes(Cfg.InitWidth[node]) * 8, port_bytes(Cfg.TgtWidth[node]) * 8,
                real'(perf_node_offered[node]) / window, real'(perf_node_injected[node]) / window,
-               real'(perf_node_ejected[node]) / window, perf_node_queued[node], perf_node_stall[node][StallFull],
+               real'(perf_node_ejected[node]) / window, perf_node_queued[node], perf_node_ar_wait[node],
+               perf_node_aw_wait[node], perf_node_w_wait[node], perf_node_stall[node][StallFull],
                perf_node_stall[node][StallStageFull], perf_node_stall[node][StallWriteEntry],
                perf_node_stall[node][StallAwQueue], perf_node_stall[node][StallReadEntry],
                perf_node_stall[node][StallReadRoom], perf_node_stall[node][StallArBusy]);
-      $display("%s:   node %0d waits at the initiator port: AR %0d, AW %0d, W %0d", target_name, node,
-               perf_node_ar_wait[node], perf_node_aw_wait[node], perf_node_w_wait[node]);
       offered += real'(perf_node_offered[node]) / (Nodes * window);
       injected += real'(perf_node_injected[node]) / (Nodes * window);
       ejected += real'(perf_node_ejected[node]) / (Nodes * window);
@@ -209,6 +210,9 @@
       perf_node_offered[node] = 0;
       perf_node_injected[node] = 0;
       perf_node_ejected[node] = 0;
+      perf_node_ar_wait[node] = 0;
+      perf_node_aw_wait[node] = 0;
+      perf_node_w_wait[node] = 0;
       foreach (perf_node_stall[node][stall]) perf_node_stall[node][stall] = 0;
     end
   endtask
