@@ -100,11 +100,18 @@
              target_name, window, offered, injected, ejected);
   endfunction
 
-  // 16 beats of the initiator's width become this many 17-flit packets
-  function automatic int perf_pieces(int node);
+  // Request and response flits of a 16-beat burst. A modifiable burst of a manager narrower
+  // than the flit is packed into flit-width beats, and the write responses of the pieces of a
+  // burst come back as one flit.
+  function automatic int perf_flits(int node, gx_txn_t txn);
     int bytes;
+    int data;
+    int pieces;
     bytes = port_bytes(Cfg.InitWidth[node]);
-    return bytes > Cfg.FlitWidth / 8 ? bytes / (Cfg.FlitWidth / 8) : 1;
+    if (bytes < Cfg.FlitWidth / 8 && !txn.cache[1]) data = 16;
+    else data = 16 * bytes / (Cfg.FlitWidth / 8);
+    pieces = (data + MaxPacketBeats - 1) / MaxPacketBeats;
+    return txn.write ? data + pieces + 1 : data + 2 * pieces;
   endfunction
 
   // A full-width, aligned 16-beat INCR burst to a random page of another node's target
@@ -129,23 +136,33 @@
     return txn;
   endfunction
 
-  // Each transaction offers 18 flits per piece, request and response together. With a queue
-  // cap, a source whose read or write queue is full refuses the transaction but still counts it
-  // as offered.
+  // Every source holds its next transaction and sends it with probability load / flits in each
+  // cycle, so it offers exactly the load in flits on average whatever the mix of sizes. With a
+  // queue cap, a source whose read or write queue is full refuses the transaction but still
+  // counts it as offered.
+  gx_txn_t perf_next[Nodes];
+  bit      perf_next_valid[Nodes];
+
   always @(posedge clk) begin
     if (perf_generating) begin
       for (int node = 0; node < Nodes; node++) begin
-        bit write;
-        if ($urandom_range(18 * 1000 * perf_pieces(node) - 1) >= perf_load_permille) continue;
-        write = $urandom_range(1);
-        perf_offered_flits += 18 * perf_pieces(node);
-        if (perf_in_window()) perf_node_offered[node] += 18 * perf_pieces(node);
-        if (perf_queue_cap != 0 && (write ? write_queue[node].size() : read_queue[node].size()) >= perf_queue_cap) begin
-          if (perf_in_window()) perf_refused_flits += 18 * perf_pieces(node);
+        int flits;
+        if (!perf_next_valid[node]) begin
+          perf_next[node] = perf_txn(node, $urandom_range(1));
+          perf_next_valid[node] = 1;
+        end
+        flits = perf_flits(node, perf_next[node]);
+        if ($urandom_range(1000 * flits - 1) >= perf_load_permille) continue;
+        perf_next_valid[node] = 0;
+        perf_offered_flits += flits;
+        if (perf_in_window()) perf_node_offered[node] += flits;
+        if (perf_queue_cap != 0 && (perf_next[node].write ? write_queue[node].size()
+                                                          : read_queue[node].size()) >= perf_queue_cap) begin
+          if (perf_in_window()) perf_refused_flits += flits;
           continue;
         end
-        if (write) write_queue[node].push_back(perf_txn(node, 1));
-        else read_queue[node].push_back(perf_txn(node, 0));
+        if (perf_next[node].write) write_queue[node].push_back(perf_next[node]);
+        else read_queue[node].push_back(perf_next[node]);
       end
     end
   end
