@@ -203,10 +203,12 @@
     end
   end
 
-  // Plain map, fast subordinates and managers, anchoring on every port
+  // Plain map, fast subordinates and managers, anchoring on every port unless +anchor_en says
   task automatic perf_settings();
+    int anchor_en;
+    if (!$value$plusargs("anchor_en=%h", anchor_en)) anchor_en = 'h1F;
     program_plain_map();
-    for (int node = 0; node < Nodes; node++) apb_write('h200 + 4 * node, 'h1F);
+    for (int node = 0; node < Nodes; node++) apb_write('h200 + 4 * node, anchor_en);
     apb_write('h050, 16);
     request_gap_pct = 0;
     w_gap_pct = 0;
