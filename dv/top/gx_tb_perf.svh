@@ -324,12 +324,12 @@
     $display("%s: offered %0.3f, refused at the sources %0.3f, accepted %0.3f flits per node per cycle (%s build, load setting %0.3f)",
              target_name, offered, refused, accepted, BuildName, perf_load_permille / 1000.0);
 
-    // Nothing lost before the figure counts. Below saturation the sources refuse nothing and the
-    // offered load is what is accepted.
+    // Nothing lost before the figure counts. The requirement is checked at a full flit per node
+    // and cycle offered, far past saturation, and lower loads of the sweep only report.
     model_check(gx_model_final_check(), "final check");
     if (gx_model_errors() != 0) fail($sformatf("%0d model errors", gx_model_errors()));
-    if (accepted < ThroughputTarget && refused > 0.0) begin
-      fail($sformatf("throughput: %0.3f flits per node per cycle accepted with the sources saturated, requirement at least %0.2f",
+    if (perf_load_permille >= 1000 && accepted < ThroughputTarget) begin
+      fail($sformatf("throughput: %0.3f flits per node per cycle accepted at saturation, requirement at least %0.2f",
                      accepted, ThroughputTarget));
     end
   endtask
