@@ -1586,6 +1586,7 @@ module gx_noc_tb;
       "four_state": run_four_state();
       "full_tables": run_full_tables();
       "accept": run_accept();
+      "throughput": run_throughput();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 
