@@ -1,9 +1,21 @@
 #!/usr/bin/env bash
-# Draw mutant rows: draw.sh COUNT SEED UNIT... (a unit is an RTL file or a name such as input_unit)
+# Draw mutant rows: draw.sh [-e] [-c] COUNT SEED UNIT... (a unit is an RTL file or a name such as input_unit)
 set -euo pipefail
 
+# -e draws COUNT rows from every file on its own, -c from control lines only
+each=0
+control_only=0
+while getopts ec option; do
+  case $option in
+  e) each=1 ;;
+  c) control_only=1 ;;
+  *) exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
+
 if [ "$#" -lt 3 ]; then
-  echo "usage: $0 COUNT SEED UNIT..." >&2
+  echo "usage: $0 [-e] [-c] COUNT SEED UNIT..." >&2
   exit 2
 fi
 count=$1
@@ -36,8 +48,12 @@ for unit in "$@"; do
   mapfile -t -O "${#files[@]}" files <<<"$found"
 done
 
-# Candidate lines as CLASS FILE LINE OPERATORS, skipping lines already in the table
-perl - "$operators" "$table" "${files[@]}" >"$scratch/candidates" <<'PERL'
+# Candidate lines as CLASS FILE LINE OPERATORS, skipping lines already in the
+# table, then the drawn ones: draw_group KEY FILE...
+draw_group() {
+  local key=$1
+  shift
+  perl - "$operators" "$table" "$@" >"$scratch/candidates" <<'PERL'
 use strict;
 use warnings;
 
@@ -111,18 +127,32 @@ for my $file (@files) {
 }
 PERL
 
-control=$((count / 2))
+  for class in control data; do
+    awk -F '\t' -v class=$class '$1 == class' "$scratch/candidates" >"$scratch/$class"
+    want=${!class}
+    have=$(wc -l <"$scratch/$class")
+    if [ "$have" -lt "$want" ]; then
+      echo "draw: $have $class lines to draw from in $*, $want wanted" >&2
+      exit 1
+    fi
+    shuf -n "$want" --random-source=<(random_source "$key:$class") "$scratch/$class"
+  done >>"$scratch/drawn"
+}
+
+if [ "$control_only" -eq 1 ]; then
+  control=$count
+else
+  control=$((count / 2))
+fi
 data=$((count - control))
-for class in control data; do
-  awk -F '\t' -v class=$class '$1 == class' "$scratch/candidates" >"$scratch/$class"
-  want=${!class}
-  have=$(wc -l <"$scratch/$class")
-  if [ "$have" -lt "$want" ]; then
-    echo "draw: $have $class lines to draw from, $want wanted" >&2
-    exit 1
-  fi
-  shuf -n "$want" --random-source=<(random_source "$seed:$class") "$scratch/$class"
-done >"$scratch/drawn"
+: >"$scratch/drawn"
+if [ "$each" -eq 1 ]; then
+  for file in "${files[@]}"; do
+    draw_group "$seed:$file" "$file"
+  done
+else
+  draw_group "$seed" "${files[@]}"
+fi
 
 # Next free id
 last=0
@@ -164,4 +194,5 @@ print join("\t", $id, $file, $line, $old, $new, '', ''), "\n";
 PERL
 done <"$scratch/drawn"
 
-echo "draw: $count rows added to $table ($control control, $data data)"
+rows=$(wc -l <"$scratch/drawn")
+echo "draw: $rows rows added to $table ($control control and $data data from each group)"
