@@ -6,9 +6,13 @@ table=${1:?usage: run.sh TABLE [ID...]}
 shift
 wanted=" $* "
 limit=${GX_MUTANT_TIMEOUT:-1200}
+jobs=${GX_MUTANT_JOBS:-$(nproc)}
 root=$(pwd)
 work=$root/build/mutants
+start=$(date +%s)
 mkdir -p "$work"
+rm -rf "$work/results"
+mkdir -p "$work/results"
 
 # Copy of the working tree without build output
 copy_tree() {
@@ -37,75 +41,114 @@ run_test() {
   fi
 }
 
-declare -A baseline=()
-declare -A tally=()
-rows=0
-
-report() {
-  local result=${1%% *}
-  echo "$1"
-  tally[$result]=$((${tally[$result]:-0} + 1))
-  rows=$((rows + 1))
+# Keeps at most GX_MUTANT_JOBS runs going
+throttle() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
 }
-# Tabs are whitespace to read, which would merge empty columns
-while IFS= read -r row; do
-  IFS=$'\x1f' read -r id file line old new test waiver <<<"${row//$'\t'/$'\x1f'}"
+
+# The unchanged tree must pass each named test first
+baseline() {
+  local test=$1
+  copy_tree "$work/baseline-$test"
+  run_test "$work/baseline-$test" "$test" >"$work/baseline-$test.result"
+}
+
+# One row on its own copy, its report line in results/ID
+mutant() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 waiver=$7 dir=$work/$1 base
+  local out=$work/results/$id
+  base=$(cat "$work/baseline-$test.result" 2>/dev/null)
+  if [ "$base" != pass ]; then
+    echo "BASEFAIL $id test-$test gives ${base:-no result} without the fault" >"$out"
+    return
+  fi
+
+  # Apply the row where its old text still stands
+  copy_tree "$dir"
+  if ! OLD=$old NEW=$new LINE=$line perl -i -ne '
+      if ($. == $ENV{LINE}) {
+        my ($indent, $text) = /^(\s*)(.*?)\s*$/;
+        if ($text eq $ENV{OLD}) { $_ = "$indent$ENV{NEW}\n"; }
+        else { $bad = 1; }
+      }
+      print;
+      END { exit(($bad || $. < $ENV{LINE}) ? 1 : 0) }' "$dir/$file" 2>/dev/null; then
+    echo "GONE $id $file:$line no longer reads '$old'" >"$out"
+    return
+  fi
+
+  case $(run_test "$dir" "$test") in
+  fail) echo "KILLED $id by test-$test" ;;
+  pass)
+    if [ -n "$waiver" ]; then
+      echo "WAIVED $id survives test-$test: $waiver"
+    else
+      echo "SURVIVED $id test-$test passes with $file:$line as '$new'"
+    fi
+    ;;
+  build) echo "NOBUILD $id $file:$line as '$new' does not build" ;;
+  timeout) echo "TIMEOUT $id test-$test timed out (build/mutants/$id/mutant.log)" ;;
+  *) echo "ERROR $id test-$test gave no result (build/mutants/$id/mutant.log)" ;;
+  esac >"$out"
+}
+
+# Rows to run. Tabs are whitespace to read, which would merge empty columns.
+ids=()
+declare -A row=()
+declare -A tests=()
+while IFS= read -r text; do
+  IFS=$'\x1f' read -r id file line old new test waiver <<<"${text//$'\t'/$'\x1f'}"
   case "$id" in
   '' | '#'*) continue ;;
   esac
   if [ "$wanted" != "  " ] && [[ $wanted != *" $id "* ]]; then
     continue
   fi
-  if [ -z "$test" ] || [ "$test" = - ]; then
-    report "NOTEST $id no test named for $file:$line"
-    continue
+  ids+=("$id")
+  row[$id]=$text
+  if [ -n "$test" ] && [ "$test" != - ]; then
+    tests[$test]=1
   fi
-
-  # The unchanged tree must pass the test first
-  if [ -z "${baseline[$test]+set}" ]; then
-    copy_tree "$work/baseline-$test"
-    baseline[$test]=$(run_test "$work/baseline-$test" "$test")
-  fi
-  if [ "${baseline[$test]}" != pass ]; then
-    report "BASEFAIL $id test-$test gives ${baseline[$test]} without the fault"
-    continue
-  fi
-
-  # Apply the row where its old text still stands
-  dir=$work/$id
-  copy_tree "$dir"
-  if ! OLD=$old NEW=$new LINE=$line perl -i -ne '
-      if ($. == $ENV{LINE}) {
-        my ($indent, $text) = /^(\s*)(.*?)\s*$/;
-        if ($text eq $ENV{OLD}) { $_ = "$indent$ENV{NEW}\n"; $ENV{APPLIED} = 1; }
-        else { $bad = 1; }
-      }
-      print;
-      END { exit(($bad || $. < $ENV{LINE}) ? 1 : 0) }' "$dir/$file" 2>/dev/null; then
-    report "GONE $id $file:$line no longer reads '$old'"
-    continue
-  fi
-
-  case $(run_test "$dir" "$test") in
-  fail) report "KILLED $id by test-$test" ;;
-  pass)
-    if [ -n "$waiver" ]; then
-      report "WAIVED $id survives test-$test: $waiver"
-    else
-      report "SURVIVED $id test-$test passes with $file:$line as '$new'"
-    fi
-    ;;
-  build) report "NOBUILD $id $file:$line as '$new' does not build" ;;
-  timeout) report "TIMEOUT $id test-$test timed out (build/mutants/$id/mutant.log)" ;;
-  *) report "ERROR $id test-$test gave no result (build/mutants/$id/mutant.log)" ;;
-  esac
 done <"$table"
-
-if [ "$rows" -eq 0 ]; then
+if [ "${#ids[@]}" -eq 0 ]; then
   echo "no mutant rows to run in $table"
   exit 1
 fi
-for result in "${!tally[@]}"; do
-  echo "$result: ${tally[$result]}"
+
+for test in "${!tests[@]}"; do
+  rm -f "$work/baseline-$test.result"
+  throttle
+  baseline "$test" &
+done
+wait
+
+for id in "${ids[@]}"; do
+  IFS=$'\x1f' read -r id file line old new test waiver <<<"${row[$id]//$'\t'/$'\x1f'}"
+  if [ -z "$test" ] || [ "$test" = - ]; then
+    echo "NOTEST $id no test named for $file:$line" >"$work/results/$id"
+    continue
+  fi
+  throttle
+  mutant "$id" "$file" "$line" "$old" "$new" "$test" "$waiver" &
+done
+wait
+
+# Report in table order
+declare -A tally=()
+for id in "${ids[@]}"; do
+  if [ -s "$work/results/$id" ]; then
+    result=$(cat "$work/results/$id")
+  else
+    result="ERROR $id left no result"
+  fi
+  echo "$result"
+  kind=${result%% *}
+  tally[$kind]=$((${tally[$kind]:-0} + 1))
+done
+for kind in "${!tally[@]}"; do
+  echo "$kind: ${tally[$kind]}"
 done | sort
-[ $((${tally[KILLED]:-0} + ${tally[WAIVED]:-0})) -eq "$rows" ]
+echo "mutants: ${#ids[@]} rows, ${#tests[@]} baseline tests, $jobs jobs, $(($(date +%s) - start)) s"
+[ $((${tally[KILLED]:-0} + ${tally[WAIVED]:-0})) -eq "${#ids[@]}" ]
