@@ -59,3 +59,9 @@ test-rob_latency_large:
 	$(call rob_sim,rob_latency_large,15,latency,+define+GX_LARGE)
 test-rob_axi:
 	$(call rob_sim,rob_axi,16,axi)
+
+# Round-robin tag pick alone, grants held and taken at random
+TESTS += rob_pick
+.PHONY: test-rob_pick
+test-rob_pick:
+	$(call gx_sim,rob_pick,dv/rob/rob_pick_tb.f,gx_rob_pick_tb,17)
