@@ -1,0 +1,242 @@
+// Target-side clock crossing through port resets with responses still inside
+module gx_cross_tb;
+
+  localparam int unsigned RWidth = 12;
+  localparam int unsigned BWidth = 6;
+  localparam int unsigned RspDepth = 8;
+  localparam int unsigned Rounds = 60;
+  localparam int unsigned WaitCycles = 40;
+  localparam int unsigned OpenCycles = 60;
+
+  logic              clk;
+  logic              rst_n;
+  logic              ep_clk;
+  logic              ep_rst_n;
+  logic              ep_live;
+  logic              ep_open;
+  logic              mesh_open;
+  logic              port_up;
+  logic              rsp_clear;
+  logic              in_r_valid;
+  logic              in_r_ready;
+  logic [RWidth-1:0] in_r;
+  logic              in_b_valid;
+  logic              in_b_ready;
+  logic [BWidth-1:0] in_b;
+  logic              out_r_valid;
+  logic              out_r_ready;
+  logic [RWidth-1:0] out_r;
+  logic              out_b_valid;
+  logic              out_b_ready;
+  logic [BWidth-1:0] out_b;
+  logic              unused_requests;
+  logic [       3:0] out_w_level;
+  logic              out_aw_valid;
+  logic              out_w_valid;
+  logic              out_ar_valid;
+  logic              in_aw_ready;
+  logic              in_w_ready;
+  logic              in_ar_ready;
+  logic [       7:0] out_aw;
+  logic [       7:0] out_w;
+  logic [       7:0] out_ar;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+  initial ep_clk = 1'b0;
+  always #3.7 ep_clk = ~ep_clk;
+
+  gx_conv_cross #(
+      .ReqToMesh(1'b0),
+      .AxWidth  (8),
+      .WWidth   (8),
+      .RWidth   (RWidth),
+      .BWidth   (BWidth),
+      .RspDepth (RspDepth),
+      .WDepth   (4)
+  ) u_cross (
+      .ep_clk      (ep_clk),
+      .ep_rst_n    (ep_rst_n),
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ep_live     (ep_live),
+      .ep_open     (ep_open),
+      .mesh_open   (mesh_open),
+      .port_up     (port_up),
+      .rsp_clear   (rsp_clear),
+      .in_aw_valid (1'b0),
+      .in_aw_ready (in_aw_ready),
+      .in_aw       ('0),
+      .in_w_valid  (1'b0),
+      .in_w_ready  (in_w_ready),
+      .in_w        ('0),
+      .in_ar_valid (1'b0),
+      .in_ar_ready (in_ar_ready),
+      .in_ar       ('0),
+      .out_aw_valid(out_aw_valid),
+      .out_aw_ready(1'b0),
+      .out_aw      (out_aw),
+      .out_w_valid (out_w_valid),
+      .out_w_ready (1'b0),
+      .out_w       (out_w),
+      .out_w_level (out_w_level),
+      .out_ar_valid(out_ar_valid),
+      .out_ar_ready(1'b0),
+      .out_ar      (out_ar),
+      .in_r_valid  (in_r_valid),
+      .in_r_ready  (in_r_ready),
+      .in_r        (in_r),
+      .in_b_valid  (in_b_valid),
+      .in_b_ready  (in_b_ready),
+      .in_b        (in_b),
+      .out_r_valid (out_r_valid),
+      .out_r_ready (out_r_ready),
+      .out_r       (out_r),
+      .out_b_valid (out_b_valid),
+      .out_b_ready (out_b_ready),
+      .out_b       (out_b)
+  );
+
+  assign unused_requests = ^{in_aw_ready, in_w_ready, in_ar_ready, out_aw_valid, out_w_valid,
+                             out_ar_valid, out_aw, out_w, out_ar, out_w_level, port_up, rsp_clear,
+                             ep_live};
+
+  // Responses pushed at the port and taken on the mesh side, in order
+  logic        [RWidth-1:0] r_sent        [$];
+  logic        [BWidth-1:0] b_sent        [$];
+  int unsigned              r_taken;
+  int unsigned              b_taken;
+  int unsigned              closed_checks;
+
+  always @(posedge clk) begin
+    if (out_r_valid && out_r_ready) begin
+      if (r_sent.size() == 0 || out_r !== r_sent[0]) begin
+        $fatal(1, "R %h out of the crossing, expected %h", out_r, r_sent.size() ? r_sent[0] : 'x);
+      end
+      void'(r_sent.pop_front());
+      r_taken++;
+    end
+    if (out_b_valid && out_b_ready) begin
+      if (b_sent.size() == 0 || out_b !== b_sent[0]) begin
+        $fatal(1, "B %h out of the crossing, expected %h", out_b, b_sent.size() ? b_sent[0] : 'x);
+      end
+      void'(b_sent.pop_front());
+      b_taken++;
+    end
+  end
+
+  task automatic push_r(int count);
+    for (int beat = 0; beat < count; beat++) begin
+      in_r_valid <= 1'b1;
+      in_r       <= RWidth'($urandom());
+      do @(posedge ep_clk); while (!in_r_ready);
+      r_sent.push_back(in_r);
+      in_r_valid <= 1'b0;
+    end
+  endtask
+
+  task automatic push_b(int count);
+    for (int beat = 0; beat < count; beat++) begin
+      in_b_valid <= 1'b1;
+      in_b       <= BWidth'($urandom());
+      do @(posedge ep_clk); while (!in_b_ready);
+      b_sent.push_back(in_b);
+      in_b_valid <= 1'b0;
+    end
+  endtask
+
+  task automatic wait_open();
+    int unsigned cycles;
+    cycles = 0;
+    while (!(mesh_open && ep_open)) begin
+      @(posedge clk);
+      if (++cycles > OpenCycles) $fatal(1, "the crossing did not open in %0d cycles", OpenCycles);
+    end
+  endtask
+
+  // Each round leaves R beats, B beats or both in the crossing, resets the port
+  // alone and holds the mesh side's READY low for a while after the release.
+  // The mesh side must stay closed as long as any of those responses is inside.
+  initial begin
+    int r_count;
+    int b_count;
+    rst_n = 1'b0;
+    ep_rst_n = 1'b0;
+    in_r_valid = 1'b0;
+    in_b_valid = 1'b0;
+    in_r = '0;
+    in_b = '0;
+    out_r_ready = 1'b0;
+    out_b_ready = 1'b0;
+    r_taken = 0;
+    b_taken = 0;
+    closed_checks = 0;
+    repeat (4) @(posedge clk);
+    #1.3 rst_n = 1'b1;
+    #2.1 ep_rst_n = 1'b1;
+    wait_open();
+
+    for (int round = 0; round < Rounds; round++) begin
+      case (round % 3)
+        0: begin
+          r_count = $urandom_range(RspDepth, 1);
+          b_count = 0;
+        end
+        1: begin
+          r_count = 0;
+          b_count = $urandom_range(RspDepth, 1);
+        end
+        default: begin
+          r_count = $urandom_range(RspDepth, 1);
+          b_count = $urandom_range(RspDepth, 1);
+        end
+      endcase
+      @(posedge ep_clk);
+      fork
+        push_r(r_count);
+        push_b(b_count);
+      join
+      repeat ($urandom_range(3)) @(posedge ep_clk);
+      #0.9 ep_rst_n = 1'b0;
+      repeat ($urandom_range(6, 1)) @(posedge ep_clk);
+      #1.1 ep_rst_n = 1'b1;
+
+      // The mesh side sees the port go down a few cycles after the reset
+      for (int cycles = 0; mesh_open; cycles++) begin
+        if (cycles > 12) $fatal(1, "round %0d: the port reset was not seen", round);
+        @(posedge clk);
+      end
+      repeat (WaitCycles) begin
+        @(posedge clk);
+        if (mesh_open) begin
+          $fatal(1, "round %0d: mesh side open with %0d R and %0d B still in the crossing", round,
+                 r_sent.size(), b_sent.size());
+        end
+        closed_checks++;
+      end
+
+      @(negedge clk);
+      out_r_ready = 1'b1;
+      out_b_ready = 1'b1;
+      wait_open();
+      if (r_sent.size() != 0 || b_sent.size() != 0) begin
+        $fatal(1, "round %0d: mesh side opened with %0d R and %0d B left", round, r_sent.size(),
+               b_sent.size());
+      end
+      @(negedge clk);
+      out_r_ready = 1'b0;
+      out_b_ready = 1'b0;
+    end
+    $display("%0d rounds, %0d R and %0d B beats through port resets, %0d closed cycles checked",
+             Rounds, r_taken, b_taken, closed_checks);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    repeat (Rounds * (WaitCycles + OpenCycles + 60) + 200) @(posedge clk);
+    $fatal(1, "watchdog: the rounds did not finish");
+  end
+
+endmodule
