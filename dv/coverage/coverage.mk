@@ -6,15 +6,18 @@
 # $(call gx_verilate,NAME,FILELIST,TOP,SEED,EXTRA)
 gx_verilate = dv/coverage/verilate.sh $(strip $(1)) $(strip $(2)) $(strip $(3)) $(strip $(4)) $(5)
 
-# Small builds, except the anchor testbench, which has the large mesh only.
-# Tests that fail in the simulator too are left out. The lists of the
-# testbenches included after this file are spelled out.
+# Small builds, except the anchor testbench, which has the large mesh only, and
+# one large-build top test. Tests that fail in the simulator too are left out
+# (anchor_target_on, top_reset_tgt). The lists of the testbenches included
+# after this file are spelled out.
 VL_TESTS := \
   $(ALLOC_TESTS) \
   $(filter-out anchor_target_on,$(ANCHOR_TESTS)) \
   common_ram_s1 \
   common_ram_s2 \
   common_sync_s1 \
+  common_hold \
+  common_cross \
   local_link_random \
   local_link_deadlock \
   local_link_random_large \
@@ -35,6 +38,7 @@ VL_TESTS := \
   rob_reset \
   rob_latency \
   rob_axi \
+  rob_pick \
   target_small_random \
   target_zero_load \
   target_crit_first \
@@ -44,15 +48,27 @@ VL_TESTS := \
   target_staging_full \
   target_reset \
   target_errors \
+  reset_r8_mesh \
+  reset_r8_init \
+  reset_r8_tgt \
   top_small_random \
   top_split_writes_small \
+  top_split_writes_crit_small \
+  top_qos_pass_small \
+  top_qos_random_small \
   top_same_id_small \
   top_errors_small \
   top_rob_fill_small \
+  top_narrow_wrap_small \
+  top_clock_spread_small \
+  top_s3_mesh_reset \
   top_reset_mesh \
   top_reset_init \
-  top_reset_tgt \
-  top_settings_small
+  top_reset_init_s302 \
+  top_reset_tgt_s301 \
+  top_reset_tgt_s304 \
+  top_settings_small \
+  top_large_random
 
 .PHONY: verilate coverage
 
@@ -70,7 +86,12 @@ vl_times = for file in build/vl/build/*/time.built; do \
   echo "$$(basename $$(dirname $$file)) build $$wall s (cpu $$(echo "$$user + $$system" | bc) s)"; \
   done >build/vl/times.txt; cat build/vl/times/* >>build/vl/times.txt 2>/dev/null; true
 
-# Figures from the runs that passed. Runs without data make it fail.
-coverage:
-	@$(MAKE) --no-print-directory verilate || true
-	dv/coverage/report.sh $(VL_TESTS)
+# One PASS or FAIL line per run, then one for each of the line and branch
+# totals against GX_COVERAGE_THRESHOLD (90%), and the count of both. A run that
+# fails or leaves no data fails the target. Run it with make -jN.
+coverage: $(addprefix check-vl-,$(VL_TESTS))
+	@$(call vl_times)
+	@dv/coverage/report.sh $(VL_TESTS) >build/checks/coverage.log 2>&1; \
+	  grep -v -E '^(PASS|FAIL) ' build/checks/coverage.log; \
+	  grep -E '^(PASS|FAIL) ' build/checks/coverage.log; true
+	@$(call summary,$(addprefix vl-,$(VL_TESTS)) coverage-lines coverage-branches)

@@ -1,11 +1,25 @@
 #!/usr/bin/env bash
-# Merge the coverage data of the Verilator runs and print it per unit: report.sh TEST...
+# Merge the coverage data of the Verilator runs and check the totals: report.sh TEST...
 set -u -o pipefail
 
 root=build/vl
 merged=$root/merged.dat
 info=$root/merged.info
+threshold=${GX_COVERAGE_THRESHOLD:-90}
 missing=()
+
+# One result each for lines and branches, FAIL until the figures are in
+mkdir -p build/checks
+for kind in lines branches; do
+  echo FAIL "coverage-$kind" >"build/checks/coverage-$kind.result"
+done
+fail_all() {
+  echo "coverage: $1"
+  for kind in lines branches; do
+    echo "FAIL coverage-$kind"
+  done
+  exit 1
+}
 data=()
 for name in "$@"; do
   if [ -s "$root/coverage/$name.dat" ]; then
@@ -15,12 +29,11 @@ for name in "$@"; do
   fi
 done
 if [ "${#data[@]}" -eq 0 ]; then
-  echo "coverage: no run left data"
-  exit 1
+  fail_all "no run left data"
 fi
 
-verilator_coverage --write "$merged" "${data[@]}" || exit 1
-verilator_coverage --write-info "$info" "$merged" || exit 1
+verilator_coverage --write "$merged" "${data[@]}" || fail_all "the data did not merge"
+verilator_coverage --write-info "$info" "$merged" || fail_all "no line and branch table from $merged"
 
 # A line counts once however many points it holds. Branches are Verilator's
 # points on the arms of if, case and the conditional operator, which it keeps
@@ -68,7 +81,7 @@ awk -F'[:,]' '
     printf "%-12s %6d/%-6d %s %6d/%-6d %s\n", "total", total_lines_hit, total_lines,
       percent(total_lines_hit, total_lines), total_branches_hit, total_branches,
       percent(total_branches_hit, total_branches)
-  }' "$info" | tee "$root/coverage.txt" || exit 1
+  }' "$info" | tee "$root/coverage.txt" || fail_all "no figures from $info"
 
 echo "coverage: ${#data[@]} runs merged into $merged"
 # Modules with no procedural code, and those that no run builds, have no point
@@ -80,5 +93,26 @@ if [ -n "$absent" ]; then
 fi
 if [ "${#missing[@]}" -gt 0 ]; then
   echo "coverage: no data from ${missing[*]}"
-  exit 1
 fi
+
+# Totals against the threshold, from the last row of the table
+read -r _ lines_hit lines_all branches_hit branches_all < <(awk '$1 == "total" {
+  split($2, l, "/"); split($4, b, "/"); print "total", l[1], l[2], b[1], b[2] }' "$root/coverage.txt")
+result=0
+for kind in lines branches; do
+  hit=${kind}_hit
+  all=${kind}_all
+  if [ -z "${!all:-}" ] || [ "${!all}" -eq 0 ]; then
+    echo "coverage: no $kind counted"
+    verdict=FAIL
+  elif [ $((${!hit} * 100)) -ge $((${!all} * threshold)) ]; then
+    verdict=PASS
+  else
+    verdict=FAIL
+  fi
+  [ "$verdict" = PASS ] || result=1
+  echo "coverage: $kind ${!hit} of ${!all:-0}, threshold $threshold%"
+  echo "$verdict coverage-$kind" | tee "build/checks/coverage-$kind.result"
+done
+[ "${#missing[@]}" -eq 0 ] || result=1
+exit "$result"
