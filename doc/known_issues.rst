@@ -148,8 +148,11 @@ Checks not run
        limit on a machine loaded to 55 to 75.
    * - random initial state
      - Tests start every register from a random two-state value drawn
-       from the seed. No test runs in four states, so a missing reset
-       shows as a seed-dependent failure rather than as an unknown value.
+       from the seed. Only ``test-top_four_state_small`` and
+       ``test-top_four_state_large`` start from X. They check the ports in
+       every cycle, and the whole design at one instant after the power-on
+       reset against a waiver list of registers that are deliberately not
+       reset (``dv/tests/cases/four_state_waivers.txt``).
 
 Weaknesses
 ----------
@@ -161,13 +164,29 @@ Weaknesses
    * - issue
      - reason
    * - latency bound
-     - The bound of the reference model is safe but loose. It admits only
-       light critical traffic (three initiators at 1/1024 flit a cycle in
-       the bound run), the measured latencies are about 70 times below
-       it, and ``make bound`` checks only 240 critical packets among its
-       100,432. Most of it comes from the credit loop charged at every
-       link of every interfering packet and from response staging rounds
-       fed back through the charge window.
+     - The bound of the reference model is safe but loose, and admits far
+       less critical traffic than the SoC needs. Four critical initiators at
+       1/64 flit a cycle with 1- to 4-beat reads and writes to every DDR-port
+       target have no bound at any rate (``make bound_admit``), after two
+       rounds of tightening (the credit loop charged by VC and link kind, and
+       the staging rounds counted in beats). The critical read queue
+       condition fails first, and one target takes only one critical write
+       per ``S_w`` (92 cycles with the bound run's subordinates). The largest
+       load admitted in that pattern is two initiators at 4/1024 with 4-beat
+       pieces. ``make bound`` checks it with 542 critical packets among
+       100,500, with bounds 41 to 338 times the measured worst, and does not
+       reach 5,000 critical packets, which would take about 1.9 million mesh
+       cycles at that load.
+   * - critical write path at a target
+     - The critical write staging holds one write and each critical write can
+       wait for one bulk W burst, so a target takes at most one critical
+       write per ``S_w`` cycles whatever its size. The interface document does
+       not say whether several small critical writes may share the 17 slots.
+   * - charges before the timestamp
+     - The bound counts one read and one write piece per initiator that took
+       tokens before their timestamp. The interface document does not say
+       whether later pieces of a held critical read burst can take tokens
+       while an earlier piece waits for its tag.
    * - held critical read
      - Only one critical read burst waits for tokens at a time. A second
        critical AR waits on the AR channel, and every AR behind it waits
@@ -219,6 +238,11 @@ Weaknesses
      - The model's packing rules were written from the interface
        specification by its verifier, and that section was written by the
        converter's designer, so both follow one reading of it.
+   * - READY from payload
+     - The R input READY of the width converters is formed from the R ID
+       even while RVALID is low, so it is unknown in a four-state run
+       although harmless in hardware. Neither shipped build carries it to a
+       port's RREADY.
    * - exclusive access
      - An exclusive write is performed as a normal write and answered
        OKAY. A manager that carries on after the OKAY of its exclusive
