@@ -90,7 +90,9 @@ package gx_link_attrib_pkg;
     payload_t            inj_payload[];
     logic [NumVcs-1:0]   inj_credit_in[];
     gx_flit_ctl_t        out_ctl[][NumPorts];
-    payload_t            out_payload[][NumPorts];
+    // Packed by port, because Verilator 5.052 stops with an internal error on a
+    // wide word read from an unpacked array inside a dynamic one
+    payload_t [NumPorts-1:0] out_payload[];
     logic [NumVcs-1:0]   out_credit_in[][NumPorts];
     logic [NumVcs-1:0]   anchored[][NumPorts];
 
