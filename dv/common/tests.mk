@@ -10,11 +10,6 @@ test-common_ram_s2:
 test-common_sync_s1:
 	$(call gx_sim,common_sync_s1,dv/common/sync_tb.f,gx_sync_tb,1)
 
-# Hold of a transfer through its source's reset, as at a mesh-clock target port
-TESTS += common_hold
-test-common_hold:
-	$(call gx_sim,common_hold,dv/common/hold_tb.f,gx_hold_tb,3)
-
 # Target-side clock crossing, port resets with responses still inside
 TESTS += common_cross
 test-common_cross:

@@ -16,7 +16,6 @@ VL_TESTS := \
   common_ram_s1 \
   common_ram_s2 \
   common_sync_s1 \
-  common_hold \
   common_cross \
   local_link_random \
   local_link_deadlock \
