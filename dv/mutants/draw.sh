@@ -111,11 +111,12 @@ for my $file (@files) {
     $in_assign = 0 if $in_assign && $code =~ /;/;
     next unless $logic;
 
-    # Lines that hold no fault worth drawing, constant defaults and reset values
-    # among them
+    # Lines that hold no fault worth drawing, constant defaults, reset values and
+    # lint sinks of unused signals among them
     next if $taken{"$file:$."};
     next if $text =~ /\t/ || $code =~ /\$|'x|^\s*for\b|if\s*\(\s*!rst_n\s*\)/;
     next if $code =~ /^\s*(?:logic|bit|int|localparam|typedef|automatic)\b/;
+    next if $code =~ /^\s*assign\s+unused_/;
     next if $code =~ /^[^=]*<?=\s*(?:'[01]|\d*'[bdh][\da-fA-F_]+|\d+)\s*;\s*$/;
 
     my @apply = grep { $code =~ $_->[2] } @ops;
