@@ -30,3 +30,14 @@ gx_synth = rm -rf $(2) && mkdir -p $(2) && \
   if ! $(GX_GATESYN) tools/synth.tcl $(1) $(2) $(GX_SYNTH_THREADS) >$(2)/synth.log 2>&1; then \
     tail -n 20 $(2)/synth.log; echo "synthesis of the $(1) build failed"; exit 1; fi && \
   tools/synth_summary.sh $(2) $(1)
+
+# $(call gx_pnr,UNIT)
+# Synthesis and layout of one unit of the large build, reports read against the targets
+gx_pnr = tools/pnr.sh $(strip $(1))
+
+# $(call gx_eqcheck,UNIT,synth|routed)
+gx_eqcheck = tools/eqcheck.sh $(strip $(1)) $(strip $(2))
+
+# $(call gx_gate_sim,NAME,FILELIST,TOP,SEED,EXTRA)
+# Four states from X with the platform's cell models, log in build/gate/NAME.log
+gx_gate_sim = tools/gate_sim.sh $(strip $(1)) $(strip $(2)) $(strip $(3)) $(strip $(4)) $(5)
