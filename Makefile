@@ -20,7 +20,7 @@ MODELS :=
 include tools/tools.mk
 include $(wildcard dv/*/*.mk)
 
-.PHONY: all lint elab test model mutants synth synth_small clean
+.PHONY: all lint elab test model mutants synth synth_small pnr eqcheck clean
 
 all: lint elab test
 
@@ -63,6 +63,29 @@ synth:
 
 synth_small:
 	$(call gx_synth,small,build/synth/small)
+
+# Layout of the large build unit by unit, one at a time, outside CI
+PNR_UNITS := router cfg local_link target conv_init64 conv_tgt512 rob initiator
+EQCHECK_RUNS := $(foreach unit,$(PNR_UNITS),synth-$(unit) routed-$(unit))
+.NOTPARALLEL: pnr
+
+pnr: $(addprefix check-pnr-,$(PNR_UNITS))
+	@for unit in $(PNR_UNITS); do cat build/pnr/$$unit/summary.txt 2>/dev/null \
+	  || echo "$$unit: no summary"; done
+	@$(call summary,$(addprefix pnr-,$(PNR_UNITS)))
+
+pnr-%:
+	$(call gx_pnr,$*)
+
+# Each unit's synthesized and routed netlists against its RTL, outside CI
+eqcheck: $(addprefix check-eqcheck-,$(EQCHECK_RUNS))
+	@$(call summary,$(addprefix eqcheck-,$(EQCHECK_RUNS)))
+
+eqcheck-synth-%:
+	$(call gx_eqcheck,$*,synth)
+
+eqcheck-routed-%:
+	$(call gx_eqcheck,$*,routed)
 
 # Mutant table, each row on its own copy of the tree
 mutants:

@@ -1,0 +1,34 @@
+# Unit testbenches on routed netlists from unknown values, outside CI
+
+GATE_RUNS := router_mesh_large_s0 router_mesh_large_anchor local_link_random_large \
+  local_link_deadlock_large
+
+.PHONY: gate $(addprefix gate-,$(GATE_RUNS))
+
+gate: $(addprefix check-gate-,$(GATE_RUNS))
+	@$(call summary,$(addprefix gate-,$(GATE_RUNS)))
+
+# The mesh keeps the RTL router at every node but one, so it gets a renamed copy
+build/gate/gx_router_rtl.sv: rtl/router/gx_router.sv
+	@mkdir -p $(dir $@)
+	sed 's/^module gx_router$$/module gx_router_rtl/' $< >$@
+	grep -q '^module gx_router_rtl$$' $@
+
+ROUTER_NETLIST := build/pnr/router/flow/results/asap7/router/base/6_final.v
+LOCAL_LINK_NETLIST := build/pnr/local_link/flow/results/asap7/local_link/base/6_final.v
+
+gate-router_mesh_large_s0: build/gate/gx_router_rtl.sv $(ROUTER_NETLIST)
+	$(call gx_gate_sim,$(patsubst gate-%,%,$@),dv/gate/router_gate.f,gx_mesh_tb,104,\
+	  +define+GX_LARGE +target=mesh_large_s0)
+gate-router_mesh_large_anchor: build/gate/gx_router_rtl.sv $(ROUTER_NETLIST)
+	$(call gx_gate_sim,$(patsubst gate-%,%,$@),dv/gate/router_gate.f,gx_mesh_tb,113,\
+	  +define+GX_LARGE +target=mesh_large_anchor +anchor=1)
+gate-local_link_random_large: $(LOCAL_LINK_NETLIST)
+	$(call gx_gate_sim,$(patsubst gate-%,%,$@),dv/gate/local_link_gate.f,gx_local_link_tb,32,\
+	  +define+GX_LARGE +test=random +cycles=40000)
+gate-local_link_deadlock_large: $(LOCAL_LINK_NETLIST)
+	$(call gx_gate_sim,$(patsubst gate-%,%,$@),dv/gate/local_link_gate.f,gx_local_link_tb,34,\
+	  +define+GX_LARGE +test=deadlock)
+
+$(ROUTER_NETLIST) $(LOCAL_LINK_NETLIST):
+	@echo "$@ is missing, run make pnr-$(word 3,$(subst /, ,$@)) first"; exit 1

@@ -1,0 +1,44 @@
+# Layout of one unit of the large build on ASAP7: UNIT=router, initiator, rob,
+# target, local_link, conv_init64, conv_tgt512 or cfg, with the netlist of our
+# own synthesis in GX_NETLIST
+
+ifeq ($(strip $(UNIT)),)
+  $(error UNIT is not set)
+endif
+ifeq ($(strip $(GX_NETLIST)),)
+  $(error GX_NETLIST is not set)
+endif
+
+export PLATFORM = asap7
+export DESIGN_NAME = gx_unit_$(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+export SYNTH_NETLIST_FILES = $(GX_NETLIST)
+export SDC_FILE = $(SYN_DIR)gx_units.sdc
+
+# Register file macros
+MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Setup at the slow corner, hold at the fast one
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY ?= 0.60
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+
+# Resets are timed from the clock tree on, once placement has buffered them
+export PRE_CTS_TCL = $(SYN_DIR)gx_units_cts.tcl
+
+# Figures for the summary
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)gx_units_report.tcl
+
+export NUM_CORES ?= 4

@@ -1,0 +1,41 @@
+// Layout top of the target converter of a 512-bit subordinate on its own clock
+module gx_unit_conv_tgt512
+  import gx_pkg::*;
+  import gx_axi_pkg::*;
+(
+    input  logic           ep_clk,
+    input  logic           ep_rst_n,
+    input  logic           clk,
+    input  logic           rst_n,
+    output gx_axi_req512_t port_req,
+    input  gx_axi_rsp512_t port_rsp,
+    input  gx_axi_req256_t axi_req,
+    output gx_axi_rsp256_t axi_rsp,
+    output logic           ep_in_reset,
+    output logic           r_made,
+    output logic           b_made
+);
+
+  gx_conv_tgt #(
+      .Cfg       (GxCfgLarge),
+      .Width     (EpWidth512),
+      .Async     (1'b1),
+      .port_req_t(gx_axi_req512_t),
+      .port_rsp_t(gx_axi_rsp512_t),
+      .axi_req_t (gx_axi_req256_t),
+      .axi_rsp_t (gx_axi_rsp256_t)
+  ) u_conv_tgt (
+      .ep_clk     (ep_clk),
+      .ep_rst_n   (ep_rst_n),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .port_req   (port_req),
+      .port_rsp   (port_rsp),
+      .axi_req    (axi_req),
+      .axi_rsp    (axi_rsp),
+      .ep_in_reset(ep_in_reset),
+      .r_made     (r_made),
+      .b_made     (b_made)
+  );
+
+endmodule
