@@ -48,6 +48,9 @@ proc define_clock {name period} {
 
 define_clock clk $mesh_period
 
+# Resets leave the reset synchronizers of the tile from registers
+port_delays clk $mesh_period $link_share {rst_n}
+
 # Ports by unit
 switch $unit {
   gx_unit_router {
@@ -74,6 +77,7 @@ switch $unit {
   }
   gx_unit_conv_init64 - gx_unit_conv_tgt512 {
     define_clock ep_clk $port_period
+    port_delays ep_clk $port_period $link_share {ep_rst_n}
     port_delays ep_clk $port_period $logic_share {port_*}
     port_delays clk $mesh_period $logic_share {axi_*}
     if {$unit eq "gx_unit_conv_init64"} {

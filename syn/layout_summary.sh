@@ -44,10 +44,10 @@ for name in unplaced unrouted antenna_violations drc; do
   [[ ${figure[$name]} == 0 ]] || fail "$name is ${figure[$name]}"
 done
 
-printf '%-12s' unit setup_wns setup_tns hold_wns cells registers area_um2 util macros drc power_w time_s
-echo
-printf '%-12s' "$unit" "${figure[setup_wns_wc]}" "${figure[setup_tns_wc]}" "${figure[hold_wns_bc]}" \
-  "${figure[cells]}" "${figure[registers]}" "${figure[area_um2]}" "${figure[utilisation]}" \
-  "${figure[macros]}" "${figure[drc]}" "${figure[power_w]}" "${figure[run_time_s]}"
-echo
+printf '%-12s %10s %10s %9s %8s %9s %9s %5s %6s %4s %8s %6s\n' unit setup_wns setup_tns hold_wns \
+  cells registers area_um2 util macros drc power_w time_s
+printf '%-12s %10.1f %10.1f %9.1f %8s %9s %9s %5s %6s %4s %8s %6s\n' "$unit" "${figure[setup_wns_wc]}" \
+  "${figure[setup_tns_wc]}" "${figure[hold_wns_bc]}" "${figure[cells]}" "${figure[registers]}" \
+  "${figure[area_um2]}" "${figure[utilisation]}" "${figure[macros]}" "${figure[drc]}" \
+  "${figure[power_w]}" "${figure[run_time_s]}"
 exit $failed
