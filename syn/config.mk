@@ -30,7 +30,17 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION ?= 45
+# The local link and the configuration unit have more ports than the edge of
+# a die at the usual utilisation takes, so their pins take every track and the
+# local link gets a die far larger than its logic.
+ifeq ($(UNIT),local_link)
+  export CORE_UTILIZATION = 10
+else
+  export CORE_UTILIZATION = 45
+endif
+ifneq ($(filter local_link cfg,$(UNIT)),)
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 export PLACE_DENSITY ?= 0.60
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
