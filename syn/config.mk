@@ -33,8 +33,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The local link and the configuration unit have more ports than the edge of
 # a die at the usual utilisation takes, so their pins take every track and the
 # local link gets a die far larger than its logic.
+# The reorder buffer left 761 violations after detailed routing at 45%, most
+# of them spacing and shorts beside its macros, so it gets more room.
 ifeq ($(UNIT),local_link)
   export CORE_UTILIZATION = 10
+else ifeq ($(UNIT),rob)
+  export CORE_UTILIZATION = 30
 else
   export CORE_UTILIZATION = 45
 endif
