@@ -16,9 +16,18 @@ Features not built
 
    * - issue
      - reason
-   * - layout and equivalence
-     - ``make pnr`` and the equivalence check of the routed netlist do not
-       exist yet, and no gate-level simulation has been run.
+   * - equivalence of the 512-bit target converter
+     - The equivalence check gave no answer on the synthesized netlist of
+       the 512-bit target converter (``make eqcheck-synth-conv_tgt512``,
+       1,057 registers without a match), and its routed run was stopped
+       unfinished. The other seven units are proved.
+   * - layout of the current tree
+     - Every unit was laid out with ``make pnr-UNIT`` on the tree before
+       the last initiator, reorder-buffer, target and converter changes.
+       The initiator, the reorder buffer, the target and both converters
+       have not been laid out again since, and one end-to-end ``make pnr``
+       has not been run.
+
 
 Missed targets
 --------------
@@ -130,10 +139,17 @@ Checks not run
        are not run under Verilator.
    * - timing beyond setup
      - ``make synth`` times setup at the slow corner before placement only.
-       Hold, the fast corner, layout parasitics and reset recovery and
-       removal are not timed. Clock crossings outside the asynchronous
-       FIFOs and synchronizers are timed as synchronous, because the clock
-       groups allow paths so that the gray-pointer bound is checked.
+       Layout times setup and hold at both corners, and reset recovery and
+       removal once the clock tree is built, for each unit on its own. The
+       tile and the mesh are not timed as a whole. Clock crossings outside
+       the asynchronous FIFOs and synchronizers are timed as synchronous,
+       because the clock groups allow paths so that the gray-pointer bound
+       is checked.
+   * - converter equivalence
+     - Units with more than one clock are checked with the control rule
+       off, so glitches and clock crossings are not judged there. Every
+       proof matches registers freely, so it assumes the RTL starts in
+       whatever state suits it.
    * - protocol model limits
      - The Murphi model leaves out two link stages, critical flits and
        bounded release counters, and models the kept input at one input
@@ -243,6 +259,20 @@ Weaknesses
        even while RVALID is low, so it is unknown in a four-state run
        although harmless in hardware. Neither shipped build carries it to a
        port's RREADY.
+   * - layout budgets and coverage
+     - Each unit is laid out at one node only, with assumed port budgets
+       (15% of the period outside the unit for links, resets and settings,
+       30% for other ports). The 128- and 256-bit and same-clock converter
+       variants and the wiring between the units of a tile are not laid out.
+       Power uses the flow's default activity, and DRC is the detailed
+       router's own, with no sign-off deck and no LVS.
+   * - gate-level router run
+     - The routed router sits at node (1,1) only, with RTL routers at the
+       other nodes. The mesh's link monitors read its ports, but they do not
+       see its anchors, so the one-anchor-holder assertion is blind there.
+   * - layout tops repeat port lists
+     - The layout tops in ``syn/units`` and the gate-level stand-ins repeat
+       their unit's port list, so a port change must be made there too.
    * - exclusive access
      - An exclusive write is performed as a normal write and answered
        OKAY. A manager that carries on after the OKAY of its exclusive

@@ -41,8 +41,8 @@ reverse anchored round-robin link scheduling.
   settings, error log and interrupt, anchor enables and timeout, latency
   capture.
 
-Not built yet: the layout flow and the equivalence check. Missed targets
-and open faults are in the known-issues document.
+Missed targets and open faults are in the known-issues document
+(`doc/known_issues.rst`).
 
 ## Measured results
 
@@ -77,6 +77,37 @@ converter changes. The large build's synthesis figures were measured on the
 tree before the last converter timing changes, which did not touch its worst
 paths. Synthesis times setup before placement only.
 
+## Layout
+
+`make pnr` lays out each unit of the large build as its own top from one
+flow configuration (`syn/config.mk`) and one set of constraints
+(`syn/gx_units.sdc`), with the mesh clock and every port clock at 384 MHz.
+Setup is timed at the slow corner (WC) and hold at the fast corner (BC).
+Every unit below was run with its own `make pnr-UNIT` on the tree before
+the last initiator, reorder-buffer, target and converter changes, and one
+end-to-end `make pnr` has not been run. No unit has an unplaced or
+unrouted net, a router DRC violation or an antenna violation.
+
+| unit (`make pnr-UNIT`) | setup WNS ps | hold WNS ps | cells | registers | area um2 | util | macros | power mW |
+|---|---|---|---|---|---|---|---|---|
+| router (node 5) | 637.6 | 25.8 | 112,741 | 25,405 | 15,437 | 0.50 | 0 | 17.8 |
+| configuration unit (`cfg`) | 871.6 | 37.8 | 21,334 | 3,918 | 3,068 | 0.60 | 0 | 2.9 |
+| local link | 631.3 | 49.8 | 2,203 | 16 | 198 | 0.16 | 0 | 0.3 |
+| target (node 3) | 802.4 | 14.1 | 92,507 | 17,831 | 15,920 | 0.49 | 11 | 38.1 |
+| initiator converter, 64-bit (`conv_init64`) | 129.7 | 21.5 | 35,510 | 7,506 | 4,962 | 0.48 | 0 | 4.5 |
+| target converter, 512-bit (`conv_tgt512`) | 336.7 | 16.1 | 105,174 | 25,100 | 14,979 | 0.49 | 0 | 15.2 |
+| reorder buffer (`rob`) | 149.7 | 10.5 | 39,486 | 7,914 | 7,166 | 0.32 | 5 | 18.1 |
+| initiator (node 0) | 19.7 | 27.1 | 27,654 | 4,581 | 4,323 | 0.50 | 7 | 20.6 |
+
+`make eqcheck` proves each unit's synthesized and routed netlist equal to
+its RTL, with the macros compared at their pins. Both netlists of the
+router, the configuration unit, the local link, the target, the reorder
+buffer, the initiator and the 64-bit initiator converter were proved. The
+512-bit target converter gave no answer on its synthesized netlist and its
+routed run was not finished, see the known issues. `make gate` runs the
+router's mesh tests and the local link's unit tests on their routed
+netlists from unknown values, and all four runs pass.
+
 ## Building and testing
 
 The project is SystemVerilog with a C reference model. The simulator,
@@ -92,9 +123,10 @@ README says which tool runs each step.
 | `make model` | the Murphi model of the anchor protocol (outside CI) |
 | `make formal`, `make formal_open` | the SymbiYosys proofs on 2 x 1 and 2 x 2 meshes that pass (in CI), and those that fail or stay undecided (outside CI) |
 | `make synth`, `make synth_small` | synthesis and slow-corner setup timing of each build for ASAP7, failing on negative slack (outside CI) |
-| `make verilate`, `make coverage` | the unit and small-build top tests under Verilator, and line and branch coverage of the RTL from those runs (outside CI) |
+| `make pnr`, `make eqcheck`, `make gate` | layout of each unit of the large build, equivalence of its netlists with the RTL, and gate-level runs of two units (outside CI) |
+| `make verilate`, `make coverage` | the unit and top tests under Verilator, and line and branch coverage of the RTL from those runs, failing below 90% of lines or branches |
 | `make bound`, `make bound_admit`, `make saturation`, `make read_latency`, `make clock_sweep`, `make reset_sweep` | the long runs behind the figures above (outside CI) |
-| `bash .ci/run` | what CI runs: lint, elab, test and mutants, ending in `N passed, N failed` |
+| `bash .ci/run` | what CI runs: lint, elab, test, mutants, coverage and formal, ending in `N passed, N failed` |
 
 Tests that fail today are listed with their reason in
 `dv/known_failures.txt` and in the known-issues list; they do not fail CI.
