@@ -66,6 +66,8 @@ typedef struct {
   int exokay_logged;
   int mesh_owed;
   int orphan_owed;
+  int alias;   // as a handle: the piece its presentation stands for
+  int handle;  // the handle whose presentation this piece is, or -1
 } piece_t;
 
 typedef struct {
@@ -761,6 +763,8 @@ static int new_piece(txn_t *txn) {
   piece->target_id = -1;
   piece->next = -1;
   piece->bresp = -1;
+  piece->alias = piece_count;
+  piece->handle = -1;
   txn->pieces++;
   return piece_count++;
 }
@@ -1024,35 +1028,43 @@ int gx_model_wbeat(int node, const uint32_t *data, const uint32_t *strb, int las
 }
 
 // Target reset episodes: could a piece of this burst have been answered by a reset?
-static int reset_eligible(const piece_t *piece) {
+static int reset_window(const piece_t *piece) {
   const txn_t *txn = &txns[piece->txn];
   int node = piece->target;
   int64_t window = 4 * mesh_period + 3 * tgt_period[node];
   for (int e = 0; e < episode_count[node]; e++) {
     const episode_t *episode = &episodes[node][e];
-    if (episode->release_time < 0 || txn->accept_time < episode->release_time + window) {
-      if (piece->state == PIECE_WAITING) return 1;
-    }
+    if (episode->release_time < 0 || txn->accept_time < episode->release_time + window) return 1;
   }
   return 0;
 }
 
+static int reset_eligible(const piece_t *piece) { return piece->state == PIECE_WAITING && reset_window(piece); }
+
 // RRESP of the network beat that holds byte x: the worst of the port beats of the piece that
-// fall in it, including port beats past the burst's last byte
+// fall in it, including port beats past the burst's last byte. A beat cut by a target reset
+// adds SLVERR for its missing port beats. Returns -1 while a port beat is still owed.
 static int network_beat_resp(const piece_t *piece, int beat, int64_t x) {
   int64_t low;
   int64_t high;
   int64_t aligned;
   int resp = RESP_OKAY;
-  if (piece->burst == BURST_FIXED) return piece->beat_resp[beat];
+  int cut = piece->state == PIECE_RESET_HIT || piece->state == PIECE_MADE_UP;
+  if (piece->burst == BURST_FIXED) return piece->beat_seen[beat] ? piece->beat_resp[beat] : cut ? RESP_SLVERR : -1;
   low = align_down(x, piece->zn);
   high = low + piece->zn;
   aligned = align_down(piece->addr, piece->zt);
   for (int t = 0; t < piece->beats; t++) {
     int64_t start = t == 0 ? piece->addr : aligned + (int64_t)t * piece->zt;
     int64_t end = aligned + (int64_t)(t + 1) * piece->zt;
-    if (end <= low || start >= high || !piece->beat_seen[t]) continue;
-    resp = worse(resp, piece->beat_resp[t]);
+    if (end <= low || start >= high) continue;
+    if (piece->beat_seen[t]) {
+      resp = worse(resp, piece->beat_resp[t]);
+    } else if (cut) {
+      resp = worse(resp, RESP_SLVERR);
+    } else {
+      return -1;
+    }
   }
   return resp;
 }
@@ -1086,11 +1098,17 @@ static int expected_read_beat(txn_t *txn, int j, uint8_t *bytes, uint8_t *valid,
     piece = &pieces[handle];
     valid[lane] = 1;
     if (piece->beat_seen[beat]) {
+      int beat_resp = network_beat_resp(piece, beat, x);
+      if (beat_resp < 0) {
+        snprintf(why, why_size, "piece %d (addr 0x%llx) has a port beat of the network beat of byte 0x%llx owed",
+                 piece->index, (long long)piece->addr, (long long)x);
+        return -1;
+      }
       bytes[lane] = piece->data[beat * MAX_LANES + x % tgt_bytes[piece->target]];
-      *resp = worse(*resp, network_beat_resp(piece, beat, x));
+      *resp = worse(*resp, beat_resp);
     } else if (piece->state == PIECE_RESET_HIT || piece->state == PIECE_MADE_UP) {
       bytes[lane] = 0;
-      *resp = worse(*resp, RESP_SLVERR);
+      *resp = worse(*resp, network_beat_resp(piece, beat, x));
     } else if (piece->state == PIECE_WAITING && reset_eligible(piece)) {
       piece->state = PIECE_MADE_UP;
       stats[GX_STAT_MADE_UP]++;
@@ -1383,6 +1401,8 @@ int gx_model_tgt_req(int node, int write, int id, int64_t addr, int len, int siz
     txn_t *txn = &txns[piece->txn];
     piece->state = PIECE_PRESENTED;
     piece->target_id = id;
+    piece->alias = found;
+    piece->handle = found;
     if (in_mesh_reset && time > mesh_reset_time + 3 * tgt_period[node] + mesh_period) {
       return fail("target %d: %s presented while the mesh is in reset", node, text);
     }
@@ -1436,27 +1456,152 @@ static void release_id(piece_t *piece) {
   }
 }
 
+// Does the first W beat of a piece carry these bytes and strobes?
+static int first_beat_matches(const piece_t *piece, const uint8_t *bytes, const uint8_t *strobes) {
+  const txn_t *txn = &txns[piece->txn];
+  int lenient = txn->orphan || txn->mesh_hit;
+  int64_t start;
+  int64_t end;
+  int64_t window;
+  target_beat(piece, 0, &start, &end);
+  window = align_down(start, tgt_bytes[piece->target]);
+  for (int lane = 0; lane < tgt_bytes[piece->target]; lane++) {
+    int64_t x = window + lane;
+    int j;
+    int mlane;
+    int want_strb;
+    if (x < start || x >= end) continue;
+    j = manager_beat_for(piece, 0, x);
+    mlane = (int)(x % txn->port_bytes);
+    want_strb = j < txn->beats_in ? txn->wstrb[j * MAX_LANES + mlane] : 0;
+    if (strobes[lane] != want_strb && !(lenient && !strobes[lane])) return 0;
+    if (strobes[lane] && bytes[lane] != txn->wdata[j * MAX_LANES + mlane]) return 0;
+  }
+  return 1;
+}
+
+static int same_aw(const piece_t *a, const piece_t *b) {
+  return a->txn == b->txn && a->addr == b->addr && a->len == b->len && a->size == b->size && a->burst == b->burst;
+}
+
+// Pieces of one burst with the same AW are told apart by their first W beat. When the beat is
+// not the oldest candidate's, the handle moves to the oldest waiting piece that it matches, the
+// pieces passed over count as answered by a reset, and any later presentation of the same AW
+// still waiting for its W data moves along in order.
+static void choose_by_data(int handle, const uint8_t *bytes, const uint8_t *strobes) {
+  int first = pieces[handle].alias;
+  piece_t *head = &pieces[first];
+  int node = head->target;
+  int crit = head->crit;
+  int write = head->write;
+  int chosen = -1;
+  int bound[64];
+  int bound_count = 0;
+  int pool[64];
+  int pool_count = 0;
+  int saved_id[64];
+  int saved_orphan[64];
+  int saved_mesh[64];
+  if (first_beat_matches(head, bytes, strobes) || !(txns[head->txn].orphan || txns[head->txn].mesh_hit ||
+                                                   reset_window(head))) {
+    return;
+  }
+
+  // Oldest match, passing only pieces a reset may have answered
+  for (int p = head->next; p >= 0; p = pieces[p].next) {
+    piece_t *piece = &pieces[p];
+    int open = piece->state == PIECE_PRESENTED && piece->beats_seen == 0 && piece->handle >= 0;
+    if (piece->state != PIECE_WAITING && !open) {
+      if (piece->state == PIECE_PRESENTED) break;
+      continue;
+    }
+    if (same_aw(piece, head) && first_beat_matches(piece, bytes, strobes)) {
+      chosen = p;
+      break;
+    }
+    if (!may_skip(piece) && !(open && reset_window(piece))) break;
+  }
+  if (chosen < 0) return;
+
+  // Presentations of this AW still waiting for W data, oldest first, and the pieces they move to
+  for (int p = first; p >= 0 && bound_count < 64; p = pieces[p].next) {
+    piece_t *piece = &pieces[p];
+    if (piece->state == PIECE_PRESENTED && piece->beats_seen == 0 && piece->handle >= 0 && same_aw(piece, head)) {
+      bound[bound_count] = piece->handle;
+      saved_id[bound_count] = piece->target_id;
+      saved_orphan[bound_count] = piece->orphan_owed;
+      saved_mesh[bound_count] = piece->mesh_owed;
+      bound_count++;
+    }
+  }
+  for (int p = chosen; p >= 0 && pool_count < bound_count; p = pieces[p].next) {
+    piece_t *piece = &pieces[p];
+    if (same_aw(piece, head) && (piece->state == PIECE_WAITING || (piece->state == PIECE_PRESENTED &&
+                                                                   piece->beats_seen == 0 && piece->handle >= 0))) {
+      pool[pool_count++] = p;
+    }
+  }
+  if (pool_count < bound_count) return;
+
+  // Rebind, then retire the pieces passed over
+  for (int k = 0; k < bound_count; k++) {
+    piece_t *piece = &pieces[pieces[bound[k]].alias];
+    piece->state = PIECE_WAITING;
+    piece->handle = -1;
+    piece->target_id = -1;
+    piece->orphan_owed = 0;
+    piece->mesh_owed = 0;
+  }
+  for (int k = 0; k < bound_count; k++) {
+    piece_t *piece = &pieces[pool[k]];
+    piece->state = PIECE_PRESENTED;
+    piece->handle = bound[k];
+    piece->target_id = saved_id[k];
+    piece->orphan_owed = saved_orphan[k];
+    piece->mesh_owed = saved_mesh[k];
+    pieces[bound[k]].alias = pool[k];
+  }
+  for (int p = first; p >= 0 && p != chosen; p = pieces[p].next) {
+    if (pieces[p].state != PIECE_WAITING) continue;
+    pieces[p].state = txns[pieces[p].txn].orphan || txns[pieces[p].txn].mesh_hit ? PIECE_DROPPED : PIECE_MADE_UP;
+    stats[pieces[p].state == PIECE_DROPPED ? GX_STAT_DROPPED : GX_STAT_MADE_UP]++;
+  }
+  while (flow_head[node][head->source][crit][write] >= 0 &&
+         pieces[flow_head[node][head->source][crit][write]].state != PIECE_WAITING &&
+         pieces[flow_head[node][head->source][crit][write]].state != PIECE_PRESENTED) {
+    flow_head[node][head->source][crit][write] = pieces[flow_head[node][head->source][crit][write]].next;
+  }
+}
+
 // Check W beat t of a piece against the manager's bytes, and keep it for the commit
 int gx_model_tgt_wbeat(int handle, const uint32_t *data, const uint32_t *strb, int last) {
-  piece_t *piece = &pieces[handle];
-  txn_t *txn = &txns[piece->txn];
-  int port = tgt_bytes[piece->target];
-  int t = piece->beats_seen;
-  int lenient = txn->orphan || txn->mesh_hit;
+  piece_t *piece;
+  txn_t *txn;
+  int port;
+  int t;
+  int lenient;
   uint8_t bytes[MAX_LANES];
   uint8_t strobes[MAX_LANES];
   int64_t start;
   int64_t end;
   int64_t window;
   char text[256];
+  lanes_from_words(data, bytes);
+  strobes_from_words(strb, strobes);
+  piece = &pieces[pieces[handle].alias];
+  if (piece->state == PIECE_PRESENTED && piece->beats_seen == 0) choose_by_data(handle, bytes, strobes);
+
+  piece = &pieces[pieces[handle].alias];
+  txn = &txns[piece->txn];
+  port = tgt_bytes[piece->target];
+  t = piece->beats_seen;
+  lenient = txn->orphan || txn->mesh_hit;
   piece_text(piece, text, sizeof(text));
   if (piece->state != PIECE_PRESENTED) {
     return fail("target %d: W beat for %s, which is %s", piece->target, text, piece_state_name(piece->state));
   }
   if (t >= piece->beats) return fail("target %d: extra W beat for %s", piece->target, text);
   if (last != (t == piece->len)) return fail("target %d: WLAST %d on beat %d of %s", piece->target, last, t, text);
-  lanes_from_words(data, bytes);
-  strobes_from_words(strb, strobes);
   target_beat(piece, t, &start, &end);
   window = align_down(start, port);
   for (int lane = 0; lane < port; lane++) {
@@ -1510,7 +1655,7 @@ static int check_performed_order(piece_t *piece) {
 
 // The subordinate performs a write piece and will answer resp
 int gx_model_tgt_commit(int handle, int resp) {
-  piece_t *piece = &pieces[handle];
+  piece_t *piece = &pieces[pieces[handle].alias];
   char text[256];
   piece_text(piece, text, sizeof(text));
   if (piece->state != PIECE_PRESENTED || piece->beats_seen != piece->beats) {
@@ -1538,7 +1683,7 @@ int gx_model_tgt_commit(int handle, int resp) {
 }
 
 int gx_model_tgt_bresp(int handle, int resp) {
-  piece_t *piece = &pieces[handle];
+  piece_t *piece = &pieces[pieces[handle].alias];
   char text[256];
   piece_text(piece, text, sizeof(text));
   if (piece->state != PIECE_PRESENTED) {
@@ -1560,7 +1705,7 @@ int gx_model_tgt_bresp(int handle, int resp) {
 
 // The subordinate starts a read piece: its data is taken from memory now
 int gx_model_tgt_serve(int handle) {
-  piece_t *piece = &pieces[handle];
+  piece_t *piece = &pieces[pieces[handle].alias];
   txn_t *txn = &txns[piece->txn];
   int port = tgt_bytes[piece->target];
   char text[256];
@@ -1591,7 +1736,7 @@ int gx_model_tgt_serve(int handle) {
 }
 
 void gx_model_tgt_rdata(int handle, int beat, uint32_t *data) {
-  piece_t *piece = &pieces[handle];
+  piece_t *piece = &pieces[pieces[handle].alias];
   for (int w = 0; w < MAX_LANES / 4; w++) data[w] = 0;
   for (int lane = 0; lane < tgt_bytes[piece->target]; lane++) {
     data[lane / 4] |= (uint32_t)piece->data[beat * MAX_LANES + lane] << (8 * (lane % 4));
@@ -1602,12 +1747,12 @@ void gx_model_tgt_rdata(int handle, int beat, uint32_t *data) {
 int64_t gx_model_tgt_beat_addr(int handle, int beat) {
   int64_t start;
   int64_t end;
-  target_beat(&pieces[handle], beat, &start, &end);
+  target_beat(&pieces[pieces[handle].alias], beat, &start, &end);
   return start;
 }
 
 int gx_model_tgt_rbeat(int handle, int beat, int resp, int last) {
-  piece_t *piece = &pieces[handle];
+  piece_t *piece = &pieces[pieces[handle].alias];
   char text[256];
   piece_text(piece, text, sizeof(text));
   if (piece->state != PIECE_PRESENTED || !piece->served) {
