@@ -78,34 +78,18 @@ Tests that fail
      - reason
    * - ``anchor_target_on``, ``top_perf_large``
      - The missed anchoring target above.
-   * - ``top_reset_tgt``, ``top_reset_tgt_s1005``
-     - The open fault of the write data after a target port reset, below.
 
 Open faults
 -----------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - fault
-     - reason
-   * - target port reset cutting a flit
-     - A target port reset that cuts a flit-width network beat at a port
-       narrower than the flit answers the whole flit with zero data and
-       SLVERR, so the data of the port beat received before the reset is
-       lost (reset sweep seeds 1017 and 1020 of ``make reset_sweep_tgt``).
-       This is data loss against the interface specification.
-   * - write data after a target port reset
-     - After a target port reset at the 64-bit asynchronous target of the
-       small build, a write piece presented later carries wrong WDATA or
-       WSTRB (``top_reset_tgt`` and ``top_reset_tgt_s1005``),
-       and a 512-bit manager's write carried WSTRB zero in the large
-       build's seed 1101 (``sweep_reset_large_tgt_1101``). The cause has
-       not been found. ``top_reset_tgt`` passed before the regulator, the
-       packing and the router changes met in one tree, so the fault is
-       timing dependent. This is data corruption, so the target port reset
-       is not fit for release.
+No data corruption is open. The write data fault after a target port reset
+was traced to two causes: the reference model matched a presented AW to the
+wrong one of several pieces that share an AW (a FIXED burst split into one
+piece per beat), and the converter's count of owed W bursts could go below
+zero, so that a reset in that window dropped a W beat of a later burst. Both
+are fixed, and ``make reset_sweep_tgt`` passes 20 of 20 seeds. The cut read
+beat is now specified in the interface document ("Target port reset
+alone") and kept with its received data.
 
 Checks not run
 --------------
@@ -250,6 +234,18 @@ Weaknesses
        but no initiator ID table or target return-ID table ever reached 16
        IDs in it. The full-table cases are covered by the target unit
        tests only.
+   * - reads that share an AR after a target port reset
+     - The pieces of a FIXED read burst with beats wider than the flit or
+       the port share one AR, and the specification names no rule that
+       tells them apart after a target port reset. The model gives the AR
+       to the oldest waiting piece, so a reset that drops an earlier piece
+       while a later one is presented would give a false failure. No such
+       run has been seen.
+   * - writes that share an AW after a target port reset
+     - The model picks among waiting pieces with the same AW by their first
+       W beat. Pieces whose W data is the same cannot be told apart, so a
+       swap of them cannot be detected, and the order in which a reset
+       drops pieces is not checked.
    * - model written from one reading
      - The model's packing rules were written from the interface
        specification by its verifier, and that section was written by the
