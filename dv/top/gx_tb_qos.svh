@@ -306,11 +306,29 @@
     lat_clears++;
   endtask
 
-  // A clear under traffic takes effect in some cycle of its access, so the register must equal
-  // the worst packet since one of those cycles
+  // Worst logged packet of a class ejected in cycles [from, to)
+  function automatic bit lat_worst_between(int node, int cls, longint from, longint to,
+                                           output qos_event_t worst);
+    bit valid;
+    valid = 0;
+    foreach (lat_events[node][cls][i]) begin
+      if (lat_events[node][cls][i].cycle < from || lat_events[node][cls][i].cycle >= to) continue;
+      if (!valid || lat_events[node][cls][i].latency > worst.latency) begin
+        worst = lat_events[node][cls][i];
+        valid = 1;
+      end
+    end
+    return valid;
+  endfunction
+
+  // A clear under traffic takes effect in some cycle of its access, and a read returns the
+  // packets ejected before some cycle of its own access. The register must equal the worst
+  // packet between two such cycles.
   task automatic lat_clear_in_traffic(int node);
     longint first;
     longint last;
+    longint read_first[QosClasses];
+    longint read_last[QosClasses];
     int data[QosClasses];
     bit matched;
     lat_logging[node] = 1;
@@ -320,26 +338,28 @@
     apb_write('h404 + 8 * node, $urandom(), 15);
     last = qos_cycle + 1;
     repeat ($urandom_range(400, 100)) @(posedge clk);
-    for (int cls = 0; cls < QosClasses; cls++) lat_read(node, cls, data[cls]);
+    for (int cls = 0; cls < QosClasses; cls++) begin
+      read_first[cls] = qos_cycle + 1;
+      lat_read(node, cls, data[cls]);
+      read_last[cls] = qos_cycle + 1;
+    end
     lat_logging[node] = 0;
+
     for (int cls = 0; cls < QosClasses; cls++) begin
       matched = 0;
       for (longint clear = first; clear <= last + 4 && !matched; clear++) begin
-        qos_event_t worst;
-        bit valid;
-        int expected;
-        valid = 0;
-        for (int i = 0; i < lat_events[node][cls].size(); i++) begin
-          if (lat_events[node][cls][i].cycle < clear) continue;
-          if (!valid || lat_events[node][cls][i].latency > worst.latency) begin
-            worst = lat_events[node][cls][i];
-            valid = 1;
-          end
-        end
-        expected = !valid ? 0 : int'(32'h8000_0000 | (worst.response << 20) | (worst.source << 16)
-                                     | (worst.latency & 'hFFFF));
-        if (data[cls] == expected) begin
+        for (longint cut = read_first[cls]; cut <= read_last[cls] && !matched; cut++) begin
+          qos_event_t worst;
+          bit valid;
+          int expected;
+          valid = lat_worst_between(node, cls, clear, cut, worst);
+          expected = !valid ? 0 : int'(32'h8000_0000 | (worst.response << 20) | (worst.source << 16)
+                                       | (worst.latency & 'hFFFF));
+          if (data[cls] != expected) continue;
+
+          // Packets after the read's cut are captured later
           matched = 1;
+          valid = lat_worst_between(node, cls, clear, qos_cycle + 1, worst);
           lat_worst[node][cls] = valid ? worst.latency : 0;
           lat_source[node][cls] = valid ? worst.source : 0;
           lat_response[node][cls] = valid ? worst.response : 0;
@@ -347,7 +367,7 @@
         end
       end
       if (!matched) begin
-        fail($sformatf("%s(%0d) cleared under traffic reads 0x%08x, which is the worst packet since no cycle of the clear access (%0d events logged)",
+        fail($sformatf("%s(%0d) cleared under traffic reads 0x%08x, which is the worst packet between no cycle of the clear access and no cycle of the read (%0d events logged)",
                        cls ? "LAT_BULK" : "LAT_CRIT", node, data[cls],
                        lat_events[node][cls].size()));
       end
