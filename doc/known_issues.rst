@@ -234,6 +234,13 @@ Weaknesses
        but no initiator ID table or target return-ID table ever reached 16
        IDs in it. The full-table cases are covered by the target unit
        tests only.
+   * - reorder buffer stall not explained
+     - On an earlier tree of this release the reorder buffer of initiator 2
+       reported no free slots with no read data in flight and refused the
+       second piece of a critical read, which stalled the port
+       (``top_qos_random_small``, seed 405). It does not reproduce on the
+       current tree, whose grant bookkeeping was rewritten, with six seeds.
+       The cause was not found, so a hang of this kind may remain.
    * - reads that share an AR after a target port reset
      - The pieces of a FIXED read burst with beats wider than the flit or
        the port share one AR, and the specification names no rule that
