@@ -1,11 +1,13 @@
 // Packet lengths along the route and the time an anchor is held
 //
 // The flit counts of a packet agree across every link and router, so no open packet has more
-// than MaxFlits flits. An anchor then lasts at most (MaxFlits - 1) * (Timeout + 1) + 1 cycles. Each
-// flit after the head is granted within Timeout cycles of the one before, unless the anchor
-// times out first. Cycles in which a critical flit takes the output or the owning input are
-// not counted, because critical traffic may preempt without limit. We prove the bound through a
-// ranking lemma over the grants and the gaps between them, which keeps the induction shallow.
+// than MaxFlits flits. An anchor then lasts at most Timeout * MaxFlits * (MaxFlits - 1) + 1
+// cycles. Between two grants of the anchored VC its input can stay with the kept packet of the
+// other bulk VC, which costs at most MaxFlits - 1 lost cycles, and stall runs of under Timeout
+// cycles fall between them. Cycles in which a critical flit takes the output or the owning
+// input are not counted, because critical traffic may preempt without limit. We prove the
+// bound through a ranking lemma over the grants and the gaps between them, which keeps the
+// induction shallow.
 module gx_fv_release
   import gx_pkg::*;
   import gx_fv_pkg::*;
@@ -43,7 +45,8 @@ module gx_fv_release
 );
 
   localparam int unsigned Limit = (Timeout == 0) ? 1 : Timeout;
-  localparam int unsigned HoldBound = (MaxFlits - 1) * (Limit + 1) + 1;
+  localparam int unsigned GrantCost = Limit * MaxFlits;
+  localparam int unsigned HoldBound = GrantCost * (MaxFlits - 1) + 1;
   localparam int unsigned HoldWidth = 12;
 
   typedef logic [FlitCountWidth-1:0] flits_t;
@@ -146,6 +149,8 @@ module gx_fv_release
       logic [ HoldWidth-1:0] grants_q;
       logic [ HoldWidth-1:0] gap_q;
       logic                    lost_q;
+      logic [ HoldWidth-1:0] lost_gap_q;
+      logic                    done_q;
       logic                    fresh_q;
       logic                    held_q;
       gx_vc_t                  held_vc_q;
@@ -154,8 +159,15 @@ module gx_fv_release
       logic [ HoldWidth-1:0] grants_now;
       logic [ HoldWidth-1:0] gap_now;
       logic                    lost_now;
+      logic [ HoldWidth-1:0] lost_gap_now;
+      logic                    done_now;
       logic                    fresh_now;
       flits_t                  popped;
+      gx_vc_t                  other_vc;
+      logic                    lost;
+      logic                    other_active;
+      logic                    other_anchored;
+      flits_t                  other_popped;
 
       always_comb begin
         held    = |anchored[node][port];
@@ -166,6 +178,23 @@ module gx_fv_release
       assign granted = pop[node][owner][held_vc];
       assign stalled = !vc_valid[node][owner][held_vc] || !credit_avail[node][port][held_vc];
       assign popped  = in_count[node][owner][held_vc] - flits_t'(occupancy[node][owner][held_vc]);
+
+      // The other bulk VC of the owning input, which may keep the input
+      assign other_vc     = held_vc ^ gx_vc_t'(2);
+      assign lost         = !preempted && !granted && !stalled;
+      assign other_active = vc_active[node][owner][other_vc];
+      assign other_popped = in_count[node][owner][other_vc]
+                            - flits_t'(occupancy[node][owner][other_vc]);
+
+      always_comb begin
+        other_anchored = 1'b0;
+        for (int out_port = 0; out_port < NumPorts; out_port++) begin
+          if (anchored[node][out_port][other_vc] && vc_owner[node][out_port][other_vc] == owner
+              && vc_route[node][owner][other_vc] == gx_port_e'(out_port)) begin
+            other_anchored = 1'b1;
+          end
+        end
+      end
 
       always_comb begin
         preempted = 1'b0;
@@ -188,6 +217,8 @@ module gx_fv_release
       assign grants_now = restart ? '0 : grants_q;
       assign gap_now    = restart ? '0 : gap_q;
       assign lost_now   = !restart && lost_q;
+      assign lost_gap_now = restart ? '0 : lost_gap_q;
+      assign done_now   = !restart && (done_q || (lost_gap_q != '0 && !other_active));
       assign fresh_now  = !restart && fresh_q;
 
       always_ff @(posedge clk or negedge rst_n) begin
@@ -202,41 +233,53 @@ module gx_fv_release
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          hold_q   <= '0;
-          grants_q <= '0;
-          gap_q    <= '0;
-          lost_q   <= 1'b0;
-          fresh_q  <= 1'b0;
+          hold_q     <= '0;
+          grants_q   <= '0;
+          gap_q      <= '0;
+          lost_q     <= 1'b0;
+          lost_gap_q <= '0;
+          done_q     <= 1'b0;
+          fresh_q    <= 1'b0;
         end else if (!held) begin
-          hold_q   <= '0;
-          grants_q <= '0;
-          gap_q    <= '0;
-          lost_q   <= 1'b0;
-          fresh_q  <= 1'b0;
+          hold_q     <= '0;
+          grants_q   <= '0;
+          gap_q      <= '0;
+          lost_q     <= 1'b0;
+          lost_gap_q <= '0;
+          done_q     <= 1'b0;
+          fresh_q    <= 1'b0;
         end else if (!anchor_set[node][port]) begin
-          hold_q   <= HoldWidth'(!preempted);
-          grants_q <= HoldWidth'(!preempted && granted);
-          gap_q    <= '0;
-          lost_q   <= !preempted && !granted && !stalled;
-          fresh_q  <= !preempted;
+          hold_q     <= HoldWidth'(!preempted);
+          grants_q   <= HoldWidth'(!preempted && granted);
+          gap_q      <= '0;
+          lost_q     <= lost;
+          lost_gap_q <= HoldWidth'(lost);
+          done_q     <= 1'b0;
+          fresh_q    <= !preempted;
         end else if (!preempted) begin
           hold_q  <= hold_now + 1'b1;
           fresh_q <= fresh_now;
           if (granted) begin
-            grants_q <= grants_now + 1'b1;
-            gap_q    <= '0;
-            lost_q   <= 1'b0;
+            grants_q   <= grants_now + 1'b1;
+            gap_q      <= '0;
+            lost_q     <= 1'b0;
+            lost_gap_q <= '0;
+            done_q     <= 1'b0;
           end else begin
-            grants_q <= grants_now;
-            gap_q    <= gap_now + 1'b1;
-            lost_q   <= !stalled;
+            grants_q   <= grants_now;
+            gap_q      <= gap_now + 1'b1;
+            lost_q     <= !stalled;
+            lost_gap_q <= lost_gap_now + HoldWidth'(!stalled);
+            done_q     <= done_now;
           end
         end else begin
-          hold_q   <= hold_now;
-          grants_q <= grants_now;
-          gap_q    <= gap_now;
-          lost_q   <= lost_now;
-          fresh_q  <= fresh_now;
+          hold_q     <= hold_now;
+          grants_q   <= grants_now;
+          gap_q      <= gap_now;
+          lost_q     <= lost_now;
+          lost_gap_q <= lost_gap_now;
+          done_q     <= done_now;
+          fresh_q    <= fresh_now;
         end
       end
 
@@ -248,9 +291,9 @@ module gx_fv_release
           if (held && anchor_set[node][port]) begin
             a_held_bound : assert (hold_now < HoldWidth'(HoldBound));
 
-            // Ranking: every grant buys at most Limit + 1 cycles
+            // Ranking: every grant buys at most Limit * MaxFlits cycles
             a_hold_rank : assert (20'(hold_now)
-                                  <= 20'(Limit + 1) * 20'(grants_now) + 20'(gap_now)
+                                  <= 20'(GrantCost) * 20'(grants_now) + 20'(gap_now)
                                      + 20'(fresh_now));
 
             // The head went before the anchor, and the tail has not been granted yet
@@ -258,12 +301,29 @@ module gx_fv_release
             a_hold_tail_waits : assert (in_open_q[node][owner][held_vc]
                                         || occupancy[node][owner][held_vc] != '0);
 
-            // A gap is a run of stalls, closed by at most one lost cycle
-            if (lost_now) begin
-              a_lost_then_granted : assert (granted);
-              a_lost_gap : assert (gap_now <= HoldWidth'(Limit));
-            end else begin
+            // A gap holds stall runs of under Limit cycles, each ended by a lost cycle
+            a_gap_rank : assert (20'(gap_now)
+                                 <= 20'(Limit) * 20'(lost_gap_now)
+                                    + 20'(stall_count[node][port]));
+            a_lost_gap : assert (lost_gap_now < HoldWidth'(MaxFlits));
+            if (lost_gap_now == '0) begin
               a_stall_gap : assert (gap_now == HoldWidth'(stall_count[node][port]));
+            end
+            if (lost_now) begin
+              a_lost_stall_clear : assert (stall_count[node][port] == '0);
+            end
+
+            // A lost cycle goes to the kept packet of the other bulk VC, and only one such
+            // packet fits in a gap, because its tail hands the input back
+            if (lost) begin
+              a_lost_to_other : assert (pop[node][owner][other_vc] && other_active);
+              a_lost_one_packet : assert (!done_now);
+            end
+            if (lost_gap_now != '0 && !done_now) begin
+              a_lost_gap_popped : assert (HoldWidth'(lost_gap_now) < HoldWidth'(other_popped));
+            end
+            if (done_now && other_active) begin
+              a_done_unanchored : assert (!other_anchored);
             end
           end
         end

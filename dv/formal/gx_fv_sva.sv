@@ -313,7 +313,7 @@ module gx_fv_sva
 
       // Anchor hold time, without the cycles that a critical flit takes from it
       if (HoldCheck) begin : g_hold
-        localparam int unsigned HoldWidth = 16;
+        localparam int unsigned HoldWidth = 20;
 
         logic                 held_now;
         gx_vc_t               held_vc;
@@ -335,8 +335,8 @@ module gx_fv_sva
               end
             end
           end
-          hold_bound = HoldWidth'(MaxFlits - 1)
-                       * (HoldWidth'((anchor_timeout == '0) ? 1 : anchor_timeout) + 1'b1) + 1'b1;
+          hold_bound = HoldWidth'((anchor_timeout == '0) ? 1 : anchor_timeout)
+                       * HoldWidth'(MaxFlits) * HoldWidth'(MaxFlits - 1) + 1'b1;
         end
 
         // A candidate in force that is not registered yet starts a new hold, and so does a

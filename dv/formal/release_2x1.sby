@@ -1,4 +1,4 @@
-# Anchors released within 48 cycles on the 2x1 mesh, bulk VCs only, anchor timeout 2, by k-induction
+# Anchors released within 545 cycles on the 2x1 mesh, bulk VCs only, anchor timeout 2, by k-induction
 [options]
 mode prove
 depth 3
