@@ -379,9 +379,12 @@ These hold on both meshes by k-induction:
 * Each output port has at most one anchor, on a bulk VC of a packet whose
   head has been sent and whose tail has not, and only while it is enabled.
   An upstream request comes only from an anchored output.
-* With the timeout fixed at ``T`` and packets of at most ``F`` flits, an
-  anchor is released within ``(F - 1) * (T + 1) + 1`` cycles not taken by
-  critical flits, which is 49 cycles for 17 flits and ``T = 2``.
+* With the timeout fixed at ``T = 2``, packets of at most ``F`` flits and no
+  critical traffic, an anchor is released within ``T * F * (F - 1) + 1``
+  cycles, which is 545 cycles for 17 flits. Between two grants of the
+  anchored VC its input can stay with the kept packet of the other bulk VC
+  for up to ``F - 1`` cycles, so each grant may take up to ``T * F`` cycles
+  instead of ``T + 1``.
 
 On the 2 x 1 mesh, a critical flit with a credit downstream is forwarded
 within 4 cycles. Without critical traffic and with packets of at most 2
@@ -399,4 +402,8 @@ within a bound) and a bound on the time a packet's tail takes to leave are
 not stated as proofs at all. Bulk forwarding bounds for longer packets fail
 their induction step on this router, because the kept input makes a bulk flit
 wait for the rest of the other bulk packet of its input, and the critical bound on the 2 x 2 mesh
-ran past the limit on an earlier router and was not run on this one.
+ran past the limit on an earlier router and was not run on this one. The
+anchor hold bound is proved for a timeout of 2 only. With a timeout of 3 or
+more the other bulk VC of the input can start a new kept packet during a
+stall run of the anchored VC, and we know of no bound in ``F`` and ``T``
+alone for that case.
