@@ -104,7 +104,7 @@ Checks not run
      - ``make formal`` (11 proofs, 600 s limit each) runs in CI and passes
        on the current router with a 16-bit test flit: credit and ownership
        on 2 x 1, 2 x 2 and 2 x 1 with a link stage, anchor release within
-       49 cycles on both meshes, critical forwarding within 4 cycles and
+       545 cycles on both meshes (17-flit packets, timeout 2), critical forwarding within 4 cycles and
        bulk forwarding for packets of at most 2 flits on 2 x 1 (1,054 s for
        ``make -j4 formal`` on a loaded machine). The opposite-order bound
        (k-induction undecided at 1,200 s, property-directed reachability
@@ -195,10 +195,16 @@ Weaknesses
        released by a timeout or a disable, so the upstream anchor lasts
        until its tail passes or it times out there. Progress holds because
        the wait is bounded.
-   * - kept input and the target
-     - Two anchored packets of one input go by round robin, so an anchor's
-       hold time is bounded by the timeout, but each spreads over the
-       other. ``anchor_target_on`` fell from 87.7% to 83.8% with this rule.
+   * - kept input and anchors
+     - An anchored packet keeps its input until its tail, so the anchored
+       packet of the other bulk VC at that input can lose up to F - 1
+       cycles between two of its grants. Its anchor is then held for up to
+       T x F x (F - 1) + 1 cycles (545 for 17 flits and a timeout T of 2)
+       instead of (F - 1) x (T + 1) + 1 (49). No hold bound is proved for
+       a timeout of 3 or more, nor with critical traffic. Sharing the input
+       by round robin between anchored packets gives the shorter bound, but
+       it lowered the anchoring figure from 90.3% to 86.0% at the top
+       level, so it was not kept.
    * - kept input and bulk bounds
      - A non-speculative bulk packet keeps its input until its tail, so a
        bulk flit of the other VC has no short forwarding bound, and the
