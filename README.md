@@ -55,7 +55,10 @@ row says synthesis. Targets are the customer's requirements.
 | the same, large build | at most 2H + 5 cycles | exactly 2H + 5 for all 256 pairs (worst 17 cycles) | `test-top_zero_load_large` |
 | zero-load latency per router, mesh only | 2 cycles | 2.00 for every pair, both builds | `test-mesh_zero_load_small`, `test-mesh_zero_load_large` |
 | uniform-random saturation throughput, 17-flit packets, large mesh | at least 0.40 flits per node per cycle | 0.560 | `test-mesh_saturation_large` |
-| 17-flit packets within 19 cycles head to tail, anchoring on, 0.40 load, AXI traffic through the network interfaces (the figure the target is judged on) | at least 90% | 88.8% (missed, see the known issues) | `test-top_perf_large` |
+| the same on the two bulk VCs only | none | 0.456 | `test-mesh_saturation_bulk_large` |
+| uniform-random saturation throughput through the network interfaces, 16-beat AXI reads and writes at 1.0 flit per node per cycle offered, large build | at least 0.40 flits per node per cycle | 0.410 accepted | `test-top_throughput_large` |
+| the same, small build | at least 0.40 flits per node per cycle | 0.476 accepted | `test-top_throughput_small` |
+| 17-flit packets within 19 cycles head to tail, anchoring on, 0.40 offered load, AXI traffic through the network interfaces (the figure the target is judged on) | at least 90% | 89.0%, 777 of 873 (missed, see the known issues) | `test-top_perf_large` |
 | the same with flit injectors at the mesh ports | at least 90% | 87.7% (missed) | `test-anchor_target_on` |
 | the same at mesh level, anchoring off | none | 80.8% | `test-anchor_target_off` |
 | critical packets within their flow's computed bound, every bulk initiator saturating a DDR port | none over the bound | 100,500 packets, 542 critical in 32 flows (two initiators at 4/1024 flit a cycle, 4-beat reads and writes to all four DDR ports), none over, worst 22 cycles, bounds 41 to 338 times the worst | `make bound` |
@@ -125,7 +128,7 @@ README says which tool runs each step.
 | `make synth`, `make synth_small` | synthesis and slow-corner setup timing of each build for ASAP7, failing on negative slack (outside CI) |
 | `make pnr`, `make eqcheck`, `make gate` | layout of each unit of the large build, equivalence of its netlists with the RTL, and gate-level runs of two units (outside CI) |
 | `make verilate`, `make coverage` | the unit and top tests under Verilator, and line and branch coverage of the RTL from those runs, failing below 90% of lines or branches |
-| `make bound`, `make bound_admit`, `make saturation`, `make read_latency`, `make clock_sweep`, `make reset_sweep` | the long runs behind the figures above (outside CI) |
+| `make bound`, `make bound_admit`, `make throughput`, `make saturation`, `make read_latency`, `make clock_sweep`, `make reset_sweep` | the long runs behind the figures above (outside CI) |
 | `bash .ci/run` | what CI runs: lint, elab, test, mutants, coverage and formal, ending in `N passed, N failed` |
 
 Tests that fail today are listed with their reason in
