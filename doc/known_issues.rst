@@ -39,16 +39,19 @@ Missed targets
    * - target
      - best figure and reason
    * - anchoring, 90% of 17-flit packets within 19 cycles at 0.40 load
-     - 88.8% at the top level through the network interfaces
-       (``test-top_perf_large``, 88.6% over 6,867 packets in
-       ``top_perf_large_long``) and 87.7% at mesh level
-       (``test-anchor_target_on``), after two redesign rounds of the link
-       scheduler and the allocator (65.1% before). The attribution table
-       in both logs shows that most of the remaining loss comes from new
-       packets that start in the gaps of an anchored packet. Holding such
-       heads back gave 92.0%, but it idles a link next to a ready flit,
-       which the requirements forbid ("others are scheduled flit by flit
-       whenever it stalls"), so it was not taken (design review, A1).
+     - 89.0% at the top level through the network interfaces (777 of 873
+       packets, ``test-top_perf_large``) and 87.7% at mesh level
+       (``test-anchor_target_on``), after a last round that fixed the
+       offered load (packed bursts of narrow managers had been counted as
+       18 flits, so earlier figures were taken at about 0.37) and made the
+       target hold back the credit of a bulk write tail until its staging
+       has room for a whole packet. That round reached 90.3% (90.1% over
+       5,965 packets in ``top_perf_large_long``) before the initiator
+       redesign for timing was merged. Inside the head-to-tail span of late
+       packets most lost cycles start at "input port sent another VC" and
+       "anchor of another packet". At 0.40 offered the large build runs at
+       its own saturation point (0.369 accepted at 0.418 offered in
+       ``make throughput``).
    * - 384 MHz at the ASAP7 slow corner
      - Not met. ``make synth`` (large) and ``make synth_small`` fail on
        negative setup slack, see the figures in the README. The worst
