@@ -213,6 +213,20 @@ Weaknesses
        bulk flit of the other VC has no short forwarding bound, and the
        bulk proofs for packets of 3 flits or more fail their induction
        step.
+   * - held credit at a narrow target
+     - The target holds back the credit of a bulk write tail until its
+       staging has room for a whole packet. Writes to the 64-bit target of
+       node 0, which drains a quarter flit a cycle, still queue, now in the
+       router upstream, where the packet holds the request VC on its path.
+       A read request to a target whose bulk write share is full also waits
+       in the router.
+   * - throughput source model
+     - Each source of the throughput test keeps at most four waiting reads
+       and four waiting writes, so the accepted mix at saturation leans
+       towards writes where reads are refused (the small build has one
+       bulk read in flight per initiator), and the figure depends on this
+       model. The port wait counts of the perf tests are sampled on the
+       mesh clock, which is approximate at asynchronous ports.
    * - wide target ports
      - Reads are never packed, and writes are packed only at asynchronous
        ports, because the target takes one flit a cycle with RREADY high
