@@ -278,6 +278,37 @@ module gx_tgt_rsp
   assign rd_append_entry   = rd_alloc_entry;
   assign rd_append_tracker = rd_tracker_new;
 
+  // Write allocation, taken up a cycle after the AW decision. The decision
+  // waits on WREADY and AWREADY of the port, so we register it to keep the
+  // port inputs out of the return-ID table and the slot pool. The same class
+  // never decides in two cycles running, because its next AW waits for the W
+  // burst of this one.
+  logic   wr_new_valid_q;
+  logic   wr_new_crit_q;
+  entry_t wr_new_entry_q;
+  logic   wr_new_last_q;
+  info_t  wr_new_info_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_new_valid_q <= 1'b0;
+      wr_new_crit_q  <= 1'b0;
+      wr_new_entry_q <= '0;
+      wr_new_last_q  <= 1'b0;
+    end else begin
+      wr_new_valid_q <= wr_alloc_valid;
+      if (wr_alloc_valid) begin
+        wr_new_crit_q  <= wr_alloc_crit;
+        wr_new_entry_q <= wr_alloc_entry;
+        wr_new_last_q  <= wr_alloc_head.split_last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_alloc_valid) wr_new_info_q <= info_of(wr_alloc_head);
+  end
+
   // Write slots, a pool per class. What is read by slot number spans all 32
   // numbers so that no read can pass its end, though only 20 are handed out.
   logic     [1:0][     WrSlots-1:0] wr_busy_q;
@@ -308,16 +339,16 @@ module gx_tgt_rsp
       for (int cls = 0; cls < 2; cls++) begin
         if (wr_free_release[cls]) wr_busy_q[cls][wr_release_tracker] <= 1'b0;
       end
-      if (wr_alloc_valid) begin
-        wr_busy_q[wr_alloc_crit][wr_free_index[wr_alloc_crit]] <= 1'b1;
-        wr_last_q[wr_alloc_crit][wr_free_index[wr_alloc_crit]] <= wr_alloc_head.split_last;
+      if (wr_new_valid_q) begin
+        wr_busy_q[wr_new_crit_q][wr_free_index[wr_new_crit_q]] <= 1'b1;
+        wr_last_q[wr_new_crit_q][wr_free_index[wr_new_crit_q]] <= wr_new_last_q;
       end
     end
   end
 
-  assign wr_append         = {wr_alloc_valid && wr_alloc_crit, wr_alloc_valid && !wr_alloc_crit};
-  assign wr_append_entry   = wr_alloc_entry;
-  assign wr_append_tracker = wr_free_index[wr_alloc_crit];
+  assign wr_append         = {wr_new_valid_q && wr_new_crit_q, wr_new_valid_q && !wr_new_crit_q};
+  assign wr_append_entry   = wr_new_entry_q;
+  assign wr_append_tracker = wr_free_index[wr_new_crit_q];
 
   // Attribute RAMs
   logic info_rd_req;
@@ -347,9 +378,9 @@ module gx_tgt_rsp
   ) u_wr_info (
     .clk    (clk),
     .rst_n  (rst_n),
-    .wr_en  (wr_alloc_valid),
-    .wr_addr({wr_alloc_crit, wr_free_index[wr_alloc_crit]}),
-    .wr_data(info_of(wr_alloc_head)),
+    .wr_en  (wr_new_valid_q),
+    .wr_addr({wr_new_crit_q, wr_free_index[wr_new_crit_q]}),
+    .wr_data(wr_new_info_q),
     .rd_en  (info_wr_req),
     .rd_addr(info_wr_index),
     .rd_data(wr_info)
@@ -466,8 +497,11 @@ module gx_tgt_rsp
   // The registered BRESP of this cycle frees its tracker for the AW decision of
   // the same cycle. Its piece holds the write slot for three cycles or more,
   // until the response head is built, which the four spare slots per class cover.
+  // A class waits while its last decision is still being taken up, so that the
+  // count and the pool it sees are whole.
   for (genvar cls = 0; cls < 2; cls++) begin : g_tracker_free
     assign wr_tracker_free[cls] = wr_slot_free[cls] &&
+        !(wr_new_valid_q && wr_new_crit_q == cls[0]) &&
         (wr_out_q[cls] != wr_count_t'(WrTrackers) || wr_retire[cls]);
   end
 
@@ -765,7 +799,11 @@ module gx_tgt_rsp
   assert property (@(posedge clk) disable iff (!rst_n) wr_alloc_valid |-> wr_tracker_free[wr_alloc_crit]);
   a_wr_alloc_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_alloc_valid |-> !wr_busy_q[wr_alloc_crit][wr_free_index[wr_alloc_crit]]);
+      wr_new_valid_q |-> wr_slot_free[wr_new_crit_q] &&
+      !wr_busy_q[wr_new_crit_q][wr_free_index[wr_new_crit_q]]);
+  a_wr_alloc_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_new_valid_q && wr_alloc_valid |-> wr_alloc_crit != wr_new_crit_q);
   a_wr_out_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(wr_out_q[0]) <= WrTrackers && 32'(wr_out_q[1]) <= WrTrackers);
