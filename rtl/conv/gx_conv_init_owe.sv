@@ -87,6 +87,10 @@ module gx_conv_init_owe #(
   logic                   rd_first_valid;
   logic   [  IdWidth-1:0] rd_first_id;
   logic   [SlotWidth-1:0] rd_slot;
+  count_t [   NumIds-1:0] rd_heads;
+  logic                   unused_heads;
+
+  assign unused_heads = ^rd_heads;
 
   gx_conv_track #(
     .KeyWidth (IdWidth),
@@ -106,6 +110,7 @@ module gx_conv_init_owe #(
     .look_hit   (rd_hit),
     .look_slot  (rd_slot),
     .look_info  (rd_left),
+    .head_info  (rd_heads),
     .update     (r_fire),
     .pop        (r_fire && r_last),
     .update_info(rd_left - 1'b1),

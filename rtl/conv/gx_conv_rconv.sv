@@ -10,7 +10,9 @@
 // nothing queued passes unconverted. A flush forgets every queued burst.
 // With Cut set, a flush keeps the partly gathered beat of each queue, and
 // while no beat is presented the outputs show that beat for cut_key, so that a
-// port reset can answer it with the bytes already received.
+// port reset can answer it with the bytes already received. With WalkEach
+// set, every queue's head burst is walked on its own and the input ID only
+// selects the result, which keeps the walk off the path from the input beat.
 module gx_conv_rconv
   import gx_conv_pkg::*;
 #(
@@ -22,6 +24,7 @@ module gx_conv_rconv
   parameter int unsigned Depth = 32,
   parameter bit PerSlot = 1'b0,
   parameter bit Cut = 1'b0,
+  parameter bit WalkEach = 1'b0,
   localparam int unsigned InWidth = 8 << InBytesLog,
   localparam int unsigned OutWidth = 8 << OutBytesLog
 ) (
@@ -80,6 +83,7 @@ module gx_conv_rconv
   logic                  hit;
   logic  [SlotWidth-1:0] slot;
   info_t                 cur;
+  info_t [ NumSlots-1:0] heads;
   info_t                 next;
   logic                  step;
   logic                  take;
@@ -115,6 +119,7 @@ module gx_conv_rconv
     .look_hit   (hit),
     .look_slot  (slot),
     .look_info  (cur),
+    .head_info  (heads),
     .update     (step && hit),
     .pop        (take && in_last),
     .update_info(next),
@@ -131,24 +136,68 @@ module gx_conv_rconv
   logic                  wide_end;
   logic                  in_done;
 
-  gx_conv_walk #(
-    .NarrowLog(NarrowLog),
-    .WideLog  (WideLog)
-  ) u_walk (
-    .addr     (cur.addr),
-    .start    (cur.start),
-    .size     (cur.size),
-    .burst    (cur.burst),
-    .wrap_len (cur.wrap_len),
-    .left     (cur.left),
-    .pack     (cur.pack),
-    .chunk    (chunk),
-    .beat_end (beat_end),
-    .burst_end(burst_end),
-    .next_addr(next.addr),
-    .next_left(next.left),
-    .wide_end (wide_end)
-  );
+  if (WalkEach) begin : g_walk_each
+    logic [NumSlots-1:0][ChunkWidth-1:0] each_chunk;
+    logic [NumSlots-1:0]                 each_beat_end;
+    logic [NumSlots-1:0]                 each_burst_end;
+    logic [NumSlots-1:0]                 each_wide_end;
+    logic [NumSlots-1:0][          11:0] each_addr;
+    logic [NumSlots-1:0][           7:0] each_left;
+
+    for (genvar queue = 0; queue < NumSlots; queue++) begin : g_queue
+      gx_conv_walk #(
+        .NarrowLog(NarrowLog),
+        .WideLog  (WideLog)
+      ) u_walk (
+        .addr     (heads[queue].addr),
+        .start    (heads[queue].start),
+        .size     (heads[queue].size),
+        .burst    (heads[queue].burst),
+        .wrap_len (heads[queue].wrap_len),
+        .left     (heads[queue].left),
+        .pack     (heads[queue].pack),
+        .chunk    (each_chunk[queue]),
+        .beat_end (each_beat_end[queue]),
+        .burst_end(each_burst_end[queue]),
+        .next_addr(each_addr[queue]),
+        .next_left(each_left[queue]),
+        .wide_end (each_wide_end[queue])
+      );
+    end
+
+    assign chunk     = each_chunk[slot];
+    assign beat_end  = each_beat_end[slot];
+    assign burst_end = each_burst_end[slot];
+    assign wide_end  = each_wide_end[slot];
+    assign next.addr = each_addr[slot];
+    assign next.left = each_left[slot];
+
+    // The walkers read the heads, so only the kept fields are taken from cur
+    logic unused_cur;
+    assign unused_cur = ^{cur.addr, cur.left};
+  end else begin : g_walk_one
+    logic unused_heads;
+    assign unused_heads = ^heads;
+
+    gx_conv_walk #(
+      .NarrowLog(NarrowLog),
+      .WideLog  (WideLog)
+    ) u_walk (
+      .addr     (cur.addr),
+      .start    (cur.start),
+      .size     (cur.size),
+      .burst    (cur.burst),
+      .wrap_len (cur.wrap_len),
+      .left     (cur.left),
+      .pack     (cur.pack),
+      .chunk    (chunk),
+      .beat_end (beat_end),
+      .burst_end(burst_end),
+      .next_addr(next.addr),
+      .next_left(next.left),
+      .wide_end (wide_end)
+    );
+  end
 
   assign next.start    = cur.start;
   assign next.size     = cur.size;

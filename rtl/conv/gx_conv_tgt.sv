@@ -584,7 +584,8 @@ module gx_conv_tgt
       .Cam        (1'b0),
       .Depth      (TrackDepth),
       .PerSlot    (1'b1),
-      .Cut        (1'b1)
+      .Cut        (1'b1),
+      .WalkEach   (1'b1)
     ) u_rconv (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -672,6 +673,9 @@ module gx_conv_tgt
   assign w_drop = !open && w_owed_q != '0;
 
   // Reads by ID, with the beats left in the head burst
+  logic [NumPortIds-1:0][7:0] rd_heads;
+  logic [NumPortIds-1:0]      wr_heads;
+
   assign rd_look_id = axi_rsp.r.id;
 
   gx_conv_track #(
@@ -692,6 +696,7 @@ module gx_conv_tgt
     .look_hit   (rd_hit),
     .look_slot  (rd_slot),
     .look_info  (rd_left),
+    .head_info  (rd_heads),
     .update     (rd_take),
     .pop        (rd_take && axi_rsp.r.last),
     .update_info(rd_left - 1'b1),
@@ -720,6 +725,7 @@ module gx_conv_tgt
     .look_hit   (wr_hit),
     .look_slot  (wr_slot),
     .look_info  (wr_info),
+    .head_info  (wr_heads),
     .update     (1'b0),
     .pop        (wr_take),
     .update_info(1'b0),
@@ -727,7 +733,7 @@ module gx_conv_tgt
     .first_key  (wr_first_id)
   );
 
-  assign unused_track = ^{rd_hit, wr_hit, rd_slot, wr_slot, wr_info};
+  assign unused_track = ^{rd_hit, wr_hit, rd_slot, wr_slot, wr_info, rd_heads, wr_heads};
 
   // Made-up beats, held until taken. Real responses come only from before the
   // reset, so once they are all out nothing real shows up until the answers

@@ -29,6 +29,8 @@ module gx_conv_track #(
   output logic                 look_hit,
   output logic [SlotWidth-1:0] look_slot,
   output logic [InfoWidth-1:0] look_info,
+  // head state of every queue
+  output logic [ NumSlots-1:0][InfoWidth-1:0] head_info,
   // head update or pop of the looked-up queue
   input  logic                 update,
   input  logic                 pop,
@@ -138,6 +140,7 @@ module gx_conv_track #(
   assign next_head   = slot_next_q[look_slot];
   assign push_single = slot_head_q[push_target] == slot_tail_q[push_target];
   assign look_info   = slot_info_q[look_slot];
+  assign head_info   = slot_info_q;
   assign single      = head == slot_tail_q[look_slot];
   assign push_same   = push_fire && push_hit && push_slot == look_slot;
 
