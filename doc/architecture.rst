@@ -44,7 +44,7 @@ field                   large     small     meaning
 ``NumIds``              16        16        AXI IDs in flight per direction per initiator
 ``NumRegions``          16        8         address regions
 ``RetIdShare``          16        4         entries of each return-ID table at a target
-``RespStageSlots``      128       32        target response staging slots (beats)
+``RespStageSlots``      256       32        target response staging slots (beats)
 ``InitWrStageSlots``    32        32        initiator write staging slots (beats)
 ``WrStageBulk``         34        34        target write staging slots, bulk share (flits)
 ``WrStageCrit``         17        17        target write staging slots, critical share
@@ -254,9 +254,15 @@ and then blocking their own later pieces on VC 1.
 A read is presented only once the response staging RAM has room for all its
 beats. RREADY can then stay high even when the subordinate interleaves IDs,
 and each response packet is injected whole. 16 slots are reserved for
-critical reads, and bulk reads use at most ``RespStageSlots - 16``. With 128
-slots one port keeps its full read rate up to a subordinate read latency of
-about 100 cycles. A critical read leaves VC 0 as soon as it has its
+critical reads, and bulk reads use at most ``RespStageSlots - 16``. A slot
+is held from the AR until its flit is injected. With 256 slots (240 bulk) a
+target port at the flit width gave 0.915 R beats per port cycle at 100
+cycles of subordinate read latency (``make target_read_rate``), against 0.779
+with 128 and 0.788 with 176. The 256 slots take the same ten 128 x 64
+register file macros for the staging RAM as any depth from 129 up. At the
+flit width the rate stays below 16/17 (0.941) in steady state however large
+the staging is, because the local link takes one flit a cycle and a 16-beat
+response is 17 flits with its head. A critical read leaves VC 0 as soon as it has its
 return-ID entry and waits for staging room in a critical read queue of
 ``RetIdShare`` entries, so the response staging never holds up VC 0.
 

@@ -966,7 +966,7 @@ BUILD_SIZES        15:8     RET_ID_SHARE    16            4             ``RetIdS
 BUILD_SIZES        23:16    IDS             16            16            ``NumIds``
 BUILD_SIZES        31:24    ID_WIDTH        8             8             ``AxiIdWidth``
 BUILD_BUFFERS      15:0     ROB_SLOTS       128           32            ``RobSlots``
-BUILD_BUFFERS      31:16    RESP_SLOTS      128           32            ``RespStageSlots``
+BUILD_BUFFERS      31:16    RESP_SLOTS      256           32            ``RespStageSlots``
 BUILD_INIT_WIDTH   2n+1:2n  WIDTH(n)        0xE4AAAAE4    0x000000E4    ``InitWidth``
 BUILD_TGT_WIDTH    2n+1:2n  WIDTH(n)        0xABAAAAE4    0x0000001E    ``TgtWidth``
 BUILD_ASYNC        15:0     INIT            0xA5A5        0x0006        ``InitAsync``

@@ -166,6 +166,13 @@ of the cycle after it crossed the link, and ARVALID rises at the start of
 the cycle after that, which is the target's one cycle in the zero-load
 budget.
 
+The AW decision depends on AWREADY and WREADY in the same cycle, so the
+target takes the write's tracker, its return-ID list entry and its
+attribute word a cycle later, from a register. A class makes no AW decision
+in the cycle that its previous one is taken up, which costs nothing because
+its next AW waits for the W burst of the previous one anyway. The AW itself
+is not delayed.
+
 Configuration wires
 -------------------
 
@@ -234,7 +241,12 @@ beats back into network beats. It does this without a register on AR and
 AW for a same-clock port. On R and B a same-clock port has a two-entry stage
 of its own, so that the per-ID lookups of the converter and the target start
 from a register. The stage adds a cycle of response latency and keeps
-RREADY and BREADY high while the target takes a beat a cycle.
+RREADY and BREADY high while the target takes a beat a cycle. In the read
+converter of a target port, the head burst of every ID queue has a beat
+walker of its own, and the R beat's ID only selects the walkers' result. An
+R beat from the crossing register therefore reaches the queue state through
+a multiplexer alone, at the cost of one walker per port ID
+(``2 * RetIdShare``).
 
 The W walk of a burst is queued when its AW is first offered to the port
 side, which can be well before the AW is taken, because the W beats do not

@@ -91,7 +91,7 @@ package gx_pkg;
     NumIds: 16,
     NumRegions: 16,
     RetIdShare: 16,
-    RespStageSlots: 128,
+    RespStageSlots: 256,
     InitWrStageSlots: 32,
     WrStageBulk: 34,
     WrStageCrit: 17,
