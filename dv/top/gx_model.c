@@ -423,7 +423,7 @@ static uint32_t build_register(int offset) {
     case 0x00C:
       return (uint32_t)num_regions | ((uint32_t)ret_id_share << 8) | (16u << 16) | (8u << 24);
     case 0x010:
-      return num_regions == 16 ? 0x00800080u : 0x00200020u;
+      return num_regions == 16 ? 0x01000080u : 0x00200020u;
     case 0x014:
       for (int n = 0; n < num_nodes; n++) value |= width_code(init_bytes[n]) << (2 * n);
       return value;
