@@ -258,13 +258,15 @@ critical reads, and bulk reads use at most ``RespStageSlots - 16``. A slot
 is held from the AR until its flit is injected. With 256 slots (240 bulk) a
 target port at the flit width gave 0.915 R beats per port cycle at 100
 cycles of subordinate read latency (``make target_read_rate``), against 0.779
-with 128 and 0.788 with 176. The 256 slots take the same ten 128 x 64
-register file macros for the staging RAM as any depth from 129 up. At the
+with 128 and 0.788 with 176. Every depth from 129 to 256 takes ten
+128 x 64 register file macros for the staging RAM and two for its attribute
+RAM, against five and one at 128, so we use the whole 256. At the
 flit width the rate stays below 16/17 (0.941) in steady state however large
 the staging is, because the local link takes one flit a cycle and a 16-beat
-response is 17 flits with its head. A critical read leaves VC 0 as soon as it has its
-return-ID entry and waits for staging room in a critical read queue of
-``RetIdShare`` entries, so the response staging never holds up VC 0.
+response is 17 flits with its head. A critical read leaves VC 0 as soon as
+it has its return-ID entry and waits for staging room in a critical read
+queue of ``RetIdShare`` entries, so the response staging never holds up
+VC 0.
 
 A write packet is staged whole in the write staging RAM, one slot per flit
 with the head included, before its AW is presented. A slow write in the mesh
