@@ -135,10 +135,14 @@ First review
        near ``48 / (L + 25)`` beats per cycle, so above about 35 cycles of
        subordinate latency the target rather than the DDR port set the read
        rate.
-     - 128 response staging slots in the large build, and the architecture
-       states the subordinate latency this covers (about 100 cycles).
-     - ``make read_latency`` measures 0.794 R beats per port cycle at 100
-       cycles, so the budget does not hold (see the known issues).
+     - 256 response staging slots in the large build (128 measured too
+       few), and the architecture states the subordinate latency this
+       covers.
+     - ``make target_read_rate`` (the target alone, 16 sources, 100 cycles
+       of latency) measures 0.915 R beats per port cycle with 256 slots,
+       against 0.779 with 128. A port at the flit width is capped at 16/17
+       by the 17-flit response packets, so full rate is not reached (see
+       the known issues).
 
 Second review
 -------------

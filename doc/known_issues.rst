@@ -62,13 +62,16 @@ Missed targets
        allocator's picks formed side by side, registered front state in
        the input unit), with the allocator kept to one cycle, but two
        rounds did not close the clock.
-   * - target response staging keeps a port at full read rate up to about
-       100 cycles of subordinate latency
-     - ``make read_latency`` measures 0.794 R beats per port cycle at 100
-       cycles and 0.832 at 25 to 75 cycles, so the port is below full rate
-       at every latency. At 100 cycles RREADY was never low and only 6.4
-       reads were between AR and RLAST on average, so the limit sits in
-       front of the staging, not in it. The cause has not been found.
+   * - read rate of a DDR port at 100 cycles of subordinate latency
+     - ``make target_read_rate`` (the target alone, 16 sources reading
+       16-beat bursts) measures 0.915 R beats per port cycle with the large
+       build's 256 response staging slots (0.779 with 128), against the
+       0.95 asked of the target side. At the flit width a 16-beat response
+       is a 17-flit packet on a local link of one flit a cycle, which caps
+       such a port at 16/17 (0.941) whatever the staging size. The runs
+       with one, two and four initiators reading one target at the top
+       level were not made, because the top testbench has no setting for
+       the number of readers.
 
 Tests that fail
 ---------------
@@ -227,6 +230,14 @@ Weaknesses
        bulk read in flight per initiator), and the figure depends on this
        model. The port wait counts of the perf tests are sampled on the
        mesh clock, which is approximate at asynchronous ports.
+   * - target converter trackers in the large build
+     - The target converter's read trackers have one entry per response
+       staging slot (256 in the large build) and its write tracker 32, so
+       that bulk occupancy can never block a critical request. At the
+       width-converting target ports of the large build these pools sit in
+       flops, each read converter has 32 beat walkers, and the free search
+       spans 256 entries. Their area and timing have not been measured,
+       because the large build was not synthesized after these changes.
    * - wide target ports
      - Reads are never packed, and writes are packed only at asynchronous
        ports, because the target takes one flit a cycle with RREADY high
