@@ -19,15 +19,17 @@ reverse anchored round-robin link scheduling.
   flits, one-cycle VC and speculative switch allocation, critical-first link
   scheduling with reverse anchored round robin, 0 to 2 link pipeline stages.
 - Mesh of MeshX x MeshY routers with edge terminations, in both builds.
-- Initiator network interface: AXI4 slave at the flit width, region table
-  decode with DECERR, remapping of 16 IDs per direction, burst splitting
-  into packets of at most 16 beats that never cross 4 KB, write staging,
-  reservation of reorder-buffer space before every read.
+- Initiator network interface: AXI4 slave at the flit width with ARREADY
+  and AWREADY from registers, region table decode with DECERR, remapping
+  of 16 IDs per direction, burst splitting into packets of at most 16 beats
+  that never cross 4 KB, write staging, reservation of reorder-buffer space
+  before every read.
 - Reorder buffer with per-tag slot chains, per-ID tag lists and the 16-slot
   floor for split bursts.
 - Target network interface: separate read and write return-ID tables,
   write and response staging with critical shares, merged BRESP of split
-  writes.
+  writes, and a held write credit that lets a write packet in only when
+  its staging has room for it.
 - Local link with the injection rules that keep responses draining.
 - QoS regulator per initiator: AxQOS threshold to class, token bucket in
   1/1024 flit with a charge for each critical packet and its response, and
