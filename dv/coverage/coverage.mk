@@ -1,10 +1,10 @@
 # Verilator runs of the simulator's tests, and line and branch coverage from them
 
-# Each build compiles with GX_VL_JOBS (default 2) jobs, so make -j2 verilate
-# keeps to four compile jobs.
+# The C++ compiles share the job server of make -jN with the runs.
 
 # $(call gx_verilate,NAME,FILELIST,TOP,SEED,EXTRA)
-gx_verilate = dv/coverage/verilate.sh $(strip $(1)) $(strip $(2)) $(strip $(3)) $(strip $(4)) $(5)
+gx_verilate = GX_VL_MAKE='$(MAKE)' dv/coverage/verilate.sh $(strip $(1)) $(strip $(2)) \
+  $(strip $(3)) $(strip $(4)) $(5)
 
 # Small builds, except the anchor testbench, which has the large mesh only, and
 # one large-build top test. Tests that fail in the simulator too are left out
@@ -69,15 +69,49 @@ VL_TESTS := \
   top_settings_small \
   top_large_random
 
-.PHONY: verilate coverage
+# One test of each testbench build, the longest compiles first. Every build
+# finishes before the first run, because a run waiting on its build would hold
+# a job that the compiles could use. A test whose build is not here builds
+# when it runs.
+VL_BUILDS := \
+  top_large_random \
+  top_small_random \
+  anchor_target_off \
+  target_small_random \
+  rob_small_random \
+  local_link_random_large \
+  mesh_small_s1 \
+  mesh_small_anchor \
+  reset_r8_mesh \
+  local_link_random \
+  alloc_noanchor \
+  rob_pick \
+  common_ram_s1 \
+  common_cross \
+  common_sync_s1
+
+.PHONY: verilate coverage vl-builds
 
 # The test's own recipe, with the simulator swapped for Verilator
 vl-%:
 	@$(MAKE) --no-print-directory test-$* 'gx_sim=$$(gx_verilate)'
 
-verilate: $(addprefix check-vl-,$(VL_TESTS))
+# The same, building only or running only. A failed build shows in the
+# results of its runs.
+vl-build-%:
+	@mkdir -p build/checks
+	@$(MAKE) --no-print-directory test-$* 'gx_sim=GX_VL_STEP=build $$(gx_verilate)' \
+	  >build/checks/vl-build-$*.log 2>&1 || true
+vl-run-%:
+	@$(MAKE) --no-print-directory test-$* 'gx_sim=GX_VL_STEP=run $$(gx_verilate)'
+
+vl-builds: $(addprefix vl-build-,$(VL_BUILDS))
+
+$(addprefix check-vl-run-,$(VL_TESTS)): vl-builds
+
+verilate: $(addprefix check-vl-run-,$(VL_TESTS))
 	@$(call vl_times)
-	@$(call summary,$(addprefix vl-,$(VL_TESTS)))
+	@$(call summary,$(addprefix vl-run-,$(VL_TESTS)))
 
 # Build and run times, wall clock and processor, in build/vl/times.txt
 vl_times = for file in build/vl/build/*/time.built; do \
@@ -88,9 +122,9 @@ vl_times = for file in build/vl/build/*/time.built; do \
 # One PASS or FAIL line per run, then one for each of the line and branch
 # totals against GX_COVERAGE_THRESHOLD (90%), and the count of both. A run that
 # fails or leaves no data fails the target. Run it with make -jN.
-coverage: $(addprefix check-vl-,$(VL_TESTS))
+coverage: $(addprefix check-vl-run-,$(VL_TESTS))
 	@$(call vl_times)
 	@dv/coverage/report.sh $(VL_TESTS) >build/checks/coverage.log 2>&1; \
 	  grep -v -E '^(PASS|FAIL) ' build/checks/coverage.log; \
 	  grep -E '^(PASS|FAIL) ' build/checks/coverage.log; true
-	@$(call summary,$(addprefix vl-,$(VL_TESTS)) coverage-lines coverage-branches)
+	@$(call summary,$(addprefix vl-run-,$(VL_TESTS)) coverage-lines coverage-branches)

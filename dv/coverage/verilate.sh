@@ -9,16 +9,23 @@ seed=$4
 shift 4
 
 verilator=${GX_VERILATOR:-verilator}
-# Compile jobs of one build. Verilator keeps them with its options, so a
-# change of GX_VL_JOBS rebuilds every testbench.
+# Verilator's own threads. The C++ compile takes its jobs from the job server
+# of the calling make when there is one, so that make -jN bounds the whole
+# run, and GX_VL_JOBS of them otherwise.
 jobs=${GX_VL_JOBS:-2}
+# -O1 rather than Verilator's -Os, to shorten the compile of the top testbenches
+optimize=${GX_VL_OPT:--O1}
+# build, run or both
+step=${GX_VL_STEP:-both}
 limit=${GX_SIM_TIMEOUT:-900}
 root=build/vl
 log=$root/tests/$name.log
 status=$root/tests/$name.status
 coverage=$root/coverage/$name.dat
 mkdir -p "$root/tests" "$root/coverage" "$root/times"
-rm -f "$status" "$coverage"
+if [ "$step" != build ]; then
+  rm -f "$status" "$coverage"
+fi
 
 # Defines and C sources are built in, plusargs are given at run time
 compile=()
@@ -45,40 +52,61 @@ mkdir -p "$build"
 ln -sfn "$PWD/dv" "$build/dv"
 
 # One build per top and define set. Tests that share it wait on the lock,
-# and Verilator skips the work when no source has changed.
-(
-  flock 9
+# and Verilator skips the work when no source has changed. A run alone takes
+# the build as it is, and fails when the last build did not finish.
+if [ "$step" = run ]; then
+  cp "$build/build.log" "$log" 2>/dev/null || : >"$log"
+  [ -f "$build/built" ] && [ -x "$build/V$top" ]
+else
+  (
+    flock 9
+    rm -f "$build/built"
 
-  # C models are compiled as C, since Verilator hands its sources to the C++
-  # compiler. An object only changes when its source does, to keep the build.
-  for model in "${models[@]}"; do
-    object=$build/$(basename "$model" .c).o
-    cc -O2 -I"$("$verilator" --getenv VERILATOR_ROOT)/include/vltstd" -c "$model" \
-      -o "$object.new" >"$build/build.log" 2>&1 || { cp "$build/build.log" "$log"; exit 1; }
-    if cmp -s "$object.new" "$object"; then
-      rm "$object.new"
-    else
-      mv "$object.new" "$object"
+    # C models are compiled as C, since Verilator hands its sources to the C++
+    # compiler. An object only changes when its source does, to keep the build.
+    for model in "${models[@]}"; do
+      object=$build/$(basename "$model" .c).o
+      cc -O2 -I"$("$verilator" --getenv VERILATOR_ROOT)/include/vltstd" -c "$model" \
+        -o "$object.new" >"$build/build.log" 2>&1 || { cp "$build/build.log" "$log"; exit 1; }
+      if cmp -s "$object.new" "$object"; then
+        rm "$object.new"
+      else
+        mv "$object.new" "$object"
+      fi
+      compile+=("$PWD/$object")
+    done
+
+    parallel=()
+    case " ${MAKEFLAGS:-} " in
+    *jobserver-auth*) ;;
+    *) parallel=(-j "$jobs") ;;
+    esac
+    before=$(stat -c %Y "$build/V$top" 2>/dev/null)
+    /usr/bin/time -f '%e %U %S' -o "$build/time.verilate" "$verilator" --main --exe \
+      -j "$jobs" -Mdir "$build" -f dv/coverage/verilator.f -f "$filelist" "${compile[@]}" \
+      --top-module "$top" >"$build/build.log" 2>&1 &&
+      /usr/bin/time -f '%e %U %S' -o "$build/time.compile" "${GX_VL_MAKE:-make}" \
+        "${parallel[@]}" -C "$build" -f "V$top.mk" OPT_FAST="$optimize" "V$top" \
+        >>"$build/build.log" 2>&1
+    result=$?
+    cp "$build/build.log" "$log"
+    [ "$result" -eq 0 ] && touch "$build/built"
+    if [ "$result" -eq 0 ] && [ "$(stat -c %Y "$build/V$top" 2>/dev/null)" != "$before" ]; then
+      tail -q -n 1 "$build/time.verilate" "$build/time.compile" |
+        awk '{ for (i = 1; i <= 3; i++) sum[i] += $i } END { print sum[1], sum[2], sum[3] }' \
+          >"$build/time.built"
     fi
-    compile+=("$PWD/$object")
-  done
-
-  before=$(stat -c %Y "$build/V$top" 2>/dev/null)
-  /usr/bin/time -f '%e %U %S' -o "$build/time" "$verilator" --binary -j "$jobs" \
-    --build-jobs "$jobs" -Mdir "$build" -f dv/coverage/verilator.f -f "$filelist" \
-    "${compile[@]}" --top-module "$top" >"$build/build.log" 2>&1
-  result=$?
-  cp "$build/build.log" "$log"
-  if [ "$(stat -c %Y "$build/V$top" 2>/dev/null)" != "$before" ]; then
-    tail -n 1 "$build/time" >"$build/time.built"
-  fi
-  exit "$result"
-) 9>"$build/lock"
+    exit "$result"
+  ) 9>"$build/lock"
+fi
 result=$?
 if [ "$result" -ne 0 ]; then
   echo build >"$status"
   echo "verilate: $name does not build ($log)" >&2
   exit 1
+fi
+if [ "$step" = build ]; then
+  exit 0
 fi
 
 # Random initial state of every variable from the seed, as in the simulator
