@@ -114,6 +114,12 @@ module gx_sync_tb;
   initial begin
     narrow_checked = 0;
     wide_checked = 0;
+    // Power-on reset falls just after time zero. The flops take reset on the
+    // falling edge of rst_n, so a reset that starts low from time zero would
+    // reach them only at the first clock edge, one sample after low_in_reset
+    // looks, where the silicon's level-sensitive reset is already in effect.
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     #1;
     for (int unsigned pulse = 0; pulse < Pulses; pulse++) begin
@@ -130,6 +136,12 @@ module gx_sync_tb;
       if (pulse % 4 != 0) begin
         repeat ($urandom_range(4)) @(posedge clk);
       end
+`ifdef VERILATOR
+      // Every pulse covers a rising edge under Verilator, which looks at
+      // disable iff on clock edges only. A pulse between two edges would leave
+      // the checks of q_follows_d running through the reset.
+      @(posedge clk);
+`endif
       #(off_edge_delay());
       rst_n = 1'b1;
       fork
