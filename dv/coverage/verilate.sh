@@ -15,6 +15,11 @@ verilator=${GX_VERILATOR:-verilator}
 jobs=${GX_VL_JOBS:-2}
 # -O1 rather than Verilator's -Os, to shorten the compile of the top testbenches
 optimize=${GX_VL_OPT:--O1}
+# Verilator joins its C++ files into as many compile units as it has jobs
+# unless told otherwise, and with two it left the top testbench's 600 files in
+# two units that compile one after the other. Sixteen give the job server work
+# to spread over the machine.
+groups=${GX_VL_GROUPS:-16}
 # build, run or both
 step=${GX_VL_STEP:-both}
 limit=${GX_SIM_TIMEOUT:-900}
@@ -83,7 +88,7 @@ else
     esac
     before=$(stat -c %Y "$build/V$top" 2>/dev/null)
     /usr/bin/time -f '%e %U %S' -o "$build/time.verilate" "$verilator" --main --exe \
-      -j "$jobs" -Mdir "$build" -f dv/coverage/verilator.f -f "$filelist" "${compile[@]}" \
+      -j "$jobs" --output-groups "$groups" -Mdir "$build" -f dv/coverage/verilator.f -f "$filelist" "${compile[@]}" \
       --top-module "$top" >"$build/build.log" 2>&1 &&
       /usr/bin/time -f '%e %U %S' -o "$build/time.compile" "${GX_VL_MAKE:-make}" \
         "${parallel[@]}" -C "$build" -f "V$top.mk" OPT_FAST="$optimize" "V$top" \
