@@ -90,6 +90,7 @@ eqcheck-routed-%:
 # Mutant table, each row on its own copy of the tree
 mutants:
 	dv/mutants/run.sh dv/mutants/mutants.tsv
+	dv/mutants/proofs/prove.sh
 
 clean:
 	rm -rf build
