@@ -120,13 +120,20 @@ Checks not run
        ``make formal_open``, outside CI, and ``dv/formal/README.rst`` gives
        each one's strongest result.
    * - coverage
-     - Not in CI. ``make coverage`` runs 66 unit and small-build top tests
-       under Verilator and measured 97.5% of lines and 96.7% of branches of
-       the RTL, with no exclusions. ``vl-common_sync_s1``,
-       ``vl-top_reset_init`` and ``vl-top_reset_tgt`` fail under Verilator
-       and leave no data (the first for reasons of Verilator's own, the
-       other two are open cases). The reset testbench and the large builds
-       are not run under Verilator.
+     - Not in CI. ``make coverage`` now builds each Verilator testbench once
+       with compiles on the make job server, fails below 90% of lines or
+       branches, and has no exclusions, but no full run finished on this
+       tree: on a machine at load 40 to 85 the large and small top
+       testbenches were still building after 24 minutes, so its wall time
+       does not fit the CI run. The 42 unit tests that finished give 99.4%
+       of lines and 98.2% of branches of the common, local link, mesh,
+       reorder buffer, router and target units only, which is not the
+       figure the requirement asks for. The last full figure, 97.5% of
+       lines and 96.7% of branches, was measured on an earlier tree.
+       ``common_cross`` fails under Verilator only (one R beat left when the
+       mesh side opens in round 0, cause open), and Verilator 5.052 stops
+       with an internal fault on the reset testbench, so the three reset
+       tests give no coverage.
    * - timing beyond setup
      - ``make synth`` times setup at the slow corner before placement only.
        Layout times setup and hold at both corners, and reset recovery and
@@ -140,6 +147,12 @@ Checks not run
        off, so glitches and clock crossings are not judged there. Every
        proof matches registers freely, so it assumes the RTL starts in
        whatever state suits it.
+   * - mutant waivers
+     - Five rows are waived, against the limit of two: two lint sinks
+       (m011, m032), a splitter row that eqy proves equivalent (m070), and
+       two converter rows proved equivalent by a k-induction proof and a
+       structural check (m045, m065, ``dv/mutants/proofs``, run by ``make
+       mutants``). Each is equivalent, so no test can kill it.
    * - protocol model limits
      - The Murphi model leaves out two link stages, critical flits and
        bounded release counters, and models the kept input at one input

@@ -129,9 +129,9 @@ README says which tool runs each step.
 | `make formal`, `make formal_open` | the SymbiYosys proofs on 2 x 1 and 2 x 2 meshes that pass (in CI), and those that fail or stay undecided (outside CI) |
 | `make synth`, `make synth_small` | synthesis and slow-corner setup timing of each build for ASAP7, failing on negative slack (outside CI) |
 | `make pnr`, `make eqcheck`, `make gate` | layout of each unit of the large build, equivalence of its netlists with the RTL, and gate-level runs of two units (outside CI) |
-| `make verilate`, `make coverage` | the unit and top tests under Verilator, and line and branch coverage of the RTL from those runs, failing below 90% of lines or branches |
+| `make verilate`, `make coverage` | the unit and top tests under Verilator, and line and branch coverage of the RTL from those runs, failing below 90% of lines or branches (outside CI) |
 | `make bound`, `make bound_admit`, `make throughput`, `make saturation`, `make read_latency`, `make target_read_rate`, `make clock_sweep`, `make reset_sweep` | the long runs behind the figures above (outside CI) |
-| `bash .ci/run` | what CI runs: lint, elab, test, mutants, coverage and formal, ending in `N passed, N failed` |
+| `bash .ci/run` | what CI runs: lint, elab, test, mutants and formal, ending in `N passed, N failed` |
 
 Tests that fail today are listed with their reason in
 `dv/known_failures.txt` and in the known-issues list; they do not fail CI.
