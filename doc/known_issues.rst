@@ -323,6 +323,31 @@ Weaknesses
    * - layout tops repeat port lists
      - The layout tops in ``syn/units`` and the gate-level stand-ins repeat
        their unit's port list, so a port change must be made there too.
+   * - AR acceptance in the small build
+     - The registered room of the reorder buffer deducts a worst case of 16
+       slots and one tag for any grant, so in the small build a second
+       back-to-back bulk AR always waits a cycle in the slot (two
+       handshakes in a row instead of three), and a staged write waits one
+       cycle behind an AR handshake that goes to the slot. The bound that a
+       grant takes at most 16 slots rests on the reorder buffer's
+       assertions, not on a proof.
+   * - AW count at asynchronous ports
+     - The interface document gives the number of AWs a port takes with no
+       W beat offered for mesh-clock ports only. An asynchronous port's
+       crossing FIFO takes more, and the number is not stated.
+   * - directed table and acceptance tests
+     - The full-table tests use single-beat bursts only and hold each table
+       full for 400 cycles. In the small build the read ID-table phase is
+       all critical, because a bulk read needs 16 spare reorder-buffer
+       slots, so the bulk read ID limit is not isolated there. The
+       acceptance test runs on the same-clock builds only.
+   * - bound method assumptions
+     - The charge of one interfering flit per hop rather than per flit and
+       link rests on a pipelining argument that was not re-derived when the
+       bound was tightened, and the credit timing of the injection and
+       ejection links is assumed to be within the mesh credit loop. Bulk
+       initiators with 64- or 128-bit ports send packed bursts, so not every
+       bulk packet of the bound run has 17 flits.
    * - exclusive access
      - An exclusive write is performed as a normal write and answered
        OKAY. A manager that carries on after the OKAY of its exclusive
