@@ -39,8 +39,8 @@ gx_synth = rm -rf $(2) && mkdir -p $(2) && \
 # Synthesis and layout of one unit of the large build, reports read against the targets
 gx_pnr = tools/pnr.sh $(strip $(1))
 
-# $(call gx_eqcheck,UNIT,synth|routed)
-gx_eqcheck = tools/eqcheck.sh $(strip $(1)) $(strip $(2))
+# $(call gx_equiv,UNIT,synth|routed)
+gx_equiv = tools/eqcheck.sh $(strip $(1)) $(strip $(2))
 
 # $(call gx_gate_sim,NAME,FILELIST,TOP,SEED,EXTRA)
 # Four states from X with the platform's cell models, log in build/gate/NAME.log
