@@ -20,7 +20,7 @@ MODELS :=
 include tools/tools.mk
 include $(wildcard dv/*/*.mk)
 
-.PHONY: all lint elab test model mutants synth synth_small pnr eqcheck clean
+.PHONY: all lint elab test model mutants synth synth_small pnr equiv clean
 
 all: lint elab test
 
@@ -66,7 +66,7 @@ synth_small:
 
 # Layout of the large build unit by unit, one at a time, outside CI
 PNR_UNITS := router cfg local_link target conv_init64 conv_tgt512 rob initiator
-EQCHECK_RUNS := $(foreach unit,$(PNR_UNITS),synth-$(unit) routed-$(unit))
+EQUIV_RUNS := $(foreach unit,$(PNR_UNITS),synth-$(unit) routed-$(unit))
 .NOTPARALLEL: pnr
 
 pnr: $(addprefix check-pnr-,$(PNR_UNITS))
@@ -78,14 +78,14 @@ pnr-%:
 	$(call gx_pnr,$*)
 
 # Each unit's synthesized and routed netlists against its RTL, outside CI
-eqcheck: $(addprefix check-eqcheck-,$(EQCHECK_RUNS))
-	@$(call summary,$(addprefix eqcheck-,$(EQCHECK_RUNS)))
+equiv: $(addprefix check-equiv-,$(EQUIV_RUNS))
+	@$(call summary,$(addprefix equiv-,$(EQUIV_RUNS)))
 
-eqcheck-synth-%:
-	$(call gx_eqcheck,$*,synth)
+equiv-synth-%:
+	$(call gx_equiv,$*,synth)
 
-eqcheck-routed-%:
-	$(call gx_eqcheck,$*,routed)
+equiv-routed-%:
+	$(call gx_equiv,$*,routed)
 
 # Mutant table, each row on its own copy of the tree
 mutants:

@@ -18,7 +18,7 @@ Features not built
      - reason
    * - equivalence of the 512-bit target converter
      - The equivalence check gave no answer on the synthesized netlist of
-       the 512-bit target converter (``make eqcheck-synth-conv_tgt512``,
+       the 512-bit target converter (``make equiv-synth-conv_tgt512``,
        1,057 registers without a match), and its routed run was stopped
        unfinished. The other seven units are proved.
    * - layout of the current tree

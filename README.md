@@ -104,7 +104,7 @@ unrouted net, a router DRC violation or an antenna violation.
 | reorder buffer (`rob`) | 149.7 | 10.5 | 39,486 | 7,914 | 7,166 | 0.32 | 5 | 18.1 |
 | initiator (node 0) | 19.7 | 27.1 | 27,654 | 4,581 | 4,323 | 0.50 | 7 | 20.6 |
 
-`make eqcheck` proves each unit's synthesized and routed netlist equal to
+`make equiv` proves each unit's synthesized and routed netlist equal to
 its RTL, with the macros compared at their pins. Both netlists of the
 router, the configuration unit, the local link, the target, the reorder
 buffer, the initiator and the 64-bit initiator converter were proved. The
@@ -128,7 +128,7 @@ README says which tool runs each step.
 | `make model` | the Murphi model of the anchor protocol (outside CI) |
 | `make formal`, `make formal_open` | the SymbiYosys proofs on 2 x 1 and 2 x 2 meshes that pass (in CI), and those that fail or stay undecided (outside CI) |
 | `make synth`, `make synth_small` | synthesis and slow-corner setup timing of each build for ASAP7, failing on negative slack (outside CI) |
-| `make pnr`, `make eqcheck`, `make gate` | layout of each unit of the large build, equivalence of its netlists with the RTL, and gate-level runs of two units (outside CI) |
+| `make pnr`, `make equiv`, `make gate` | layout of each unit of the large build, equivalence of its netlists with the RTL, and gate-level runs of two units (outside CI) |
 | `make verilate`, `make coverage` | the unit and top tests under Verilator, and line and branch coverage of the RTL from those runs, failing below 90% of lines or branches (outside CI) |
 | `make bound`, `make bound_admit`, `make throughput`, `make saturation`, `make read_latency`, `make target_read_rate`, `make clock_sweep`, `make reset_sweep` | the long runs behind the figures above (outside CI) |
 | `bash .ci/run` | what CI runs: lint, elab, test, mutants and formal, ending in `N passed, N failed` |
