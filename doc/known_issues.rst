@@ -53,15 +53,23 @@ Missed targets
        its own saturation point (0.369 accepted at 0.418 offered in
        ``make throughput``).
    * - 384 MHz at the ASAP7 slow corner
-     - Not met. ``make synth`` (large) and ``make synth_small`` fail on
-       negative setup slack, see the figures in the README. The worst
-       paths are the initiator's AR decode, split and reservation chain,
-       the allocation path of the router and the converters. The AR
-       chain and the allocation path were restructured in the RTL (ARREADY
-       from a one-entry slot, reorder-buffer counters a cycle late, the
-       allocator's picks formed side by side, registered front state in
-       the input unit), with the allocator kept to one cycle, but two
-       rounds did not close the clock.
+     - Not met after two more rounds. ``make synth_small`` on this tree
+       misses by 486.7 ps on the mesh clock (-194.3 ps and -138.0 ps on the
+       two initiator port clocks), and the layout estimate by 278 ps. The
+       initiator was redesigned so that ARREADY and AWREADY come from
+       registers and the reorder buffer's bookkeeping follows a cycle after
+       acceptance, which removed the reservation paths into the tag tables
+       and halved the failing end points (5,925 against 13,264), and the
+       two target-side paths into the return-ID table and the read tracker
+       now meet. The worst paths still run from the AR port of a same-clock
+       initiator through the converter's packing and the splitter into the
+       read path's continuation state, the injection stage and the
+       converter's read tracker, and inside the reorder buffer's R and B
+       pickers (about -350 ps and -210 ps). The best small-build figure of
+       the two rounds was -400.1 ps, with the earlier initiator and the
+       target fixes. The large build was not synthesized on this tree. Flop
+       arrays above 4,096 bits in a small-build tile are the target
+       converter's R and W crossing FIFOs (4,272 and 4,624 bits).
    * - read rate of a DDR port at 100 cycles of subordinate latency
      - ``make target_read_rate`` (the target alone, 16 sources reading
        16-beat bursts) measures 0.915 R beats per port cycle with the large

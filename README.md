@@ -71,16 +71,16 @@ row says synthesis. Targets are the customer's requirements.
 | R beats per port cycle at a target at the flit width, 16 sources, 100 cycles of subordinate read latency, 256 staging slots | none (the architecture's budget is full rate) | 0.915 (budget missed, capped at 16/17 by the packet head, see the known issues) | `make target_read_rate` |
 | RTL line and branch coverage, unit and small-build top tests under Verilator | 90% (thresholds not yet in CI) | 97.5% lines, 96.7% branches | `make coverage` |
 | mutants killed | 30, at most 2 waived | 28 killed, 2 waived | `make mutants` |
-| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -680 ps, worst path the AR port of a same-clock initiator into its reorder buffer (missed, see the known issues) | `make synth` |
-| the same, small build (synthesis) | at least 0 ps | -440 ps, the AR port into the initiator's read path | `make synth_small` |
-| cells, registers, area with macros, macros, large build (synthesis) | none | 4,745,226 cells, 1,154,054 registers, 781,241 um2, 368 register file macros | `make synth` |
-| the same, small build (synthesis) | none | 776,753 cells, 193,473 registers, 121,095 um2, 72 register file macros | `make synth_small` |
+| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -680 ps on an earlier tree, worst path the AR port of a same-clock initiator into its reorder buffer (missed, not measured on this tree, see the known issues) | `make synth` |
+| the same, small build (synthesis) | at least 0 ps | -486.7 ps, the AR port of the 64-bit same-clock initiator into its read path's continuation state (missed) | `make synth_small` |
+| cells, registers, area with macros, macros, large build (synthesis) | none | 4,745,226 cells, 1,154,054 registers, 781,241 um2, 368 register file macros, on an earlier tree with half the response staging | `make synth` |
+| the same, small build (synthesis) | none | 787,886 cells, 196,610 registers, 122,776 um2, 72 register file macros | `make synth_small` |
 
 The 512-bit target port is limited by its 256-bit local link. The coverage
-figure was measured once, on the tree before the last router, regulator and
-converter changes. The large build's synthesis figures were measured on the
-tree before the last converter timing changes, which did not touch its worst
-paths. Synthesis times setup before placement only.
+figure was measured on an earlier tree, and coverage is not yet in CI. The
+large build was not synthesized after the initiator redesign and the
+doubled response staging of this tree. Synthesis times setup before
+placement only.
 
 ## Layout
 
