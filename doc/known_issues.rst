@@ -59,7 +59,7 @@ Missed targets
        initiator was redesigned so that ARREADY and AWREADY come from
        registers and the reorder buffer's bookkeeping follows a cycle after
        acceptance, which removed the reservation paths into the tag tables
-       and cut the failing end points to 6169 (13,264 before), and the
+       and cut the failing end points to 6,169 (13,264 before), and the
        two target-side paths into the return-ID table and the read tracker
        now meet. The worst paths still run from the AR port of a same-clock
        initiator through the converter's packing and the splitter into the
