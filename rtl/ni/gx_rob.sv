@@ -4,9 +4,9 @@
 // their response beats are stored per tag until the R channel returns them in
 // per-ID order. A grant is registered and enters the tag lists and counters in
 // the next cycle, so that the request fields, which the initiator derives from
-// its AXI port, reach no bookkeeping in the cycle they are computed. A burst split into several packets holds a floor of 16 slots and
-// one tag until its last packet is granted, so a burst that R has started can
-// always finish. Write bursts take a write tag and their responses leave on B in
+// its AXI port, reach no bookkeeping in the cycle they are computed. A burst
+// split into several packets holds a floor of 16 slots and one tag until its
+// last packet is granted, so a burst that R has started can always finish. Write bursts take a write tag and their responses leave on B in
 // per-ID order. Response flits are registered on arrival and never stalled.
 module gx_rob
   import gx_pkg::*;
