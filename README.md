@@ -69,8 +69,8 @@ row says synthesis. Targets are the customer's requirements.
 | 64-bit initiator port bandwidth at saturation, writes / reads | none | 7.28 / 7.27 bytes per port cycle | `make saturation` |
 | 512-bit target port bandwidth at saturation, writes / reads | none | 28.5 / 29.6 bytes per port cycle (10.9 / 11.4 GB/s at 384 MHz) | `make saturation` |
 | R beats per port cycle at a target at the flit width, 16 sources, 100 cycles of subordinate read latency, 256 staging slots | none (the architecture's budget is full rate) | 0.915 (budget missed, capped at 16/17 by the packet head, see the known issues) | `make target_read_rate` |
-| RTL line and branch coverage, unit and small-build top tests under Verilator | 90% (thresholds not yet in CI) | 97.5% lines, 96.7% branches | `make coverage` |
-| mutants killed | 30, at most 2 waived | 28 killed, 2 waived | `make mutants` |
+| RTL line and branch coverage, unit and top tests under Verilator | 90% of lines and of branches | 97.5% lines, 96.7% branches on an earlier tree, not measured on this tree (not in CI, see the known issues) | `make coverage` |
+| mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 58 killed, 5 waived as proved equivalent (over the limit, see the known issues), 63 rows | `make mutants` |
 | worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -680 ps on an earlier tree, worst path the AR port of a same-clock initiator into its reorder buffer (missed, not measured on this tree, see the known issues) | `make synth` |
 | the same, small build (synthesis) | at least 0 ps | -486.7 ps, the AR port of the 64-bit same-clock initiator into its read path's continuation state (missed) | `make synth_small` |
 | cells, registers, area with macros, macros, large build (synthesis) | none | 4,745,226 cells, 1,154,054 registers, 781,241 um2, 368 register file macros, on an earlier tree with half the response staging | `make synth` |
