@@ -122,3 +122,20 @@ test-top_accept_small:
 	$(call top_sim,top_accept_small,224,$(TOP_SMALL) +define+GX_SAME_CLK,+test=accept)
 test-top_accept_large:
 	$(call top_sim,top_accept_large,225,$(TOP_LARGE) +define+GX_SAME_CLK,+test=accept)
+
+# Seeds of the seed sweep that have failed (make seed_sweep)
+SEED_TESTS := \
+  top_qos_random_small_s412 \
+  top_qos_random_small_s414 \
+  top_qos_random_small_s5001
+
+TESTS += $(SEED_TESTS)
+.PHONY: $(addprefix test-,$(SEED_TESTS))
+
+# Mixed QoS seeds that hang with a split critical read and a split bulk read at one port
+test-top_qos_random_small_s412:
+	$(call top_sim,top_qos_random_small_s412,412,$(TOP_SMALL),+test=qos_random +txns=40 +rounds=3 +zero_load_check=1)
+test-top_qos_random_small_s414:
+	$(call top_sim,top_qos_random_small_s414,414,$(TOP_SMALL),+test=qos_random +txns=40 +rounds=3 +zero_load_check=1)
+test-top_qos_random_small_s5001:
+	$(call top_sim,top_qos_random_small_s5001,5001,$(TOP_SMALL),+test=qos_random +txns=40 +rounds=3 +zero_load_check=1)
