@@ -159,6 +159,7 @@ module gx_init_read
   logic                       slot_decerr;
   logic                       held_take;
   logic                       held_take_slot;
+  logic                       held_yield_q;
   logic                       held_go;
   logic                       held_grant;
   logic                       cont_want;
@@ -303,9 +304,12 @@ module gx_init_read
 
   // A paid held piece has the reservation port first. The first piece of a
   // held burst of several pieces waits one cycle while its splitter steps past it.
+  // A refused held piece leaves the port to the other request for one cycle,
+  // because the room it waits for may only free once that request is granted.
   assign held_valid = held_q;
   assign held_beats_m1 = held_piece_q.beats_m1;
-  assign held_go = held_q && held_paid && stream_ok[0] && (!held_skip_q || held_piece_q.last);
+  assign held_go = held_q && held_paid && stream_ok[0] && (!held_skip_q || held_piece_q.last) &&
+      !held_yield_q;
   assign held_grant = held_go && rd_req_ready;
   assign held_taken = held_grant;
 
@@ -414,6 +418,12 @@ module gx_init_read
     end
   end
 
+  // Turn of the reservation port after a refused held piece
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_yield_q <= 1'b0;
+    else held_yield_q <= held_go && !rd_req_ready && (cont_want || slot_want);
+  end
+
   always_ff @(posedge clk) begin
     if (held_take) begin
       held_burst_q <= new_burst;
@@ -491,6 +501,16 @@ module gx_init_read
 
   fast_only_from_port :
   assert property (@(posedge clk) disable iff (!rst_n) fast_go |-> !slot_q && !rd_req_valid);
+
+  // A later bulk piece, or the slot, that wants the reservation port gets it
+  // within a cycle of a refused held piece
+  later_piece_not_held_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cont_want && held_go && !rd_req_ready |=> !cont_want || !held_go);
+
+  slot_not_held_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_want && held_go && !rd_req_ready |=> !slot_want || !held_go);
 
   cont_only_bulk :
   assert property (@(posedge clk) disable iff (!rst_n) cont_q |-> !cont_burst_q.crit);
