@@ -65,3 +65,10 @@ TESTS += rob_pick
 .PHONY: test-rob_pick
 test-rob_pick:
 	$(call gx_sim,rob_pick,dv/rob/rob_pick_tb.f,gx_rob_pick_tb,17)
+
+# Initiator and reorder buffer together: a split critical read whose later packet is
+# refused while the later packets of a split bulk read must still be requested
+TESTS += init_rob_split_pair
+.PHONY: test-init_rob_split_pair
+test-init_rob_split_pair:
+	$(call gx_sim,init_rob_split_pair,dv/rob/init_rob_tb.f,gx_init_rob_tb,18,dv/rob/rob_ref.c +test=split_pair)
