@@ -309,3 +309,7 @@ the ones it can see:
 * Send every packet of a split burst in order, and never hold a later
   packet of an open burst behind a reservation that is waiting. The floor
   only guarantees progress if the burst's own packets can be requested.
+  For example, a critical packet that waits for slots while R returns an
+  open bulk burst can only be granted once that burst's later packets have
+  been requested and returned, so the initiator must let them reach the
+  read port in between its own attempts.

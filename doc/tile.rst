@@ -172,6 +172,16 @@ buffer's reservation port ahead of the AR channel, and its head goes into
 the critical stream register on its grant. The write stream loads only a
 paid front. A piece keeps its mark until it leaves, so it never pays twice.
 
+A paid read piece that the reorder buffer refuses keeps its mark and waits,
+but it does not keep the reservation port. When a later piece of the open
+bulk burst or the AR in the slot also wants the port in that cycle, the port
+goes to that request in the next cycle, and back to the critical piece in the
+cycle after. We do this because the refused piece may need slots that only
+free once R has returned the open bulk burst, whose later pieces would
+otherwise never be requested. The turn is a register, so the reorder
+buffer's ready does not reach the choice in the same cycle, and a critical
+piece that is granted at once loses nothing.
+
 The bucket keeps whole flits (11 bits, up to 1023) and a 10-bit fraction.
 The gain adds to the fraction, and its carry, or bit 10 of the gain, adds
 one whole flit. The level after a payment and the level without one are
