@@ -25,66 +25,7 @@ module gx_init_rob_tb;
   localparam int QuickLatency = 4;
   localparam int SlowLatency = 200;
 
-  import "DPI-C" function void rob_ref_init(
-    input int slot_count,
-    input int read_tag_count,
-    input int write_tag_count,
-    input int slot_reserve,
-    input int read_tag_reserve,
-    input int write_tag_reserve,
-    input int floor,
-    input int data_words,
-    input int queue_depth,
-    input int seed_value
-  );
-  import "DPI-C" function void rob_ref_set_errors(input int permille);
-  import "DPI-C" function int rob_ref_rd_check(
-    input longint cycle,
-    input int ready,
-    input int id,
-    input int crit,
-    input int first,
-    input int last,
-    input int decerr,
-    input int beats_m1
-  );
-  import "DPI-C" function int rob_ref_rd_grant(
-    input longint cycle,
-    input int tag,
-    input int id,
-    input int crit,
-    input int first,
-    input int last,
-    input int decerr,
-    input int beats_m1
-  );
-  import "DPI-C" function int unsigned rob_ref_data_word(
-    input int serial,
-    input int beat,
-    input int word
-  );
-  import "DPI-C" function int rob_ref_data_resp(
-    input int serial,
-    input int beat
-  );
-  import "DPI-C" function int rob_ref_rsp_beat(
-    input longint cycle,
-    input int serial,
-    input int beat
-  );
-  import "DPI-C" function void rob_ref_r_word(
-    input int index,
-    input int unsigned value
-  );
-  import "DPI-C" function int rob_ref_r_beat(
-    input longint cycle,
-    input int id,
-    input int resp,
-    input int last
-  );
-  import "DPI-C" function int rob_ref_reads_pending();
-  import "DPI-C" function int rob_ref_finish();
-  import "DPI-C" function string rob_ref_message();
+  `include "gx_rob_ref_dpi.svh"
 
   // One read response packet owed to the reorder buffer
   typedef struct {

@@ -1,3 +1,4 @@
++incdir+dv/rob
 -f rtl/gx_initiator.f
 rtl/ni/gx_rob_pick.sv
 rtl/ni/gx_rob_free.sv
