@@ -289,13 +289,17 @@ Weaknesses
        but no initiator ID table or target return-ID table ever reached 16
        IDs in it. The full-table cases are covered by the target unit
        tests only.
-   * - reorder buffer stall not explained
-     - On an earlier tree of this release the reorder buffer of initiator 2
-       reported no free slots with no read data in flight and refused the
-       second piece of a critical read, which stalled the port
-       (``top_qos_random_small``, seed 405). It does not reproduce on the
-       current tree, whose grant bookkeeping was rewritten, with six seeds.
-       The cause was not found, so a hang of this kind may remain.
+   * - critical read behind a bulk burst being split
+     - A critical AR that arrives while a bulk read burst of the same port
+       is still being split waits in the AR slot until the last piece of
+       that burst is granted, and ARREADY stays low meanwhile. This adds
+       latency, not a hang, and we have not checked that the latency bound
+       of the reference model charges it. The read hang of the mixed QoS
+       seeds (a paid critical piece refused by the reorder buffer kept the
+       reservation port from the later pieces of an open bulk burst) is
+       fixed, and ``test-init_rob_split_pair`` and the three seeds it was
+       found with run in CI. That the read port always progresses rests on
+       those tests and on reasoning, not on a proof.
    * - reads that share an AR after a target port reset
      - The pieces of a FIXED read burst with beats wider than the flit or
        the port share one AR, and the specification names no rule that
