@@ -120,6 +120,12 @@ module gx_fv_opposite
 
       c_vc1_holds_last_hop : cover (opposite[0]);
       c_vc3_holds_last_hop : cover (opposite[1]);
+
+      // A bounded run reaches the end of the case and its bound
+      if (Bound != 0) begin
+        c_case_resolved : cover (armed_q && resolved);
+        c_longest_wait : cover (armed_q && waited_q == CountWidth'(Bound - 1));
+      end
       if (FvWitness) a_witness_case : assert (opposite == '0);
     end
   end
@@ -181,7 +187,7 @@ module gx_fv_opposite
     if (!traffic_on_route()) begin : g_check
       $error("the ranking measure covers traffic into the far corner of a 2x1 or 2x2 mesh only");
     end
-    if (Bound < Idle * (PhiMax + 1)) begin : g_check_bound
+    if (Bound != 0 && Bound < Idle * (PhiMax + 1)) begin : g_check_bound
       $error("Bound must be at least %0d", Idle * (PhiMax + 1));
     end
 
@@ -250,13 +256,45 @@ module gx_fv_opposite
       else if (idle_q != '1) idle_q <= idle_q + 1'b1;
     end
 
+    // Each step of the case keeps the measure, and a move lowers it
+    logic [PhiWidth-1:0] phi_q;
+    logic                moved_q;
+    logic                stepped_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        phi_q     <= '0;
+        moved_q   <= 1'b0;
+        stepped_q <= 1'b0;
+      end else begin
+        phi_q     <= phi;
+        moved_q   <= moved;
+        stepped_q <= armed_q && !resolved;
+      end
+    end
+
+    always_comb begin
+      if (rst_n && stepped_q && Bound != 0) begin
+        a_phi_kept : assert (phi <= phi_q);
+        if (moved_q) a_phi_falls : assert (phi < phi_q);
+      end
+    end
+
     always_comb begin
       if (rst_n && armed_q) begin
-        a_moves : assert (idle_q < CountWidth'(Idle));
+        if (FvIdleProved) begin
+          assume (idle_q < CountWidth'(Idle));
+          assume (out_open_q[Dest][PortLocal][{armed_vc_q, 1'b1}]);
+        end else begin
+          a_moves : assert (idle_q < CountWidth'(Idle));
 
-        // The packet that held the last hop when the case started is still on its way out
-        a_armed_open : assert (out_open_q[Dest][PortLocal][{armed_vc_q, 1'b1}]);
-        a_ranked : assert (waited_q <= CountWidth'(Idle) * CountWidth'(PhiMax - phi) + idle_q);
+          // The packet that held the last hop when the case started is still on its way out
+          a_armed_open : assert (out_open_q[Dest][PortLocal][{armed_vc_q, 1'b1}]);
+        end
+
+        if (Bound != 0) begin
+          a_ranked : assert (waited_q <= CountWidth'(Idle) * CountWidth'(PhiMax - phi) + idle_q);
+        end
       end
     end
   end

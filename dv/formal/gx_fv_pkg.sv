@@ -47,6 +47,15 @@
 `ifndef GX_FV_OPPOSITE_IDLE
 `define GX_FV_OPPOSITE_IDLE 0
 `endif
+`ifndef GX_FV_COROLLARY_BOUND
+`define GX_FV_COROLLARY_BOUND 0
+`endif
+`ifndef GX_FV_OPPOSITE_SPLIT
+`define GX_FV_OPPOSITE_SPLIT 0
+`endif
+`ifndef GX_FV_IDLE_PROVED
+`define GX_FV_IDLE_PROVED 0
+`endif
 `ifndef GX_FV_QUIET_DATA
 `define GX_FV_QUIET_DATA 0
 `endif
@@ -107,6 +116,16 @@ package gx_fv_pkg;
   localparam int unsigned FvCritBound = `GX_FV_CRIT_BOUND;
   localparam int unsigned FvBulkBound = `GX_FV_BULK_BOUND;
   localparam int unsigned FvOppositeBound = `GX_FV_OPPOSITE_BOUND;
+
+  // Idle lemma of the opposite-order case split by route stage
+  localparam bit FvOppositeSplit = `GX_FV_OPPOSITE_SPLIT;
+
+  // Take the idle lemmas of the opposite-order case as assumptions, because a proof of their own
+  // covers them under the same settings
+  localparam bit FvIdleProved = `GX_FV_IDLE_PROVED;
+
+  // Progress corollary bound, 0 for none
+  localparam int unsigned FvCorollaryBound = `GX_FV_COROLLARY_BOUND;
 
   // Longest run without a move in the opposite-order case, for its ranking lemmas, 0 for none
   localparam int unsigned FvOppositeIdle = `GX_FV_OPPOSITE_IDLE;

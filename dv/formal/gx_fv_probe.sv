@@ -10,6 +10,7 @@ module gx_fv_probe
   parameter int unsigned BulkBound = 0,
   parameter int unsigned OppositeBound = 0,
   parameter int unsigned OppositeIdle = 0,
+  parameter int unsigned CorollaryBound = 0,
   parameter int unsigned MaxFlits = 17,
   parameter int unsigned AnchorTimeout = 2,
   parameter bit AnchorHold = 1'b1,
@@ -411,12 +412,28 @@ module gx_fv_probe
     );
   end
 
+  if (CorollaryBound != 0 && !Sva) begin : g_corollary
+    gx_fv_corollary #(
+      .Cfg  (Cfg),
+      .Bound(CorollaryBound)
+    ) u_corollary (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ej_ctl  (ej_ctl),
+      .link_rev(link_rev),
+      .vc_owned(vc_owned),
+      .vc_owner(vc_owner),
+      .anchored(anchored)
+    );
+  end
+
   if (Sva) begin : g_sva
     gx_fv_sva #(
       .Cfg          (Cfg),
       .CritBound    (CritBound),
       .BulkBound    (BulkBound),
       .OppositeBound(OppositeBound),
+      .CorollaryBound(CorollaryBound),
       .MaxFlits     (MaxFlits)
     ) u_sva (
       .clk              (clk),

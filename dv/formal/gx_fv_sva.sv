@@ -1,10 +1,10 @@
 // The mesh proof properties as concurrent assertions, for the simulator
 //
 // Bound into gx_mesh through gx_fv_probe with Sva set. The checks match gx_fv_credit, gx_fv_own,
-// gx_fv_anchor, gx_fv_link, gx_fv_progress and gx_fv_opposite one for one, over the same
+// gx_fv_anchor, gx_fv_link, gx_fv_progress, gx_fv_opposite and gx_fv_corollary one for one, over the same
 // gx_fv_model, so that a failure in either place points at the same rule. The forwarding bound of
-// bulk flits and the opposite-order bound hold only under the traffic rules of the proofs, so
-// they are off unless a bound is given.
+// bulk flits, the opposite-order bound and the corollary bound hold only under the traffic rules
+// of the proofs, so they are off unless a bound is given.
 module gx_fv_sva
   import gx_pkg::*;
   import gx_fv_pkg::*;
@@ -13,6 +13,7 @@ module gx_fv_sva
   parameter int unsigned CritBound = 4,
   parameter int unsigned BulkBound = 0,
   parameter int unsigned OppositeBound = 0,
+  parameter int unsigned CorollaryBound = 0,
   parameter int unsigned MaxFlits = 17,
   // Check the anchor hold bound of gx_fv_release
   parameter bit HoldCheck = 1'b1,
@@ -411,6 +412,70 @@ module gx_fv_sva
     if (OppositeBound != 0) begin : g_bound
       a_one_gets_through :
       assert property ((|opposite) |-> ##[0:OppositeBound] ((|complete) || (|finished)));
+    end
+  end
+
+  // Progress corollary over the reverse path of every last-hop anchor
+  if (NumNodes > 1) begin : g_corollary
+    logic [NumNodes-1:0][NumBulkVcs-1:0] requesting;
+    logic [NumNodes-1:0][NumBulkVcs-1:0] lacking;
+    logic [NumNodes-1:0][NumBulkVcs-1:0] tail_out;
+    logic [NumNodes-1:0][NumBulkVcs-1:0] requested_q;
+    logic                                starved;
+    logic                                holds_all;
+    logic                                got_through;
+
+    for (genvar dest = 0; dest < NumNodes; dest++) begin : g_dest
+      for (genvar b = 0; b < NumBulkVcs; b++) begin : g_bulk
+        localparam gx_vc_t Vc = gx_vc_t'(2 * b + 1);
+
+        always_comb begin
+          automatic int node = dest;
+          automatic int port = PortLocal;
+          automatic bit live = anchored[dest][PortLocal][Vc];
+
+          requesting[dest][b] = 1'b0;
+          lacking[dest][b] = 1'b0;
+          for (int hop = 0; hop + 1 < NumNodes; hop++) begin
+            automatic int in_port = int'(vc_owner[node][port][Vc]);
+            automatic int up = (in_port >= PortLocal) ? -1 : gx_fv_neighbour(Cfg, node, in_port);
+            automatic int up_port = gx_fv_facing(in_port);
+
+            if (live && vc_owned[node][port][Vc] && up >= 0
+                && link_rev[up][up_port].anchor_req[b]) begin
+              if (hop == 0) requesting[dest][b] = 1'b1;
+              if (!anchored[up][up_port][Vc]) begin
+                lacking[dest][b] = 1'b1;
+                live = 1'b0;
+              end else begin
+                node = up;
+                port = up_port;
+              end
+            end else begin
+              live = 1'b0;
+            end
+          end
+        end
+
+        assign tail_out[dest][b] = ej_ctl[dest].valid && ej_ctl[dest].tail && ej_ctl[dest].vc == Vc;
+      end
+    end
+
+    // Requesting packets since the last one got through
+    assign starved = requesting != '0 && (requesting & ~lacking) == '0;
+    assign holds_all = (requesting & ~lacking) != '0;
+    assign got_through = holds_all || (tail_out & (requested_q | requesting)) != '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) requested_q <= '0;
+      else if (got_through) requested_q <= '0;
+      else requested_q <= requested_q | requesting;
+    end
+
+    c_starved : cover property (starved);
+
+    if (CorollaryBound != 0) begin : g_bound
+      a_one_holds_all : assert property (starved |-> ##[0:CorollaryBound] got_through);
     end
   end
 

@@ -92,6 +92,40 @@ module gx_fv_top
     );
   end
 
+  // Stage lemmas of the opposite-order case, which read the injector and ejector counters
+  if (FvOppositeSplit) begin : g_stages
+    logic [NumNodes-1:0][NumVcs-1:0]      inj_open;
+    logic [NumNodes-1:0][NumVcs-1:0]      inj_credit;
+    logic [NumNodes-1:0][NumVcs-1:0][7:0] inj_idle;
+
+    for (genvar node = 0; node < NumNodes; node++) begin : g_node
+      for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
+        assign inj_open[node][vc] = g_env[node].u_env.g_vc[vc].open_q;
+        assign inj_credit[node][vc] = g_env[node].u_env.g_vc[vc].credits_q != '0;
+        assign inj_idle[node][vc] = g_env[node].u_env.g_vc[vc].idle_q;
+      end
+    end
+
+    gx_fv_stages #(
+      .Cfg (Cfg),
+      .Idle(FvOppositeIdle)
+    ) u_stages (
+      .rst_n         (rst_n),
+      .armed         (u_mesh.u_fv_probe.g_opposite.u_opposite.armed_q),
+      .moved         (u_mesh.u_fv_probe.g_opposite.u_opposite.g_rank.moved),
+      .idle          (u_mesh.u_fv_probe.g_opposite.u_opposite.g_rank.idle_q),
+      .sw_ctl        (u_mesh.u_fv_probe.sw_ctl),
+      .sw_grant_valid(u_mesh.u_fv_probe.sw_grant_valid),
+      .vc_valid      (u_mesh.u_fv_probe.vc_valid),
+      .vc_active     (u_mesh.u_fv_probe.vc_active),
+      .credit_avail  (u_mesh.u_fv_probe.credit_avail),
+      .ej_credit     (ej_credit),
+      .inj_open      (inj_open),
+      .inj_credit    (inj_credit),
+      .inj_idle      (inj_idle)
+    );
+  end
+
 endmodule
 
 bind gx_mesh gx_fv_probe #(
@@ -102,6 +136,7 @@ bind gx_mesh gx_fv_probe #(
   .BulkBound    (gx_fv_pkg::FvBulkBound),
   .OppositeBound(gx_fv_pkg::FvOppositeBound),
   .OppositeIdle (gx_fv_pkg::FvOppositeIdle),
+  .CorollaryBound(gx_fv_pkg::FvCorollaryBound),
   .MaxFlits     (gx_fv_pkg::FvMaxFlits),
   .AnchorTimeout((gx_fv_pkg::FvAnchorTimeout < 0) ? 0 : gx_fv_pkg::FvAnchorTimeout),
   .AnchorHold   (gx_fv_pkg::FvAnchorTimeout >= 0)

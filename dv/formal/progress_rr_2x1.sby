@@ -8,7 +8,7 @@ smtbmc yices
 
 [script]
 # The test flit is narrower than the head that the input unit selects, so the range warning is off.
-read_slang -Wno-range-oob --top gx_fv_top -D GX_FV_MESH_X=2 -D GX_FV_MESH_Y=1 -D GX_FV_CHECKS=8'h5f -D GX_FV_CRIT_BOUND=4 -D GX_FV_BULK_BOUND=4 -D GX_FV_VCS=4'b1010 -D GX_FV_ANCHOR_EN=0 gx_pkg.sv gx_link_pipe.sv gx_input_unit.sv gx_link_sched.sv gx_allocator.sv gx_crossbar.sv gx_output_unit.sv gx_router.sv gx_mesh.sv gx_fv_pkg.sv gx_fv_env.sv gx_fv_model.sv gx_fv_count.sv gx_fv_credit.sv gx_fv_own.sv gx_fv_anchor.sv gx_fv_link.sv gx_fv_state.sv gx_fv_release.sv gx_fv_progress.sv gx_fv_opposite.sv gx_fv_sva.sv gx_fv_probe.sv gx_fv_top.sv
+read_slang -Wno-range-oob --top gx_fv_top -D GX_FV_MESH_X=2 -D GX_FV_MESH_Y=1 -D GX_FV_CHECKS=8'h5f -D GX_FV_CRIT_BOUND=4 -D GX_FV_BULK_BOUND=4 -D GX_FV_VCS=4'b1010 -D GX_FV_ANCHOR_EN=0 gx_pkg.sv gx_link_pipe.sv gx_input_unit.sv gx_link_sched.sv gx_allocator.sv gx_crossbar.sv gx_output_unit.sv gx_router.sv gx_mesh.sv gx_fv_pkg.sv gx_fv_env.sv gx_fv_model.sv gx_fv_count.sv gx_fv_credit.sv gx_fv_own.sv gx_fv_anchor.sv gx_fv_link.sv gx_fv_state.sv gx_fv_release.sv gx_fv_progress.sv gx_fv_opposite.sv gx_fv_corollary.sv gx_fv_sva.sv gx_fv_probe.sv gx_fv_stages.sv gx_fv_top.sv
 prep -top gx_fv_top
 
 [files]
@@ -33,6 +33,8 @@ dv/formal/gx_fv_state.sv
 dv/formal/gx_fv_release.sv
 dv/formal/gx_fv_progress.sv
 dv/formal/gx_fv_opposite.sv
+dv/formal/gx_fv_corollary.sv
 dv/formal/gx_fv_sva.sv
 dv/formal/gx_fv_probe.sv
+dv/formal/gx_fv_stages.sv
 dv/formal/gx_fv_top.sv

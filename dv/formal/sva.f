@@ -9,6 +9,7 @@ dv/formal/gx_fv_state.sv
 dv/formal/gx_fv_release.sv
 dv/formal/gx_fv_progress.sv
 dv/formal/gx_fv_opposite.sv
+dv/formal/gx_fv_corollary.sv
 dv/formal/gx_fv_sva.sv
 dv/formal/gx_fv_probe.sv
 dv/formal/gx_fv_sva_bind.sv
