@@ -1,7 +1,8 @@
 # Progress corollary on the 2x2 mesh, bounded: no violation within 12 cycles of reset
 # Bulk traffic between every pair of nodes in packets of at most 2 flits. Once every packet that
 # requests anchors lacks one, one of them holds all it requests within 5 cycles, or the tail of
-# one leaves the mesh. corollary_cover_2x2 reaches a wait of 4 cycles within the same depth.
+# one leaves the mesh. corollary_cover_2x2 reaches a wait of 4 cycles only in step 11, the last
+# step, so a wait of 5 cannot occur within this depth and the bound is only as tight as the depth.
 [options]
 mode bmc
 depth 12

@@ -12,9 +12,15 @@ FORMAL_PROOFS := \
   progress_anchor_short_2x1 \
   opposite_moves_2x1 \
   opposite_witness_2x1 \
+  opposite_idle_2x1 \
+  opposite_bmc_2x1 \
+  opposite_witness_2x2 \
+  corollary_2x1 \
+  corollary_cover_2x1 \
   anchor_wait_2x1
 
-# Proofs that fail or stay undecided on the current router, run by 'make formal_open'
+# Proofs that fail or stay undecided on the current router, and the 2x2 corollary runs, which pass
+# but are kept out of CI for their run time, run by 'make formal_open'
 FORMAL_OPEN := \
   progress_rr_2x1 \
   progress_anchor_2x1 \
@@ -24,7 +30,11 @@ FORMAL_OPEN := \
   opposite_2x1 \
   opposite_2x2 \
   opposite_pdr_2x1 \
-  opposite_witness_2x2
+  opposite_split_2x1 \
+  opposite_rank_2x1 \
+  opposite_idle_2x2 \
+  corollary_2x2 \
+  corollary_cover_2x2
 
 FORMAL_DIR := build/formal
 FORMAL_SBY ?= sby

@@ -1,6 +1,6 @@
 # Opposite-order case on the 2x1 mesh, bounded: its lemmas hold within 14 cycles of reset
 # The ranking, stage and idle lemmas and both moves lemmas are checked in every state reached
-# within 14 cycles. opposite_witness_2x1 reaches the case within 12.
+# within 14 cycles. opposite_witness_2x1 reaches the case in frame 8.
 [options]
 mode bmc
 depth 14
