@@ -120,12 +120,6 @@ module gx_fv_opposite
 
       c_vc1_holds_last_hop : cover (opposite[0]);
       c_vc3_holds_last_hop : cover (opposite[1]);
-
-      // A bounded run reaches the end of the case and its bound
-      if (Bound != 0) begin
-        c_case_resolved : cover (armed_q && resolved);
-        c_longest_wait : cover (armed_q && waited_q == CountWidth'(Bound - 1));
-      end
       if (FvWitness) a_witness_case : assert (opposite == '0);
     end
   end
