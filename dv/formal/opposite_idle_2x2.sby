@@ -4,7 +4,7 @@ mode prove
 depth 3
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 # The test flit is narrower than the head that the input unit selects, so the range warning is off.
