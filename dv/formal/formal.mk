@@ -32,6 +32,7 @@ FORMAL_OPEN := \
   opposite_pdr_2x1 \
   opposite_split_2x1 \
   opposite_rank_2x1 \
+  opposite_rank_pdr_2x1 \
   opposite_idle_2x2 \
   corollary_2x2 \
   corollary_cover_2x2

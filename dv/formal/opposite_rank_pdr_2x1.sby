@@ -1,0 +1,40 @@
+# Opposite-order case on the 2x1 mesh resolved within 365 cycles, by the ranking lemmas and property-directed reachability, with the idle lemmas of opposite_idle_2x1 assumed
+[options]
+mode prove
+depth 3
+
+[engines]
+abc pdr
+
+[script]
+# The test flit is narrower than the head that the input unit selects, so the range warning is off.
+read_slang -Wno-range-oob --top gx_fv_top -D GX_FV_MESH_X=2 -D GX_FV_MESH_Y=1 -D GX_FV_CHECKS=8'h20 -D GX_FV_VCS=4'b1010 -D GX_FV_ANCHOR_EN=1 -D GX_FV_ANCHOR_TIMEOUT=2 -D GX_FV_MAX_FLITS=8 -D GX_FV_EJECT_LIMIT=2 -D GX_FV_INJECT_LIMIT=3 -D GX_FV_SOURCES=16'h0001 -D GX_FV_DESTINATIONS=16'h0002 -D GX_FV_QUIET_DATA=1 -D GX_FV_OPPOSITE_IDLE=5 -D GX_FV_OPPOSITE_SPLIT=1 -D GX_FV_IDLE_PROVED=1 -D GX_FV_OPPOSITE_BOUND=365 gx_pkg.sv gx_link_pipe.sv gx_input_unit.sv gx_link_sched.sv gx_allocator.sv gx_crossbar.sv gx_output_unit.sv gx_router.sv gx_mesh.sv gx_fv_pkg.sv gx_fv_env.sv gx_fv_model.sv gx_fv_count.sv gx_fv_credit.sv gx_fv_own.sv gx_fv_anchor.sv gx_fv_link.sv gx_fv_state.sv gx_fv_release.sv gx_fv_progress.sv gx_fv_opposite.sv gx_fv_corollary.sv gx_fv_sva.sv gx_fv_probe.sv gx_fv_stages.sv gx_fv_top.sv
+prep -top gx_fv_top
+
+[files]
+rtl/pkg/gx_pkg.sv
+rtl/router/gx_link_pipe.sv
+rtl/router/gx_input_unit.sv
+rtl/router/gx_link_sched.sv
+rtl/router/gx_allocator.sv
+rtl/router/gx_crossbar.sv
+rtl/router/gx_output_unit.sv
+rtl/router/gx_router.sv
+rtl/mesh/gx_mesh.sv
+dv/formal/gx_fv_pkg.sv
+dv/formal/gx_fv_env.sv
+dv/formal/gx_fv_model.sv
+dv/formal/gx_fv_count.sv
+dv/formal/gx_fv_credit.sv
+dv/formal/gx_fv_own.sv
+dv/formal/gx_fv_anchor.sv
+dv/formal/gx_fv_link.sv
+dv/formal/gx_fv_state.sv
+dv/formal/gx_fv_release.sv
+dv/formal/gx_fv_progress.sv
+dv/formal/gx_fv_opposite.sv
+dv/formal/gx_fv_corollary.sv
+dv/formal/gx_fv_sva.sv
+dv/formal/gx_fv_probe.sv
+dv/formal/gx_fv_stages.sv
+dv/formal/gx_fv_top.sv
