@@ -115,18 +115,26 @@ Checks not run
    * - check
      - reason
    * - formal, open proofs
-     - ``make formal`` (11 proofs, 600 s limit each) runs in CI and passes
+     - ``make formal`` (16 proofs, 600 s limit each) runs in CI and passes
        on the current router with a 16-bit test flit: credit and ownership
        on 2 x 1, 2 x 2 and 2 x 1 with a link stage, anchor release within
-       545 cycles on both meshes (17-flit packets, timeout 2), critical forwarding within 4 cycles and
-       bulk forwarding for packets of at most 2 flits on 2 x 1 (1,054 s for
-       ``make -j4 formal`` on a loaded machine). The opposite-order bound
-       (k-induction undecided at 1,200 s, property-directed reachability
-       stopped at 600 s with 34 lemmas proved), the general progress
-       corollary, a tail bound, bulk bounds for packets of 3 flits or more
-       and the 2 x 2 forwarding bounds are not proved. They stay in
-       ``make formal_open``, outside CI, and ``dv/formal/README.rst`` gives
-       each one's strongest result.
+       545 cycles on both meshes (17-flit packets, timeout 2), critical
+       forwarding within 4 cycles and bulk forwarding for packets of at most
+       2 flits on 2 x 1, the idle lemma of the opposite-order case on 2 x 1
+       by k-induction, the opposite-order lemmas from reset to depth 14 on
+       2 x 1 and 11 on 2 x 2 with the case reached in frame 8 on both, and
+       the progress corollary with a bound of 3 cycles from reset to depth 13
+       on 2 x 1 (bulk traffic, packets of at most 2 flits). The bounded
+       opposite-order runs cover only the first cycles of the case, far
+       short of its bound of 365 or 762 cycles, so they show that its lemmas
+       hold early in the case and not that the case ends. The opposite-order
+       bound itself (ranking lemma undecided at 600 s, also with the idle
+       lemma assumed), the 2 x 2 idle lemma (induction step fails at a route
+       lemma), an unbounded progress corollary, a 2 x 2 corollary bound
+       tighter than its depth of 12, a tail bound, bulk bounds for packets
+       of 3 flits or more and the 2 x 2 forwarding bounds are not proved.
+       They stay in ``make formal_open``, outside CI, and
+       ``dv/formal/README.rst`` gives each one's strongest result.
    * - coverage
      - Not in CI. ``make coverage`` now builds each Verilator testbench once
        with compiles on the make job server, fails below 90% of lines or

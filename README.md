@@ -126,7 +126,7 @@ README says which tool runs each step.
 | `make test` | every self-checking test, from a random initial state with assertions on |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv`, each row on a copy of the tree |
 | `make model` | the Murphi model of the anchor protocol (outside CI) |
-| `make formal`, `make formal_open` | the SymbiYosys proofs on 2 x 1 and 2 x 2 meshes that pass (in CI), and those that fail or stay undecided (outside CI) |
+| `make formal`, `make formal_open` | the SymbiYosys proofs on 2 x 1 and 2 x 2 meshes that pass (in CI), and those that fail, stay undecided or take too long for CI (outside CI) |
 | `make synth`, `make synth_small` | synthesis and slow-corner setup timing of each build for ASAP7, failing on negative slack (outside CI) |
 | `make pnr`, `make equiv`, `make gate` | layout of each unit of the large build, equivalence of its netlists with the RTL, and gate-level runs of two units (outside CI) |
 | `make verilate`, `make coverage` | the unit and top tests under Verilator, and line and branch coverage of the RTL from those runs, failing below 90% of lines or branches (outside CI) |
