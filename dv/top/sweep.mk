@@ -31,9 +31,10 @@ SEED_KINDS := random qos_random same_id errors split_writes split_crit narrow_wr
 SEED_BUILD_small := $(TOP_SMALL)
 SEED_BUILD_large := $(TOP_LARGE)
 
-# Seeds clear of every fixed seed in the other fragments, more for the QoS tests
+# Seeds clear of every fixed seed in the other fragments. The QoS tests get more, and the
+# neighbours of their CI seeds too, where a hang had been seen once.
 SEED_SWEEP_SEEDS := $(shell seq 5001 5015)
-SEED_SWEEP_QOS_SEEDS := $(shell seq 5001 5030)
+SEED_SWEEP_QOS_SEEDS := $(shell seq 400 415) $(shell seq 5001 5030)
 seed_list = $(if $(filter qos_random,$(1)),$(SEED_SWEEP_QOS_SEEDS),$(SEED_SWEEP_SEEDS))
 
 SEED_SWEEP := $(foreach kind,$(SEED_KINDS),$(foreach build,small large,\
