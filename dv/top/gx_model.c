@@ -960,7 +960,11 @@ int gx_model_req(int node, int write, int id, int64_t addr, int len, int size, i
   }
   if (txn->target < 0) {
     if (!txn->mesh_hit) {
-      log_event(1, node, write, txn->crit, addr);
+      // A WRAP that wraps inside one flit reaches the initiator packed into one beat at the
+      // start of its window, so that is the address it logs
+      int64_t logged = addr;
+      if (packs(txn) && txn->burst == BURST_WRAP && (int64_t)beats * beat_bytes(txn) <= flit_bytes) logged = wrap_base(txn);
+      log_event(1, node, write, txn->crit, logged);
       if (log_events == 1) first_log_txn = handle;
       stats[GX_STAT_UNMAPPED]++;
     }

@@ -28,8 +28,8 @@ SEED_ARGS_reset_tgt_large := +test=reset_target +txns=12 +rounds=2
 
 SEED_KINDS := random qos_random same_id errors split_writes split_crit narrow_wrap rob_fill \
   clock_spread reset_mesh reset_init reset_tgt
-SEED_BUILD_small := $(TOP_SMALL)
-SEED_BUILD_large := $(TOP_LARGE)
+SEED_BUILD_small = $(TOP_SMALL)
+SEED_BUILD_large = $(TOP_LARGE)
 
 # Seeds clear of every fixed seed in the other fragments. The QoS tests get more, and the
 # neighbours of their CI seeds too, where a hang had been seen once.

@@ -127,7 +127,9 @@ test-top_accept_large:
 SEED_TESTS := \
   top_qos_random_small_s412 \
   top_qos_random_small_s414 \
-  top_qos_random_small_s5001
+  top_qos_random_small_s5001 \
+  top_reset_init_small_s5003 \
+  top_reset_tgt_small_s5003
 
 TESTS += $(SEED_TESTS)
 .PHONY: $(addprefix test-,$(SEED_TESTS))
@@ -139,3 +141,9 @@ test-top_qos_random_small_s414:
 	$(call top_sim,top_qos_random_small_s414,414,$(TOP_SMALL),+test=qos_random +txns=40 +rounds=3 +zero_load_check=1)
 test-top_qos_random_small_s5001:
 	$(call top_sim,top_qos_random_small_s5001,5001,$(TOP_SMALL),+test=qos_random +txns=40 +rounds=3 +zero_load_check=1)
+
+# A narrow WRAP to an unmapped page is the first logged error, and the log holds its packed address
+test-top_reset_init_small_s5003:
+	$(call top_sim,top_reset_init_small_s5003,5003,$(TOP_SMALL),+test=reset_initiator +txns=12 +rounds=2)
+test-top_reset_tgt_small_s5003:
+	$(call top_sim,top_reset_tgt_small_s5003,5003,$(TOP_SMALL),+test=reset_target +txns=12 +rounds=2)
