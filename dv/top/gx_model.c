@@ -1137,6 +1137,67 @@ static void txn_text(const txn_t *txn, char *text, size_t size) {
            txn->crit ? " critical" : "");
 }
 
+static int same_aw(const piece_t *a, const piece_t *b) {
+  return a->txn == b->txn && a->addr == b->addr && a->len == b->len && a->size == b->size && a->burst == b->burst;
+}
+
+// Pieces of one FIXED burst can share an AR, and a target reset may answer an earlier one while a
+// later one is presented. The AR went to the oldest waiting piece, so a made-up beat on a piece
+// bound to that AR moves the presentation on to the next waiting piece with the same AR.
+static void move_shared_ar(txn_t *txn, int j, const uint8_t *seen, int resp) {
+  int64_t start;
+  int64_t end;
+  int beat;
+  int p;
+  if (txn->burst != BURST_FIXED || resp != RESP_SLVERR) return;
+  manager_beat(txn, j, &start, &end);
+  for (int64_t x = start; x < end; x++)
+    if (seen[x % txn->port_bytes] != 0) return;
+  p = locate(txn, j, start, &beat);
+  if (p < 0 || pieces[p].burst == BURST_FIXED || pieces[p].state != PIECE_PRESENTED || pieces[p].handle < 0 ||
+      !reset_window(&pieces[p])) {
+    return;
+  }
+  for (int q = p + 1; q < txn->first_piece + txn->pieces; q++) {
+    piece_t *from = &pieces[p];
+    piece_t *to = &pieces[q];
+    piece_t moved;
+    if (to->state != PIECE_WAITING || !same_aw(from, to)) continue;
+    moved = *to;
+    to->state = from->state;
+    to->target_id = from->target_id;
+    to->data = from->data;
+    to->strb = from->strb;
+    to->beat_resp = from->beat_resp;
+    to->beat_seen = from->beat_seen;
+    to->beats_seen = from->beats_seen;
+    to->served = from->served;
+    to->version = from->version;
+    to->error_logged = from->error_logged;
+    to->exokay_logged = from->exokay_logged;
+    to->mesh_owed = from->mesh_owed;
+    to->orphan_owed = from->orphan_owed;
+    to->handle = from->handle;
+    pieces[to->handle].alias = q;
+    from->data = moved.data;
+    from->strb = moved.strb;
+    from->beat_resp = moved.beat_resp;
+    from->beat_seen = moved.beat_seen;
+    from->beats_seen = 0;
+    from->served = 0;
+    from->version = moved.version;
+    from->error_logged = 0;
+    from->exokay_logged = 0;
+    from->mesh_owed = 0;
+    from->orphan_owed = 0;
+    from->target_id = -1;
+    from->handle = -1;
+    from->state = PIECE_MADE_UP;
+    stats[GX_STAT_MADE_UP]++;
+    return;
+  }
+}
+
 int gx_model_rbeat(int node, int id, const uint32_t *data, int resp, int last) {
   int handle;
   txn_t *txn;
@@ -1178,6 +1239,7 @@ int gx_model_rbeat(int node, int id, const uint32_t *data, int resp, int last) {
   }
   if (!(txn->mesh_hit && made_up_ok)) {
     if (!normal_ok) return fail("node %d: normal R beat %d of [%s] after a made-up one", node, beat, text);
+    move_shared_ar(txn, beat, seen, resp);
     if (expected_read_beat(txn, beat, expected, valid, &expected_resp, why, sizeof(why)) < 0) {
       return fail("node %d: R beat %d of [%s] too early: %s", node, beat, text, why);
     }
@@ -1504,10 +1566,6 @@ static int first_beat_matches(const piece_t *piece, const uint8_t *bytes, const 
     if (strobes[lane] && bytes[lane] != txn->wdata[j * MAX_LANES + mlane]) return 0;
   }
   return 1;
-}
-
-static int same_aw(const piece_t *a, const piece_t *b) {
-  return a->txn == b->txn && a->addr == b->addr && a->len == b->len && a->size == b->size && a->burst == b->burst;
 }
 
 // Pieces of one burst with the same AW are told apart by their first W beat. When the beat is

@@ -129,7 +129,8 @@ SEED_TESTS := \
   top_qos_random_small_s414 \
   top_qos_random_small_s5001 \
   top_reset_init_small_s5003 \
-  top_reset_tgt_small_s5003
+  top_reset_tgt_small_s5003 \
+  top_reset_tgt_small_s5009
 
 TESTS += $(SEED_TESTS)
 .PHONY: $(addprefix test-,$(SEED_TESTS))
@@ -147,3 +148,7 @@ test-top_reset_init_small_s5003:
 	$(call top_sim,top_reset_init_small_s5003,5003,$(TOP_SMALL),+test=reset_initiator +txns=12 +rounds=2)
 test-top_reset_tgt_small_s5003:
 	$(call top_sim,top_reset_tgt_small_s5003,5003,$(TOP_SMALL),+test=reset_target +txns=12 +rounds=2)
+
+# A target reset answers some pieces of a FIXED read that share one AR and presents a later one
+test-top_reset_tgt_small_s5009:
+	$(call top_sim,top_reset_tgt_small_s5009,5009,$(TOP_SMALL),+test=reset_target +txns=40 +rounds=3)
