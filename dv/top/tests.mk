@@ -128,6 +128,8 @@ SEED_TESTS := \
   top_qos_random_small_s412 \
   top_qos_random_small_s414 \
   top_qos_random_small_s5001 \
+  top_qos_random_small_s5025 \
+  top_qos_random_small_s5026 \
   top_reset_init_small_s5003 \
   top_reset_tgt_small_s5003 \
   top_reset_tgt_small_s5009
@@ -142,6 +144,10 @@ test-top_qos_random_small_s414:
 	$(call top_sim,top_qos_random_small_s414,414,$(TOP_SMALL),+test=qos_random +txns=40 +rounds=3 +zero_load_check=1)
 test-top_qos_random_small_s5001:
 	$(call top_sim,top_qos_random_small_s5001,5001,$(TOP_SMALL),+test=qos_random +txns=40 +rounds=3 +zero_load_check=1)
+test-top_qos_random_small_s5025:
+	$(call top_sim,top_qos_random_small_s5025,5025,$(TOP_SMALL),+test=qos_random +txns=40 +rounds=3 +zero_load_check=1)
+test-top_qos_random_small_s5026:
+	$(call top_sim,top_qos_random_small_s5026,5026,$(TOP_SMALL),+test=qos_random +txns=40 +rounds=3 +zero_load_check=1)
 
 # A narrow WRAP to an unmapped page is the first logged error, and the log holds its packed address
 test-top_reset_init_small_s5003:
