@@ -1089,6 +1089,10 @@ kind    event                                   address logged
 5       EXOKAY from a subordinate               AxADDR of the piece
 ======  ======================================  =================================
 
+For kind 1 the address is that of the burst as the initiator sees it,
+after the converter. A burst that the converter packs is logged at its packed
+start address, so a modifiable WRAP of a narrow manager that wraps inside one
+flit is logged at the start of its wrap window, not at the manager's AxADDR.
 For kind 4, WRITE tells a B response from an R response, and CRIT is
 zero. A piece counts once however many of its beats failed, as the most severe
 kind among its beats: DECERR (3) over SLVERR (2) over EXOKAY (5). The log holds the

@@ -295,8 +295,9 @@ Weaknesses
    * - tables in the large random test
      - ``top_large_random`` fills every reorder buffer two to five times,
        but no initiator ID table or target return-ID table ever reached 16
-       IDs in it. The full-table cases are covered by the target unit
-       tests only.
+       IDs in it. Full tables are reached only by the directed tests
+       ``top_full_tables_small`` and ``top_full_tables_large`` and the
+       target unit tests.
    * - critical read behind a bulk burst being split
      - A critical AR that arrives while a bulk read burst of the same port
        is still being split waits in the AR slot until the last piece of
@@ -305,16 +306,23 @@ Weaknesses
        of the reference model charges it. The read hang of the mixed QoS
        seeds (a paid critical piece refused by the reorder buffer kept the
        reservation port from the later pieces of an open bulk burst) is
-       fixed, and ``test-init_rob_split_pair`` and the three seeds it was
-       found with run in CI. That the read port always progresses rests on
+       fixed, and ``test-init_rob_split_pair`` and the five seeds it was
+       found with (``top_qos_random_small_s412`` and the four after it in
+       ``dv/top/tests.mk``) run in CI. That the read port always progresses rests on
        those tests and on reasoning, not on a proof.
    * - reads that share an AR after a target port reset
      - The pieces of a FIXED read burst with beats wider than the flit or
        the port share one AR, and the specification names no rule that
-       tells them apart after a target port reset. The model gives the AR
-       to the oldest waiting piece, so a reset that drops an earlier piece
-       while a later one is presented would give a false failure. No such
-       run has been seen.
+       tells them apart after a target port reset. When a reset answers a
+       piece bound to such an AR, the model moves the presentation on to
+       the next waiting piece with the same AR (seen with seed 5009,
+       ``top_reset_tgt_small_s5009``). Such pieces read the same bytes, so
+       a swap of presented pieces cannot be detected.
+   * - seed sweep depth
+     - ``make seed_sweep`` ran 11 to 12 new seeds per test kind in the
+       small build and 2 to 3 in the large build on this tree (38 for the
+       small mixed QoS test), fewer than the 30 aimed at, because large
+       runs took 90 to 350 s on a loaded machine.
    * - writes that share an AW after a target port reset
      - The model picks among waiting pieces with the same AW by their first
        W beat. Pieces whose W data is the same cannot be told apart, so a
