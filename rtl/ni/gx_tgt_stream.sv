@@ -2,8 +2,9 @@
 //
 // A head waits in its register while the data of its packet is prefetched from
 // the staging ring into a three-flit FIFO, and is presented once the first two
-// data flits are there. The packet then follows the head without a bubble as long
-// as every flit sent is replaced by a read in the next cycle.
+// data flits are there or in flight. The packet then follows the head without a
+// bubble as long as every flit sent is replaced by a read in the next cycle, and
+// the next packet's head can follow this tail at once.
 module gx_tgt_stream
   import gx_pkg::*;
 #(
@@ -82,8 +83,11 @@ module gx_tgt_stream
     .count    (fifo_count)
   );
 
+  // The next packet's reads start beside the last read of the one before, so that its
+  // first flits land right behind that packet's tail
   assign head_free = !head_valid_q;
-  assign start     = head_valid_q && !head_started_q && read_left_q == '0;
+  assign start     = head_valid_q && !head_started_q &&
+      (read_left_q == '0 || (read_left_q == beats_t'(1) && rd_grant));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,9 +154,9 @@ module gx_tgt_stream
     head_out.timestamp = head_shown_q ? stamp_q : timestamp;
   end
 
-  // Presentation
+  // Presentation, a read in flight counting as there because it lands in the next cycle
   assign head_ready = head_valid_q && head_started_q &&
-      (32'(fifo_count) >= ((head_beats_q > 2) ? 2 : 32'(head_beats_q)));
+      (32'(fifo_count) + 32'(read_inflight_q) >= ((head_beats_q > 2) ? 2 : 32'(head_beats_q)));
   assign head_pop = data_left_q == '0 && head_ready && inj_ready;
   assign fifo_pop = data_left_q != '0 && fifo_not_empty && inj_ready;
 
