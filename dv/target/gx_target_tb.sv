@@ -895,9 +895,74 @@ module gx_target_tb;
 
   // R handshake cycles and reads between AR and RLAST, for the read rate test
   longint r_beat_cycles[$];
+  bit rate_probe_on;
   int reads_at_port;
   longint reads_at_port_sum;
   longint rate_cycles;
+
+  // What held the next bulk read and the bulk response stream in each cycle of the read rate test
+  typedef struct packed {
+    logic read_front;
+    logic table_wait;
+    logic room_wait;
+    logic ar_wait;
+    logic read_go;
+    logic flit_sent;
+    logic head_wait;
+    logic none_done;
+    logic done_wait;
+    logic [8:0] room;
+  } rate_probe_t;
+
+  rate_probe_t rate_probes[$];
+  longint rate_probe_cycles[$];
+
+  function automatic void probe_read_path();
+    rate_probe_t probe;
+    probe.read_front = dut.u_req.is_read[0];
+    probe.table_wait = dut.u_req.is_read[0] && !dut.u_req.rd_lookup_ok[0];
+    probe.room_wait = dut.u_req.is_read[0] && dut.u_req.rd_lookup_ok[0] && !dut.u_req.read_fits[0];
+    probe.ar_wait = dut.u_req.is_read[0] && dut.u_req.rd_lookup_ok[0] && dut.u_req.read_fits[0]
+                    && !dut.u_req.bulk_read_go;
+    probe.read_go = dut.u_req.bulk_read_go;
+    probe.flit_sent = inj_valid[1] && inj_ready[1];
+    probe.head_wait = !inj_valid[1] && dut.u_rsp.u_inject.g_stream[0].u_stream.head_valid_q;
+    probe.none_done = !inj_valid[1] && !dut.u_rsp.u_inject.g_stream[0].u_stream.head_valid_q
+                      && !dut.u_rsp.rd_done_valid[0];
+    probe.done_wait = !inj_valid[1] && !dut.u_rsp.u_inject.g_stream[0].u_stream.head_valid_q
+                      && dut.u_rsp.rd_done_valid[0];
+    probe.room = 9'(dut.u_rsp.rd_room[0]);
+    rate_probes.push_back(probe);
+    rate_probe_cycles.push_back(now);
+  endfunction
+
+  function automatic void report_read_path(longint first, longint last);
+    longint count[9];
+    longint cycles;
+    longint room_sum;
+    cycles = 0;
+    room_sum = 0;
+    foreach (count[i]) count[i] = 0;
+    foreach (rate_probes[i]) begin
+      if (rate_probe_cycles[i] < first || rate_probe_cycles[i] > last) continue;
+      cycles++;
+      count[0] += rate_probes[i].read_front;
+      count[1] += rate_probes[i].table_wait;
+      count[2] += rate_probes[i].room_wait;
+      count[3] += rate_probes[i].ar_wait;
+      count[4] += rate_probes[i].read_go;
+      count[5] += rate_probes[i].flit_sent;
+      count[6] += rate_probes[i].head_wait;
+      count[7] += rate_probes[i].none_done;
+      count[8] += rate_probes[i].done_wait;
+      room_sum += rate_probes[i].room;
+    end
+    $display("read path: %0d cycles, bulk read at the front %0d, waiting for a table entry %0d, for staging room %0d, for the AR register %0d, ARs %0d, mean bulk room %.1f",
+             cycles, count[0], count[1], count[2], count[3], count[4], real'(room_sum) / cycles);
+    $display("read path: bulk stream sent %0d flits, idle with its head loaded %0d, with no finished response %0d, with one waiting for the head builder %0d",
+             count[5], count[6], count[7], count[8]);
+    if (count[6] != 0) fail("read rate: the bulk response stream idled with its next head loaded");
+  endfunction
 
   function automatic void watch_r();
     tgt_piece p;
@@ -1240,6 +1305,7 @@ module gx_target_tb;
       watch_aw();
       watch_w();
       watch_r();
+      if (rate_probe_on) probe_read_path();
       watch_b();
       watch_inj(0);
       watch_inj(1);
@@ -1416,6 +1482,7 @@ module gx_target_tb;
     latency_min = latency;
     latency_max = latency;
     r_beat_cycles.delete();
+    rate_probe_on = 1;
     reads_at_port = 0;
     reads_at_port_sum = 0;
     rate_cycles = 0;
@@ -1434,6 +1501,7 @@ module gx_target_tb;
     $display("read rate: %0d sources, subordinate latency %0d cycles, steady state %.3f R beats per port cycle, %.1f reads between AR and RLAST on average",
              sources, latency, real'(high - low) / (r_beat_cycles[high] - r_beat_cycles[low]),
              real'(reads_at_port_sum) / rate_cycles);
+    report_read_path(r_beat_cycles[low], r_beat_cycles[high]);
   endtask
 
   task automatic test_crit_first();

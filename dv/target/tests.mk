@@ -85,4 +85,4 @@ test-target_errors_large:
 target_read_rate: check-test-target_read_rate_large
 	@grep -h "^read rate:" build/tests/target_read_rate_large.log
 test-target_read_rate_large:
-	$(call target_sim,target_read_rate_large,12,read_rate,$(TARGET_LARGE) +per_source=6 +latency=100)
+	$(call target_sim,target_read_rate_large,12,read_rate,$(TARGET_LARGE) +per_source=96 +latency=100)
