@@ -1502,6 +1502,10 @@ module gx_target_tb;
              sources, latency, real'(high - low) / (r_beat_cycles[high] - r_beat_cycles[low]),
              real'(reads_at_port_sum) / rate_cycles);
     report_read_path(r_beat_cycles[low], r_beat_cycles[high]);
+
+    // The local link's cap at the flit width, less one packet for where the window cuts the stream
+    if ((high - low) * 17 < 16 * (r_beat_cycles[high] - r_beat_cycles[low]) - 17 * 16)
+      fail("read rate: below the 16/17 R beats per cycle of a flit-width port");
   endtask
 
   task automatic test_crit_first();

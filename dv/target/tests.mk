@@ -26,7 +26,8 @@ TARGET_TESTS := \
   target_reset \
   target_reset_large \
   target_errors \
-  target_errors_large
+  target_errors_large \
+  target_read_rate_large
 
 TESTS += $(TARGET_TESTS)
 .PHONY: $(addprefix test-,$(TARGET_TESTS))
@@ -80,7 +81,7 @@ test-target_errors_large:
 	$(call target_sim,target_errors_large,21,errors,$(TARGET_LARGE))
 
 # Read rate of the target alone, every source reading 16-beat bursts at 100
-# cycles of subordinate latency, outside CI
+# cycles of subordinate latency, against the 16/17 of a flit-width port
 .PHONY: target_read_rate
 target_read_rate: check-test-target_read_rate_large
 	@grep -h "^read rate:" build/tests/target_read_rate_large.log
