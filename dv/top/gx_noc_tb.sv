@@ -1500,6 +1500,7 @@ module gx_noc_tb;
 `include "gx_tb_xstart.svh"
 `include "gx_tb_tables.svh"
 `include "gx_tb_accept.svh"
+`include "gx_tb_rate.svh"
 
   // Main
   // Every reset is asserted by an edge just after time zero, as at power-on
@@ -1581,6 +1582,7 @@ module gx_noc_tb;
       "clock_spread": run_clock_spread();
       "s3_mesh_reset": run_s3_mesh_reset();
       "read_latency": run_read_latency();
+      "read_rate": run_read_rate();
       "random_fill": run_random_fill();
       "perf": run_perf();
       "four_state": run_four_state();
