@@ -257,18 +257,58 @@ A read is presented only once the response staging RAM has room for all its
 beats. RREADY can then stay high even when the subordinate interleaves IDs,
 and each response packet is injected whole. 16 slots are reserved for
 critical reads, and bulk reads use at most ``RespStageSlots - 16``. A slot
-is held from the AR until its flit is injected. With 256 slots (240 bulk) a
-target port at the flit width gave 0.915 R beats per port cycle at 100
-cycles of subordinate read latency (``make target_read_rate``), against 0.779
-with 128 and 0.788 with 176. Every depth from 129 to 256 takes ten
-128 x 64 register file macros for the staging RAM and two for its attribute
-RAM, against five and one at 128, so we use the whole 256. At the
-flit width the rate stays below 16/17 (0.941) in steady state however large
-the staging is, because the local link takes one flit a cycle and a 16-beat
-response is 17 flits with its head. A critical read leaves VC 0 as soon as
-it has its return-ID entry and waits for staging room in a critical read
-queue of ``RetIdShare`` entries, so the response staging never holds up
-VC 0.
+is held from the AR until its flit is injected. Every depth from 129 to 256
+takes ten 128 x 64 register file macros for the staging RAM and two for its
+attribute RAM, against five and one at 128, so we use the whole 256.
+
+Each class has one response stream. It prefetches a packet's data from the
+staging RAM into three flit registers, presents the head once two data
+flits are there or on their way, and starts reading the next packet in the
+cycle of the last read of the one before, so the next head can follow a tail
+at once. At the flit width a 16-beat response is 17 flits with its head, so
+a target port sends at most 16/17 (0.941) R beats per port cycle however
+large the staging is. With 256 slots (240 bulk) the target alone reaches
+that at 100 cycles of subordinate read latency (``make target_read_rate``,
+16 sources reading 16-beat bursts). An earlier stream lost two cycles
+between packets and gave 0.842 in the same run.
+
+In the mesh the local link takes a bulk response head only when all four
+credits of VC 3 are back, because a VC holds one packet at a time. The
+credit of a tail returns three cycles after the tail was sent when the
+router forwards the tail at once, so two cycles are lost between two
+response packets and a flit-width port delivers at most 16/19 (0.842) R
+beats per port cycle, and at least 16/20 (0.80) while its responses queue and
+the router forwards every tail within two cycles. ``make read_rate`` has one,
+two and four 256-bit managers read DDR-port target 5 of the same-clock large
+build at 100 cycles of subordinate latency:
+
+========  ===========  ===========  ========================================
+readers   R beats per  R beats out  what held reads back
+          port cycle   per cycle
+========  ===========  ===========  ========================================
+1         0.617        0.617        the reader's reorder buffer (see the
+                                    interface specification)
+2         0.862        0.842        the local link, each reader waiting for
+                                    reorder buffer room behind it
+4         0.842        0.831        the local link, with the response
+                                    staging full
+========  ===========  ===========  ========================================
+
+The window runs from the R beat at a tenth of the run to the one at nine
+tenths, cut to the cycles in which ARs were still presented at the target
+and, where the staging filled, started a latency and 16 beats after it
+first did. The second column counts the R beats that arrive at the port and
+the third those that leave on the local link as response data. The port can
+outrun the local link only while the staging fills, so where the two differ
+the third is the rate that lasts. The response stream of the target never
+idled in the windows of two and four readers, and every wait of the local
+link was a head waiting for its credits. The earlier stream gave the same
+0.830 R beats out per cycle in the four-reader run of CI, because its lost
+cycles fell inside that wait.
+
+A critical read leaves VC 0 as soon as it has its return-ID entry and waits
+for staging room in a critical read queue of ``RetIdShare`` entries, so the
+response staging never holds up VC 0.
 
 A write packet is staged whole in the write staging RAM, one slot per flit
 with the head included, before its AW is presented. A slow write in the mesh

@@ -274,6 +274,33 @@ up, the port holds AWREADY or WREADY low, or holds an AR in its slot. It
 never refuses a request and never loses one. Their critical reserves are given in the
 reorder buffer specification.
 
+The reorder buffer also sets how fast one port can read. A bulk read
+reserves its slots when its AR proceeds and frees each slot when that
+slot's beat is handshaken on R, and bulk reads may hold ``RobSlots`` less
+the critical share (96 slots in the large build, 16 in the small one). With
+``S`` that share and ``T`` the mean number of cycles a slot is held, one
+port reads at most
+
+::
+
+   B = min(S / T, 16/19)
+
+flit-width beats per cycle, where 16/19 is what a link carries of
+back-to-back 16-beat responses on one VC (the architecture explains the
+head and the two idle cycles of each packet). ``T`` is the read's round
+trip: the AR latency ``2H + 5``, the subordinate's read latency ``L``, the
+16 beats at the target, the response packet's way back and the beats' way
+out of the reorder buffer. A new bulk read needs 16 free slots above the critical
+share, so a port that reads without pause keeps between ``S - 16`` and ``S``
+slots in use, not always ``S``.
+
+For example, a 256-bit manager of the large build one link from a DDR-port
+target with ``L`` = 100 holds each slot for 147 cycles and keeps 90.8 slots
+in use on average, so it reads 0.617 R beats per cycle (``make read_rate``),
+against ``96 / 147`` = 0.653 for a full share. One such manager gets about
+three quarters of what the port can deliver, and two are needed to keep it
+busy.
+
 A request whose ID has transactions outstanding in the other class (see
 `QoS and the critical class`_) is held until those transactions have
 completed, together with the requests behind it on that channel.
