@@ -13,6 +13,6 @@ test-top_read_rate_large:
 READ_RATE_READERS := 1 2 4
 read_rate: $(addprefix check-test-read_rate_large_,$(READ_RATE_READERS))
 	@$(call summary,$(addprefix test-read_rate_large_,$(READ_RATE_READERS)))
-	@grep -h "^read rate:" $(patsubst %,build/tests/read_rate_large_%.log,$(READ_RATE_READERS))
+	@grep -h "^read rate: [0-9]" $(patsubst %,build/tests/read_rate_large_%.log,$(READ_RATE_READERS))
 test-read_rate_large_%:
 	$(call top_sim,read_rate_large_$*,410,$(TOP_LARGE) +define+GX_SAME_CLK,+test=read_rate +readers=$* +txns=96 +latency=100)
