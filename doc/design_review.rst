@@ -135,14 +135,16 @@ First review
        near ``48 / (L + 25)`` beats per cycle, so above about 35 cycles of
        subordinate latency the target rather than the DDR port set the read
        rate.
-     - 256 response staging slots in the large build (128 measured too
-       few), and the architecture states the subordinate latency this
-       covers.
-     - ``make target_read_rate`` (the target alone, 16 sources, 100 cycles
-       of latency) measures 0.915 R beats per port cycle with 256 slots,
-       against 0.779 with 128. A port at the flit width is capped at 16/17
-       by the 17-flit response packets, so full rate is not reached (see
-       the known issues).
+     - 256 response staging slots in the large build, and the response
+       stream starts the next packet beside the last read of the one
+       before, so response packets leave back to back. The architecture
+       gives the rate this covers at 100 cycles.
+     - ``target_read_rate_large`` (0.941, the 16/17 cap, 16 sources at 100
+       cycles) and ``top_read_rate_large`` (four readers, at least 16/20
+       and no idle response stream), both in CI. ``make read_rate`` gives
+       0.617, 0.862 and 0.842 with one, two and four readers, held by the
+       reorder buffer and then by the local link at 16/19. The 0.95 asked
+       of a DDR port is not reached (see the known issues).
 
 Second review
 -------------

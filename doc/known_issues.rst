@@ -71,15 +71,22 @@ Missed targets
        arrays above 4,096 bits in a small-build tile are the target
        converter's R and W crossing FIFOs (4,272 and 4,624 bits).
    * - read rate of a DDR port at 100 cycles of subordinate latency
-     - ``make target_read_rate`` (the target alone, 16 sources reading
-       16-beat bursts) measures 0.915 R beats per port cycle with the large
-       build's 256 response staging slots (0.779 with 128), against the
-       0.95 asked of the target side. At the flit width a 16-beat response
-       is a 17-flit packet on a local link of one flit a cycle, which caps
-       such a port at 16/17 (0.941) whatever the staging size. The runs
-       with one, two and four initiators reading one target at the top
-       level were not made, because the top testbench has no setting for
-       the number of readers.
+     - The 0.95 R beats per port cycle is not reached. A 16-beat response
+       is 17 flits at the flit width, which caps a port at 16/17 (0.941),
+       and the target alone now reaches that (``make target_read_rate``),
+       since its response stream no longer loses two cycles between
+       packets (0.842 before, over a run long enough to fill the staging).
+       In the mesh the local link takes a bulk response head only when all
+       four VC 3 credits are back, because a VC holds one packet at a
+       time, so two cycles are lost per packet and a port delivers at most
+       16/19 (0.842). ``make read_rate`` gives 0.617, 0.862 and 0.842 R
+       beats per port cycle arriving at target 5 with one, two and four
+       readers (0.617, 0.842 and 0.831 leaving as response data). One
+       reader is held by its 96 bulk reorder-buffer slots over a
+       147-cycle slot round trip, which the interface document gives as
+       the per-initiator read bandwidth. Passing 16/19 would take a second
+       bulk response VC or a change to the one-packet-per-VC rule of the
+       requirements.
 
 Tests that fail
 ---------------
@@ -318,6 +325,16 @@ Weaknesses
        the next waiting piece with the same AR (seen with seed 5009,
        ``top_reset_tgt_small_s5009``). Such pieces read the same bytes, so
        a swap of presented pieces cannot be detected.
+   * - read-rate floor in CI
+     - ``top_read_rate_large`` fails below 16/20 R beats per port cycle,
+       a floor taken from the four-cycle credit loop on the assumption
+       that the router forwards each tail within two cycles. The top
+       testbench reads internal signals of the target, the local link and
+       the reorder buffer for its wait counts, so renaming them breaks the
+       top tests.
+   * - reorder buffer bulk share
+     - 32 of the 128 slots of the large build are the critical share, so
+       an initiator holds six 16-beat bulk reads in flight, not eight.
    * - seed sweep depth
      - ``make seed_sweep`` ran 11 to 12 new seeds per test kind in the
        small build and 2 to 3 in the large build on this tree (38 for the

@@ -68,7 +68,8 @@ row says synthesis. Targets are the customer's requirements.
 | flits per packet, 64-bit manager, 16-beat modifiable INCR | none | 5.00 (17 without packing) | `make saturation` |
 | 64-bit initiator port bandwidth at saturation, writes / reads | none | 7.28 / 7.27 bytes per port cycle | `make saturation` |
 | 512-bit target port bandwidth at saturation, writes / reads | none | 28.5 / 29.6 bytes per port cycle (10.9 / 11.4 GB/s at 384 MHz) | `make saturation` |
-| R beats per port cycle at a target at the flit width, 16 sources, 100 cycles of subordinate read latency, 256 staging slots | none (the architecture's budget is full rate) | 0.915 (budget missed, capped at 16/17 by the packet head, see the known issues) | `make target_read_rate` |
+| R beats per port cycle at a target at the flit width, 16 sources, 100 cycles of subordinate read latency, 256 staging slots | 0.95 | 0.941, the 16/17 cap of 17-flit responses (missed, see the known issues) | `make target_read_rate` |
+| R beats per port cycle at DDR-port target 5, same-clock large build, 16-beat reads at 100 cycles of subordinate read latency, one / two / four 256-bit readers | 0.95 | 0.617 / 0.862 / 0.842 arriving, 0.617 / 0.842 / 0.831 leaving (missed: one reader is held by its reorder buffer, more by the local link at 16/19, see the known issues) | `make read_rate` |
 | RTL line and branch coverage, unit and top tests under Verilator | 90% of lines and of branches | 97.5% lines, 96.7% branches on an earlier tree, not measured on this tree (not in CI, see the known issues) | `make coverage` |
 | mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 58 killed, 5 waived as proved equivalent (over the limit, see the known issues), 63 rows | `make mutants` |
 | worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -680 ps on an earlier tree, worst path the AR port of a same-clock initiator into its reorder buffer (missed, not measured on this tree, see the known issues) | `make synth` |
@@ -130,7 +131,7 @@ README says which tool runs each step.
 | `make synth`, `make synth_small` | synthesis and slow-corner setup timing of each build for ASAP7, failing on negative slack (outside CI) |
 | `make pnr`, `make equiv`, `make gate` | layout of each unit of the large build, equivalence of its netlists with the RTL, and gate-level runs of two units (outside CI) |
 | `make verilate`, `make coverage` | the unit and top tests under Verilator, and line and branch coverage of the RTL from those runs, failing below 90% of lines or branches (outside CI) |
-| `make bound`, `make bound_admit`, `make throughput`, `make saturation`, `make read_latency`, `make target_read_rate`, `make clock_sweep`, `make reset_sweep` | the long runs behind the figures above (outside CI) |
+| `make bound`, `make bound_admit`, `make throughput`, `make saturation`, `make read_latency`, `make target_read_rate`, `make read_rate`, `make seed_sweep`, `make clock_sweep`, `make reset_sweep` | the long runs behind the figures above (outside CI) |
 | `bash .ci/run` | what CI runs: lint, elab, test, mutants and formal, ending in `N passed, N failed` |
 
 Tests that fail today are listed with their reason in
