@@ -125,14 +125,16 @@ module gx_cross_tb;
     end
   end
 
+  // VALID stays high from beat to beat. Dropping and raising it by two
+  // nonblocking assignments in one time step left it low under Verilator.
   task automatic push_r(int count);
     for (int beat = 0; beat < count; beat++) begin
       in_r_valid <= 1'b1;
       in_r       <= RWidth'($urandom());
       do @(posedge ep_clk); while (!in_r_ready);
       r_sent.push_back(in_r);
-      in_r_valid <= 1'b0;
     end
+    in_r_valid <= 1'b0;
   endtask
 
   task automatic push_b(int count);
@@ -141,8 +143,8 @@ module gx_cross_tb;
       in_b       <= BWidth'($urandom());
       do @(posedge ep_clk); while (!in_b_ready);
       b_sent.push_back(in_b);
-      in_b_valid <= 1'b0;
     end
+    in_b_valid <= 1'b0;
   endtask
 
   task automatic wait_open();
