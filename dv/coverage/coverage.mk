@@ -7,9 +7,9 @@ gx_verilate = GX_VL_MAKE='$(MAKE)' dv/coverage/verilate.sh $(strip $(1)) $(strip
   $(strip $(3)) $(strip $(4)) $(5)
 
 # Small builds, except the anchor testbench, which has the large mesh only, and
-# one large-build top test. Tests that fail in the simulator too are left out
-# (anchor_target_on, top_reset_tgt). The lists of the testbenches included
-# after this file are spelled out.
+# one large-build top test. The known failures of dv/known_failures.txt are
+# left out (anchor_target_on), because a run that fails here fails the goal.
+# The lists of the testbenches included after this file are spelled out.
 VL_TESTS := \
   $(ALLOC_TESTS) \
   $(filter-out anchor_target_on,$(ANCHOR_TESTS)) \
@@ -64,6 +64,7 @@ VL_TESTS := \
   top_reset_mesh \
   top_reset_init \
   top_reset_init_s302 \
+  top_reset_tgt \
   top_reset_tgt_s301 \
   top_reset_tgt_s304 \
   top_settings_small \
@@ -114,10 +115,7 @@ verilate: $(addprefix check-vl-run-,$(VL_TESTS))
 	@$(call summary,$(addprefix vl-run-,$(VL_TESTS)))
 
 # Build and run times, wall clock and processor, in build/vl/times.txt
-vl_times = for file in build/vl/build/*/time.built; do \
-  [ -f "$$file" ] || continue; read -r wall user system <"$$file"; \
-  echo "$$(basename $$(dirname $$file)) build $$wall s (cpu $$(echo "$$user + $$system" | bc) s)"; \
-  done >build/vl/times.txt; cat build/vl/times/* >>build/vl/times.txt 2>/dev/null; true
+vl_times = cat build/vl/build/*/time.built build/vl/times/* >build/vl/times.txt 2>/dev/null; true
 
 # One PASS or FAIL line per run, then one for each of the line and branch
 # totals against GX_COVERAGE_THRESHOLD (90%), and the count of both. A run that
@@ -125,6 +123,8 @@ vl_times = for file in build/vl/build/*/time.built; do \
 coverage: $(addprefix check-vl-run-,$(VL_TESTS))
 	@$(call vl_times)
 	@dv/coverage/report.sh $(VL_TESTS) >build/checks/coverage.log 2>&1; \
+	  cp build/checks/coverage.log build/checks/coverage-lines.log; \
+	  cp build/checks/coverage.log build/checks/coverage-branches.log; \
 	  grep -v -E '^(PASS|FAIL) ' build/checks/coverage.log; \
 	  grep -E '^(PASS|FAIL) ' build/checks/coverage.log; true
 	@$(call summary,$(addprefix vl-run-,$(VL_TESTS)) coverage-lines coverage-branches)

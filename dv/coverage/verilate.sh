@@ -13,8 +13,10 @@ verilator=${GX_VERILATOR:-verilator}
 # of the calling make when there is one, so that make -jN bounds the whole
 # run, and GX_VL_JOBS of them otherwise.
 jobs=${GX_VL_JOBS:-2}
-# -O1 rather than Verilator's -Os, to shorten the compile of the top testbenches
+# C++ optimisation of the model and of Verilator's run-time library, below
+# Verilator's -Os to shorten the compile of the top testbenches
 optimize=${GX_VL_OPT:--O1}
+optimize_library=${GX_VL_OPT_LIBRARY:--O1}
 # Verilator joins its C++ files into as many compile units as it has jobs
 # unless told otherwise, and with two it left the top testbench's 600 files in
 # two units that compile one after the other. Sixteen give the job server work
@@ -31,6 +33,7 @@ mkdir -p "$root/tests" "$root/coverage" "$root/times"
 if [ "$step" != build ]; then
   rm -f "$status" "$coverage"
 fi
+TIMEFORMAT='%R %U %S'
 
 # Defines and C sources are built in, plusargs are given at run time
 compile=()
@@ -87,19 +90,26 @@ else
     *) parallel=(-j "$jobs") ;;
     esac
     before=$(stat -c %Y "$build/V$top" 2>/dev/null)
-    /usr/bin/time -f '%e %U %S' -o "$build/time.verilate" "$verilator" --main --exe \
-      -j "$jobs" --output-groups "$groups" -Mdir "$build" -f dv/coverage/verilator.f -f "$filelist" "${compile[@]}" \
-      --top-module "$top" >"$build/build.log" 2>&1 &&
-      /usr/bin/time -f '%e %U %S' -o "$build/time.compile" "${GX_VL_MAKE:-make}" \
-        "${parallel[@]}" -C "$build" -f "V$top.mk" OPT_FAST="$optimize" "V$top" \
-        >>"$build/build.log" 2>&1
+    {
+      time "$verilator" --main --exe -j "$jobs" --output-groups "$groups" -Mdir "$build" \
+        -f dv/coverage/verilator.f -f "$filelist" "${compile[@]}" --top-module "$top" \
+        >"$build/build.log" 2>&1
+    } 2>"$build/time.verilate"
     result=$?
+    if [ "$result" -eq 0 ]; then
+      {
+        time "${GX_VL_MAKE:-make}" "${parallel[@]}" -C "$build" -f "V$top.mk" \
+          -f "$PWD/dv/coverage/testbench.mk" GX_VL_TB="$top" OPT_FAST="$optimize" \
+          OPT_GLOBAL="$optimize_library" "V$top" >>"$build/build.log" 2>&1
+      } 2>"$build/time.compile"
+      result=$?
+    fi
     cp "$build/build.log" "$log"
     [ "$result" -eq 0 ] && touch "$build/built"
     if [ "$result" -eq 0 ] && [ "$(stat -c %Y "$build/V$top" 2>/dev/null)" != "$before" ]; then
-      tail -q -n 1 "$build/time.verilate" "$build/time.compile" |
-        awk '{ for (i = 1; i <= 3; i++) sum[i] += $i } END { print sum[1], sum[2], sum[3] }' \
-          >"$build/time.built"
+      awk -v name="$key" 'FNR == 1 { step[++count] = sprintf("%.0f s (cpu %.0f s)", $1, $2 + $3) }
+        END { print name, "verilate", step[1], "compile", step[2] }' \
+        "$build/time.verilate" "$build/time.compile" >"$build/time.built"
     fi
     exit "$result"
   ) 9>"$build/lock"
@@ -115,14 +125,14 @@ if [ "$step" = build ]; then
 fi
 
 # Random initial state of every variable from the seed, as in the simulator
-/usr/bin/time -f '%e %U %S' -o "$root/tests/$name.time" timeout --kill-after=10 "$limit" \
-  "$build/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-  +verilator+coverage+file+"$coverage" "${plusargs[@]}" \
-  >>"$log" 2>&1
+{
+  time timeout --kill-after=10 "$limit" "$build/V$top" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 +verilator+coverage+file+"$coverage" "${plusargs[@]}" >>"$log" 2>&1
+} 2>"$root/tests/$name.time"
 result=$?
-read -r run_wall run_user run_system < <(tail -n 1 "$root/tests/$name.time")
-printf '%s run %s s (cpu %s s) in %s\n' "$name" "$run_wall" \
-  "$(echo "$run_user + $run_system" | bc)" "$key" >"$root/times/$name"
+awk -v name="$name" -v key="$key" 'FNR == 1 {
+  printf "%s run %.0f s (cpu %.0f s) in %s\n", name, $1, $2 + $3, key }' \
+  "$root/tests/$name.time" >"$root/times/$name"
 
 # Verilator closes the run with lines of its own, each starting with a dash
 last=$(awk 'NF && !/^- / { line = $0 } END { sub(/[ \t\r]+$/, "", line); print line }' "$log")
