@@ -62,10 +62,10 @@ switch $unit {
   }
   gx_unit_initiator {
     port_delays clk $mesh_period $link_share {regions* qos_* timestamp*}
-    port_delays clk $mesh_period $logic_share {axi_* ep_* rd_req_* wr_req_* r_* b_* inj_* err*}
+    port_delays clk $mesh_period $logic_share {axi_* ep_* rd_* wr_req_* r_* b_* inj_* err*}
   }
   gx_unit_rob {
-    port_delays clk $mesh_period $logic_share {rd_req_* wr_req_* rsp_* r_* b_*}
+    port_delays clk $mesh_period $logic_share {rd_* wr_req_* rsp_* r_* b_*}
   }
   gx_unit_target {
     port_delays clk $mesh_period $link_share {timestamp*}
