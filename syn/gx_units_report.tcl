@@ -36,6 +36,10 @@ foreach net [$block getNets] {
   }
 }
 
+# Every port other than a clock needs a minimum and a maximum delay
+check_setup -verbose -no_input_delay -no_output_delay > $::env(REPORTS_DIR)/gx_port_delays.rpt
+set port_delays_set [check_setup -no_input_delay -no_output_delay]
+
 set registers [expr {[llength [all_registers -edge_triggered]] - $macros}]
 set antennas [check_antennas]
 report_power -corner WC > $::env(REPORTS_DIR)/gx_power.rpt
@@ -54,7 +58,8 @@ foreach {name value} [list \
   utilisation [format %.3f [expr {$cell_area / $core_area}]] \
   unplaced $unplaced \
   unrouted $unrouted \
-  antenna_violations $antennas] {
+  antenna_violations $antennas \
+  port_delays_set $port_delays_set] {
   puts $summary "$name $value"
 }
 close $summary

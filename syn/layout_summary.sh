@@ -22,7 +22,7 @@ done
 
 declare -A figure
 for name in setup_wns_wc setup_tns_wc setup_wns_bc hold_wns_bc hold_wns_wc cells registers \
-  macros area_um2 utilisation unplaced unrouted antenna_violations run_time_s; do
+  macros area_um2 utilisation unplaced unrouted antenna_violations port_delays_set run_time_s; do
   if ! figure[$name]=$(value "$name") || [[ ! ${figure[$name]} =~ ^-?[0-9.e+-]+$ ]]; then
     fail "no figure $name"
     figure[$name]=NaN
@@ -40,6 +40,7 @@ below_zero() {
 for name in setup_wns_wc setup_wns_bc hold_wns_bc hold_wns_wc; do
   below_zero "${figure[$name]}" && fail "$name is ${figure[$name]} ps"
 done
+[[ ${figure[port_delays_set]} == 1 ]] || fail "ports without a minimum and a maximum delay, see gx_port_delays.rpt"
 for name in unplaced unrouted antenna_violations drc; do
   [[ ${figure[$name]} == 0 ]] || fail "$name is ${figure[$name]}"
 done
