@@ -42,6 +42,9 @@ else ifeq ($(UNIT),rob)
 else
   export CORE_UTILIZATION = 45
 endif
+ifeq ($(UNIT),rob)
+  export MACRO_PLACEMENT_TCL = $(SYN_DIR)gx_units_macros.tcl
+endif
 ifneq ($(filter local_link cfg,$(UNIT)),)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
