@@ -308,7 +308,10 @@ module gx_noc_tb;
 
   // Only the settings test forks this. A static process would shift the random streams of the
   // managers and subordinates in every other test.
+  // Under Verilator the tasks marked no_inline_task stay calls. Inlined into the main
+  // initial block they made one C++ function too large to compile in minutes.
   task automatic watch_settings_at_mesh();
+    /*verilator no_inline_task*/
     settings_edge = 0;
     settings_checked = 0;
     settings_taken = 0;
@@ -347,6 +350,7 @@ module gx_noc_tb;
 
   task automatic apb_access(bit write, int addr, int data, int strb, output int rdata,
                             output bit slverr, output int waits);
+    /*verilator no_inline_task*/
     @(posedge clk);
     apb_psel <= 1'b1;
     apb_penable <= 1'b0;
@@ -371,6 +375,7 @@ module gx_noc_tb;
   endtask
 
   task automatic apb_write(int addr, int data, int strb = 15);
+    /*verilator no_inline_task*/
     int rdata;
     bit slverr;
     int waits;
@@ -388,6 +393,7 @@ module gx_noc_tb;
   endtask
 
   task automatic apb_read(int addr, output int data);
+    /*verilator no_inline_task*/
     bit slverr;
     int waits;
     int expected;
@@ -408,6 +414,7 @@ module gx_noc_tb;
   endtask
 
   task automatic apb_check(int addr);
+    /*verilator no_inline_task*/
     int data;
     apb_read(addr, data);
   endtask
@@ -415,6 +422,7 @@ module gx_noc_tb;
   // Reset control
 
   task automatic release_port_resets();
+    /*verilator no_inline_task*/
     fork
       for (int node = 0; node < Nodes; node++) begin
         fork
@@ -434,6 +442,7 @@ module gx_noc_tb;
   endtask
 
   task automatic power_on_reset();
+    /*verilator no_inline_task*/
     repeat (12) @(posedge clk);
     #($urandom_range(2000) / 1000.0);
     rst_n = 1'b1;
@@ -453,6 +462,7 @@ module gx_noc_tb;
   endfunction
 
   task automatic wait_idle(string phase);
+    /*verilator no_inline_task*/
     int calm;
     calm = 0;
     while (calm < 40) begin
@@ -469,6 +479,7 @@ module gx_noc_tb;
   // Registers
 
   task automatic register_sweep();
+    /*verilator no_inline_task*/
     int data;
     int unlisted[$];
 
@@ -529,6 +540,7 @@ module gx_noc_tb;
   endtask
 
   task automatic check_error_log(string phase);
+    /*verilator no_inline_task*/
     if (!quiet) begin
       $display("%s: EXOKAY on %0d read pieces (%0d of them with error beats) and %0d writes", phase,
                gx_model_stat(StatExokayReads), gx_model_stat(StatExokayWithError),
@@ -561,6 +573,7 @@ module gx_noc_tb;
   endfunction
 
   task automatic program_region(int k, longint base, longint limit, int target, bit enable);
+    /*verilator no_inline_task*/
     apb_write('h108 + 16 * k, 0);
     apb_write('h100 + 16 * k, int'(base));
     apb_write('h104 + 16 * k, int'(limit));
@@ -573,6 +586,7 @@ module gx_noc_tb;
   endfunction
 
   task automatic program_random_map();
+    /*verilator no_inline_task*/
     int order[16];
     int kinds[16];
     int specials;
@@ -624,6 +638,7 @@ module gx_noc_tb;
 
   // One region per target, 16 pages each, so every node can own a page at every target
   task automatic program_plain_map();
+    /*verilator no_inline_task*/
     page_prefix = longint'($urandom_range(32'hFFFFF)) & 64'hFFFFF;
     clear_pages();
     for (int k = 0; k < Cfg.NumRegions; k++) begin
@@ -649,11 +664,13 @@ module gx_noc_tb;
   endfunction
 
   task automatic randomize_anchoring();
+    /*verilator no_inline_task*/
     for (int node = 0; node < Nodes; node++) apb_write('h200 + 4 * node, $urandom_range(31));
     apb_write('h050, $urandom_range(40));
   endtask
 
   task automatic set_error_windows(int pct);
+    /*verilator no_inline_task*/
     error_pct = pct;
     for (int node = 0; node < Nodes; node++) begin
       if (percent(30)) begin
@@ -668,6 +685,7 @@ module gx_noc_tb;
 
   // Critical class for qos 8 and above at every initiator
   task automatic enable_critical();
+    /*verilator no_inline_task*/
     for (int node = 0; node < Nodes; node++) begin
       apb_write('h300 + 8 * node, 8);
       apb_write('h304 + 8 * node, (18 << 16) | 256);
@@ -675,6 +693,7 @@ module gx_noc_tb;
   endtask
 
   task automatic start_random(int count);
+    /*verilator no_inline_task*/
     for (int node = 0; node < Nodes; node++) begin
       random_reads[node] = count / 2 + $urandom_range(count / 4);
       random_writes[node] = count / 2 + $urandom_range(count / 4);
@@ -699,6 +718,7 @@ module gx_noc_tb;
   // Tests
 
   task automatic run_random();
+    /*verilator no_inline_task*/
     set_error_windows(15);
     exokay_pct = 2;
     if (use_crit) begin
@@ -716,6 +736,7 @@ module gx_noc_tb;
 
   // Every node writes multi-piece bursts to one slow target at once (the design review, R1)
   task automatic run_split_writes();
+    /*verilator no_inline_task*/
     int target;
     program_plain_map();
     target = narrowest_target();
@@ -767,6 +788,7 @@ module gx_noc_tb;
 
   // Same-ID writes to one address, then a read, with the subordinates reordering IDs (R3)
   task automatic same_id_sequence(int node, int round);
+    /*verilator no_inline_task*/
     gx_txn_t first;
     gx_txn_t second;
     gx_txn_t noise;
@@ -815,6 +837,7 @@ module gx_noc_tb;
   endtask
 
   task automatic run_same_id();
+    /*verilator no_inline_task*/
     program_plain_map();
     interleave_pct = 60;
     latency_min = 1;
@@ -834,6 +857,7 @@ module gx_noc_tb;
 
   // Random strobes and per-beat errors, then the error log one event at a time (R4)
   task automatic run_errors();
+    /*verilator no_inline_task*/
     gx_txn_t txn;
     int source;
     int target;
@@ -914,6 +938,7 @@ module gx_noc_tb;
 
   // The reorder buffer nearly full of other IDs' data, then a long or wrapping burst (R6)
   task automatic rob_fill_sequence(int node, int fill_beats, int last_kind);
+    /*verilator no_inline_task*/
     int port;
     int flit;
     int target;
@@ -965,6 +990,7 @@ module gx_noc_tb;
   endtask
 
   task automatic run_rob_fill();
+    /*verilator no_inline_task*/
     int wide[$];
     program_plain_map();
     for (int node = 0; node < Nodes; node++) if (Cfg.InitWidth[node] == 3) wide.push_back(node);
@@ -1000,6 +1026,7 @@ module gx_noc_tb;
 
   task automatic qos_expect_done(string what, bit write, int source, int base, int count,
                                  int cycles);
+    /*verilator no_inline_task*/
     int done;
     repeat (cycles) @(posedge clk);
     done = (write ? writes_done[source] : reads_done[source]) - base;
@@ -1010,6 +1037,7 @@ module gx_noc_tb;
   endtask
 
   task automatic run_qos_pass();
+    /*verilator no_inline_task*/
     int source;
     int target;
     int base;
@@ -1062,6 +1090,7 @@ module gx_noc_tb;
 
   // Zero-load AR latency of every initiator and target pair (R9)
   task automatic run_zero_load();
+    /*verilator no_inline_task*/
     int worst;
     int worst_excess;
     int best_excess;
@@ -1132,6 +1161,7 @@ module gx_noc_tb;
   // Resets under traffic
 
   task automatic release_at_edge(input int node, input bit target);
+    /*verilator no_inline_task*/
     if (target) begin
       @(posedge tgt_clk[node]);
       #0.1;
@@ -1145,6 +1175,7 @@ module gx_noc_tb;
   endtask
 
   task automatic run_target_resets();
+    /*verilator no_inline_task*/
     program_random_map();
     for (int round = 0; round < rounds; round++) begin
       int target;
@@ -1185,6 +1216,7 @@ module gx_noc_tb;
   endtask
 
   task automatic run_initiator_resets();
+    /*verilator no_inline_task*/
     program_random_map();
     for (int round = 0; round < rounds; round++) begin
       int node;
@@ -1221,6 +1253,7 @@ module gx_noc_tb;
   endtask
 
   task automatic run_mesh_resets();
+    /*verilator no_inline_task*/
     for (int round = 0; round < rounds; round++) begin
       int source;
       int data;
@@ -1305,6 +1338,7 @@ module gx_noc_tb;
 
   // Background regions of eight pages, one per target, and the last region left for the probes
   task automatic program_settings_map();
+    /*verilator no_inline_task*/
     int probe;
     page_prefix = longint'($urandom_range(32'hFFFFF)) & 64'hFFFFF;
     clear_pages();
@@ -1342,6 +1376,7 @@ module gx_noc_tb;
   endfunction
 
   task automatic anchoring_write(int kind);
+    /*verilator no_inline_task*/
     int node;
     int offset;
     int data;
@@ -1402,6 +1437,7 @@ module gx_noc_tb;
   // Requests from a mesh-clock and an asynchronous initiator where the build has both, presented
   // after the write returned; the scoreboard catches a piece at any other target
   task automatic region_probe(string step, int first_page, int last_page, int target);
+    /*verilator no_inline_task*/
     int mesh_nodes[$];
     int async_nodes[$];
     int sources[$];
@@ -1443,6 +1479,7 @@ module gx_noc_tb;
   endtask
 
   task automatic run_settings();
+    /*verilator no_inline_task*/
     int kinds[$];
     int probe;
     int first;

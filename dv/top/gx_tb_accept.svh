@@ -33,6 +33,7 @@
   // the small build two, because the registered room of its 32-slot reorder buffer cannot cover
   // a second first piece behind a possible grant.
   task automatic accept_reads(int node);
+    /*verilator no_inline_task*/
     int first;
     int row;
     bit missed;
@@ -59,6 +60,7 @@
 
   // An unmapped AR always waits in the slot, so the AR behind it cannot follow in the next cycle
   task automatic accept_unmapped_read(int node);
+    /*verilator no_inline_task*/
     gx_txn_t txn;
     int first;
     first = ar_accept_cycles[node].size();
@@ -76,6 +78,7 @@
 
   // Five AWs with no W beat offered, then a sixth that has no place to go
   task automatic accept_writes_alone(int node);
+    /*verilator no_inline_task*/
     int first;
     first = aw_accept_cycles[node].size();
     if (init_rsp[node].aw_ready !== 1'b1) begin
@@ -98,6 +101,7 @@
 
   // Eight AWs, each with its W beat offered from the same cycle
   task automatic accept_writes_with_data(int node);
+    /*verilator no_inline_task*/
     int first;
     first = aw_accept_cycles[node].size();
     for (int index = 0; index < 8; index++) begin
@@ -112,6 +116,7 @@
   endtask
 
   task automatic run_accept();
+    /*verilator no_inline_task*/
     if (Cfg.InitAsync != '0) fail("the acceptance test needs a same-clock build");
     program_plain_map();
     quiet = 1;

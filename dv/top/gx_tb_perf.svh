@@ -205,6 +205,7 @@
 
   // Plain map, fast subordinates and managers, anchoring on every port unless +anchor_en says
   task automatic perf_settings();
+    /*verilator no_inline_task*/
     int anchor_en;
     if (!$value$plusargs("anchor_en=%h", anchor_en)) anchor_en = 'h1F;
     program_plain_map();
@@ -237,6 +238,7 @@
   endtask
 
   task automatic run_perf();
+    /*verilator no_inline_task*/
     int warmup;
     int window;
     int on_time;
@@ -290,6 +292,7 @@
   // Uniform-random 16-beat reads and writes at the offered load of +load (flits per node and
   // cycle, in thousandths), each source holding at most +queue_cap waiting reads and as many writes
   task automatic run_throughput();
+    /*verilator no_inline_task*/
     int warmup;
     int window;
     real offered;

@@ -138,6 +138,7 @@
 
   // Data beats and bytes at one port, in its own clock cycles
   task automatic watch_port(int node, bit target);
+    /*verilator no_inline_task*/
     int     sizes[int][$];
     int     beats[int][$];
     longint cycle;
@@ -197,6 +198,7 @@
   // Distinct IDs in flight at a port in one direction, bulk only at a target port. The
   // initiator's ID table holds NumIds of them, and a target's return-ID table RetIdShare.
   task automatic watch_ids(int node, bit target, bit write);
+    /*verilator no_inline_task*/
     int count[int];
     int id;
     int limit;
@@ -238,6 +240,7 @@
 
   // Flits on the local links, from the injection and ejection ports of the mesh
   task automatic watch_links();
+    /*verilator no_inline_task*/
     gx_flit_ctl_t flit;
     forever begin
       @(posedge clk);
@@ -259,6 +262,7 @@
 
   // Grandchildren of the calling process, so that a later wait fork there does not wait for them
   task automatic start_monitors();
+    /*verilator no_inline_task*/
     if (monitors_started) return;
     monitors_started = 1;
     for (int node = 0; node < Nodes; node++) begin
@@ -353,6 +357,7 @@
   endfunction
 
   task automatic run_narrow_wrap();
+    /*verilator no_inline_task*/
     int wide[$];
     int flit[$];
     int managers[2][$];
@@ -418,6 +423,7 @@
   // Saturation of a 64-bit initiator port and a 512-bit target port
 
   task automatic saturate_settings();
+    /*verilator no_inline_task*/
     request_gap_pct = 0;
     w_gap_pct = 0;
     w_lead_pct = 0;
@@ -452,6 +458,7 @@
 
   task automatic measure_phase(string name, int sources[$], int target, bit write, int bursts,
                                int bytes);
+    /*verilator no_inline_task*/
     clear_counts();
     measuring = 1;
     foreach (sources[i]) begin
@@ -473,6 +480,7 @@
   endtask
 
   task automatic run_saturation();
+    /*verilator no_inline_task*/
     int narrow;
     int wide;
     int sink;
@@ -527,6 +535,7 @@
   // Random traffic with the port clocks spread
 
   task automatic watch_target_timing(int node);
+    /*verilator no_inline_task*/
     bit mid_burst;
     mid_burst = 0;
     forever begin
@@ -543,6 +552,7 @@
   endtask
 
   task automatic run_clock_spread();
+    /*verilator no_inline_task*/
     report_port_clocks();
     for (int node = 0; node < Nodes; node++) begin
       spread_cycles[node] = 0;
@@ -579,6 +589,7 @@
   // Review case S3 at the initiator: W driven ahead of AW across a mesh reset
 
   task automatic run_s3_mesh_reset();
+    /*verilator no_inline_task*/
     int ahead;
     int total_ahead;
     program_plain_map();
@@ -638,6 +649,7 @@
 
   // R beats, and the reads between AR and RLAST at the port in each cycle
   task automatic record_r_beats(int node);
+    /*verilator no_inline_task*/
     longint cycle;
     cycle = 0;
     port_cycles = 0;
@@ -662,6 +674,7 @@
   endtask
 
   task automatic run_read_latency();
+    /*verilator no_inline_task*/
     int target;
     int latency;
     int sources[$];
@@ -742,6 +755,7 @@
   endfunction
 
   task automatic run_random_fill();
+    /*verilator no_inline_task*/
     string text;
     int value;
     int wanted;

@@ -200,6 +200,7 @@
   endfunction
 
   task automatic qos_monitor();
+    /*verilator no_inline_task*/
     forever begin
       @(posedge clk);
       qos_cycle++;
@@ -209,6 +210,7 @@
 
   // Started once, as a grandchild of the main process like the settings watcher
   task automatic qos_start();
+    /*verilator no_inline_task*/
     qos_cycle = 0;
     qos_offset = 0;
     qos_calibrating = 0;
@@ -244,6 +246,7 @@
   // One bulk read alone in the mesh: its request sets the offset between our cycle count and the
   // timestamps, and its response must then show exactly the zero-load latency
   task automatic qos_calibrate();
+    /*verilator no_inline_task*/
     gx_txn_t txn;
     int source;
     int target;
@@ -268,6 +271,7 @@
   // Latency capture registers
 
   task automatic lat_read(int node, int cls, output int data);
+    /*verilator no_inline_task*/
     bit slverr;
     int waits;
     apb_access(0, 'h400 + 8 * node + 4 * cls, $urandom(), 0, data, slverr, waits);
@@ -282,6 +286,7 @@
 
   // At an idle mesh every register must equal our own worst packet
   task automatic lat_compare(string phase);
+    /*verilator no_inline_task*/
     for (int node = 0; node < Nodes; node++) begin
       for (int cls = 0; cls < QosClasses; cls++) begin
         int data;
@@ -298,6 +303,7 @@
   endtask
 
   task automatic lat_clear(int node, int cls);
+    /*verilator no_inline_task*/
     apb_write('h400 + 8 * node + 4 * cls, $urandom(), 15);
     lat_worst[node][cls] = 0;
     lat_source[node][cls] = 0;
@@ -325,6 +331,7 @@
   // packets ejected before some cycle of its own access. The register must equal the worst
   // packet between two such cycles.
   task automatic lat_clear_in_traffic(int node);
+    /*verilator no_inline_task*/
     longint first;
     longint last;
     longint read_first[QosClasses];
@@ -377,6 +384,7 @@
 
   // Regulator settings, mirrored in the bound inputs
   task automatic set_regulator(int node, int thresh, int rate, int depth);
+    /*verilator no_inline_task*/
     apb_write('h300 + 8 * node, thresh);
     apb_write('h304 + 8 * node, (depth << 16) | rate);
     gx_bound_set_regulator(node, rate, depth);
@@ -408,6 +416,7 @@
   // target while every other initiator saturates one of those targets with 17-flit reads and writes
 
   task automatic run_bound();
+    /*verilator no_inline_task*/
     int pool[$];
     int critical[$];
     int ports[$];
@@ -533,6 +542,7 @@
 
   // Critical flits between the data flits of bulk writes, on an injection link and a mesh link
   task automatic run_preempt();
+    /*verilator no_inline_task*/
     int source;
     int neighbour;
     int far;
@@ -567,6 +577,7 @@
 
   // The design review's R7: a zero rate, then a depth of one, while critical packets wait
   task automatic run_rate_zero();
+    /*verilator no_inline_task*/
     int source;
     int target;
     int done;
@@ -622,6 +633,7 @@
   // Random traffic of both classes with random regulators, errors and backpressure, the capture
   // registers checked at every idle point and cleared, some of them under traffic
   task automatic run_qos_random();
+    /*verilator no_inline_task*/
     int data;
     program_plain_map();
     qos_start();
@@ -671,6 +683,7 @@
   // cross the mesh as if no bulk traffic were there, and its WLAST must follow its ejection
   // within S_w of the latency bound.
   task automatic run_crit_behind_bulk();
+    /*verilator no_inline_task*/
     int target;
     int critical;
     int writers[$];

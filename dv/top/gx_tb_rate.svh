@@ -91,6 +91,7 @@
 
   // One sample a mesh cycle, in the same-clock build where every port runs on it
   task automatic sample_read_rate(int target, int readers[$]);
+    /*verilator no_inline_task*/
     rate_sample_t sum;
     int at_port;
     int first;
@@ -159,6 +160,7 @@
   endfunction
 
   task automatic run_read_rate();
+    /*verilator no_inline_task*/
     int target;
     int count;
     int latency;

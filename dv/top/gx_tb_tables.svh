@@ -32,6 +32,7 @@
   // A stall is reported and the test goes on, so that one run shows every table that stalls;
   // the requests still go through once the hold is released
   task automatic table_wait_presented(string what, int tags[$], int cycles);
+    /*verilator no_inline_task*/
     int waited;
     int seen;
     waited = 0;
@@ -54,6 +55,7 @@
   endtask
 
   task automatic table_expect_held(string what, int tags[$], int cycles);
+    /*verilator no_inline_task*/
     repeat (cycles) @(posedge clk);
     foreach (tags[i]) begin
       if (table_presented(tags[i])) begin
@@ -65,6 +67,7 @@
 
   // Critical class for AxQOS 8 and above at full rate, so that tokens never hold a request
   task automatic table_critical_on(int node);
+    /*verilator no_inline_task*/
     apb_write('h300 + 8 * node, 8);
     apb_write('h304 + 8 * node, (18 << 16) | 1024);
   endtask
@@ -74,6 +77,7 @@
   // reads would leave no room and the seventeenth would wait for the buffer, not for its ID.
   // There every read is critical, and elsewhere half of the IDs are.
   task automatic initiator_table(int source, bit write);
+    /*verilator no_inline_task*/
     int filled[$];
     int more[$];
     int held[$];
@@ -149,6 +153,7 @@
   endfunction
 
   task automatic target_table(int target, bit write);
+    /*verilator no_inline_task*/
     int share;
     int outstanding;
     string what;
@@ -217,6 +222,7 @@
   endtask
 
   task automatic run_full_tables();
+    /*verilator no_inline_task*/
     int source;
     int target;
     program_plain_map();

@@ -116,6 +116,7 @@
 
   // One register read, with the read data kept in four states
   task automatic apb_read_x(int addr);
+    /*verilator no_inline_task*/
     int waits;
     int expected;
     int mask;
@@ -151,6 +152,7 @@
   endtask
 
   task automatic read_register_map_x();
+    /*verilator no_inline_task*/
     for (int addr = 'h000; addr <= 'h050; addr += 4) apb_read_x(addr);
     for (int k = 0; k < Cfg.NumRegions; k++) begin
       apb_read_x('h100 + 16 * k);
@@ -197,6 +199,7 @@
 
   // Value dump of the whole design at one instant, scanned against the waiver list
   task automatic scan_design_x(string when);
+    /*verilator no_inline_task*/
     string path;
     int unwaived;
     path = $sformatf("build/tests/%s.vcd", target_name);
@@ -220,6 +223,7 @@
 
   // Right after the power-on reset, before any register write
   task automatic check_four_state_start();
+    /*verilator no_inline_task*/
     if (!four_state) fail("four-state checks asked for outside the four_state test");
     scan_design_x("after the power-on reset");
     read_register_map_x();
@@ -227,6 +231,7 @@
   endtask
 
   task automatic run_four_state();
+    /*verilator no_inline_task*/
     int failures;
     failures = late_failures;
     txns_per_node = txns_per_node > 0 ? txns_per_node : 16;
