@@ -17,16 +17,31 @@ Features not built
    * - issue
      - reason
    * - equivalence of the 512-bit target converter
-     - The equivalence check gave no answer on the synthesized netlist of
-       the 512-bit target converter (``make equiv-synth-conv_tgt512``,
-       1,057 registers without a match), and its routed run was stopped
-       unfinished. The other seven units are proved.
+     - The equivalence check gives no answer on the synthesized netlist of
+       the 512-bit target converter (``make equiv-synth-conv_tgt512``).
+       Synthesis merges 4,096 register bits of the read-tracker pool whose
+       entries are always written alike and removes 328 bits that are only
+       ever written with 0, so 1,057 registers have no match. With those
+       registers kept, the netlist grew by 7.3% in area and missed setup by
+       121.1 ps, and the check had not answered after 1,560 s, so that
+       change was not kept. The routed netlist was not checked.
    * - layout of the current tree
-     - Every unit was laid out with ``make pnr-UNIT`` on the tree before
-       the last initiator, reorder-buffer, target and converter changes.
-       The initiator, the reorder buffer, the target and both converters
-       have not been laid out again since, and one end-to-end ``make pnr``
-       has not been run.
+     - The initiator and the 64-bit initiator converter were laid out
+       again on this tree and both of their netlists proved equal to the
+       RTL. The initiator changed once more afterwards (the turn of its
+       read reservation port) and was not laid out again. The reorder
+       buffer leaves 3 to 6 router DRC violations at one macro pin
+       (``wdata_in[59]``, in line with a supply bar of the macro) with its
+       macros placed in a row, and 337 with the macro placer. The target
+       leaves 715 at one macro's pins with the macro placer and misses
+       setup by 324.7 ps in synthesis, from ``u_rsp.r_id_q`` through the
+       staging entry decode into the write address of the response staging
+       macros, although the router's timer gives +761 ps on the same path
+       after global routing, which we have not explained. The 512-bit
+       target converter was not laid out again, and one end-to-end
+       ``make pnr`` has not been run. Earlier layouts of the initiator and
+       the reorder buffer were built with six ports between them left
+       open, which the layout tops now connect.
 
 
 Missed targets
@@ -38,20 +53,19 @@ Missed targets
 
    * - target
      - best figure and reason
-   * - anchoring, 90% of 17-flit packets within 19 cycles at 0.40 load
-     - 89.0% at the top level through the network interfaces (777 of 873
-       packets, ``test-top_perf_large``) and 87.7% at mesh level
-       (``test-anchor_target_on``), after a last round that fixed the
-       offered load (packed bursts of narrow managers had been counted as
-       18 flits, so earlier figures were taken at about 0.37) and made the
-       target hold back the credit of a bulk write tail until its staging
-       has room for a whole packet. That round reached 90.3% (90.1% over
-       5,965 packets in ``top_perf_large_long``) before the initiator
-       redesign for timing was merged. Inside the head-to-tail span of late
+   * - anchoring, 90% of 17-flit packets within 19 cycles at 0.40 load, mesh level
+     - The target is met at the top level through the network interfaces,
+       with 91.5% (792 of 866 packets, ``test-top_perf_large``) and 90.8%
+       over 5,971 packets (``test-top_perf_large_long``), since the target's
+       response stream sends its packets back to back and the initiator's
+       read port no longer stalls behind a refused critical piece. Which of
+       the two changes brought the gain was not measured. With flit
+       injectors at the mesh ports it stays at 87.7%
+       (``test-anchor_target_on``). Inside the head-to-tail span of late
        packets most lost cycles start at "input port sent another VC" and
-       "anchor of another packet". At 0.40 offered the large build runs at
-       its own saturation point (0.369 accepted at 0.418 offered in
-       ``make throughput``).
+       "anchor of another packet". At 0.40 offered the large build runs
+       close to its own saturation point (0.401 accepted at 1.0 offered in
+       ``test-top_throughput_large``).
    * - 384 MHz at the ASAP7 slow corner
      - Not met after two more rounds. ``make synth_small`` on this tree
        misses by 486.7 ps on the mesh clock (-194.3 ps and -138.0 ps on the
@@ -97,8 +111,8 @@ Tests that fail
 
    * - test
      - reason
-   * - ``anchor_target_on``, ``top_perf_large``
-     - The missed anchoring target above.
+   * - ``anchor_target_on``
+     - The anchoring target missed at mesh level, above.
 
 Open faults
 -----------
@@ -335,6 +349,14 @@ Weaknesses
    * - reorder buffer bulk share
      - 32 of the 128 slots of the large build are the critical share, so
        an initiator holds six 16-beat bulk reads in flight, not eight.
+   * - throughput margin
+     - ``test-top_throughput_large`` accepts 0.401 flits per node per
+       cycle against the floor of 0.40, so a small loss in the network
+       interfaces will fail it.
+   * - layout tops
+     - The unit tops in ``syn/units`` go stale silently when a unit's
+       ports change. The port-delay check of the layout catches a port
+       without delays but not one left open.
    * - seed sweep depth
      - ``make seed_sweep`` ran 11 to 12 new seeds per test kind in the
        small build and 2 to 3 in the large build on this tree (38 for the

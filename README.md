@@ -58,10 +58,11 @@ row says synthesis. Targets are the customer's requirements.
 | zero-load latency per router, mesh only | 2 cycles | 2.00 for every pair, both builds | `test-mesh_zero_load_small`, `test-mesh_zero_load_large` |
 | uniform-random saturation throughput, 17-flit packets, large mesh | at least 0.40 flits per node per cycle | 0.560 | `test-mesh_saturation_large` |
 | the same on the two bulk VCs only | none | 0.456 | `test-mesh_saturation_bulk_large` |
-| uniform-random saturation throughput through the network interfaces, 16-beat AXI reads and writes at 1.0 flit per node per cycle offered, large build | at least 0.40 flits per node per cycle | 0.410 accepted | `test-top_throughput_large` |
-| the same, small build | at least 0.40 flits per node per cycle | 0.476 accepted | `test-top_throughput_small` |
-| 17-flit packets within 19 cycles head to tail, anchoring on, 0.40 offered load, AXI traffic through the network interfaces (the figure the target is judged on) | at least 90% | 89.0%, 777 of 873 (missed, see the known issues) | `test-top_perf_large` |
-| the same with flit injectors at the mesh ports | at least 90% | 87.7% (missed) | `test-anchor_target_on` |
+| uniform-random saturation throughput through the network interfaces, 16-beat AXI reads and writes at 1.0 flit per node per cycle offered, large build | at least 0.40 flits per node per cycle | 0.401 accepted | `test-top_throughput_large` |
+| the same, small build | at least 0.40 flits per node per cycle | 0.488 accepted | `test-top_throughput_small` |
+| 17-flit packets within 19 cycles head to tail, anchoring on, 0.40 offered load, AXI traffic through the network interfaces (the figure the target is judged on) | at least 90% | 91.5%, 792 of 866 | `test-top_perf_large` |
+| the same over a longer run | at least 90% | 90.8%, 5,422 of 5,971 | `test-top_perf_large_long` |
+| the same with flit injectors at the mesh ports | at least 90% | 87.7% (missed, see the known issues) | `test-anchor_target_on` |
 | the same at mesh level, anchoring off | none | 80.8% | `test-anchor_target_off` |
 | critical packets within their flow's computed bound, every bulk initiator saturating a DDR port | none over the bound | 100,500 packets, 542 critical in 32 flows (two initiators at 4/1024 flit a cycle, 4-beat reads and writes to all four DDR ports), none over, worst 22 cycles, bounds 41 to 338 times the worst | `make bound` |
 | largest regulator rate with a latency bound, critical reads and writes to all four DDR ports | none | none for four initiators at 1/64 or any lower rate; two at 4/1024 with 4-beat pieces, or at 1/1024 with 1 to 4 beats | `make bound_admit` |
@@ -89,26 +90,33 @@ placement only.
 flow configuration (`syn/config.mk`) and one set of constraints
 (`syn/gx_units.sdc`), with the mesh clock and every port clock at 384 MHz.
 Setup is timed at the slow corner (WC) and hold at the fast corner (BC).
-Every unit below was run with its own `make pnr-UNIT` on the tree before
-the last initiator, reorder-buffer, target and converter changes, and one
-end-to-end `make pnr` has not been run. No unit has an unplaced or
+The initiator and the 64-bit initiator converter were laid out again on
+this tree, the initiator before its last change to the read reservation
+port. The reorder buffer and the target were run again and their routing
+does not close (see the known issues), so their rows are from an earlier
+tree, as are those of the router, the configuration unit, the local link
+and the 512-bit target converter. The earlier reorder-buffer and initiator
+layouts also left six ports between the two units open. One end-to-end
+`make pnr` has not been run. No unit in the table has an unplaced or
 unrouted net, a router DRC violation or an antenna violation.
 
 | unit (`make pnr-UNIT`) | setup WNS ps | hold WNS ps | cells | registers | area um2 | util | macros | power mW |
 |---|---|---|---|---|---|---|---|---|
-| router (node 5) | 637.6 | 25.8 | 112,741 | 25,405 | 15,437 | 0.50 | 0 | 17.8 |
-| configuration unit (`cfg`) | 871.6 | 37.8 | 21,334 | 3,918 | 3,068 | 0.60 | 0 | 2.9 |
-| local link | 631.3 | 49.8 | 2,203 | 16 | 198 | 0.16 | 0 | 0.3 |
-| target (node 3) | 802.4 | 14.1 | 92,507 | 17,831 | 15,920 | 0.49 | 11 | 38.1 |
-| initiator converter, 64-bit (`conv_init64`) | 129.7 | 21.5 | 35,510 | 7,506 | 4,962 | 0.48 | 0 | 4.5 |
-| target converter, 512-bit (`conv_tgt512`) | 336.7 | 16.1 | 105,174 | 25,100 | 14,979 | 0.49 | 0 | 15.2 |
-| reorder buffer (`rob`) | 149.7 | 10.5 | 39,486 | 7,914 | 7,166 | 0.32 | 5 | 18.1 |
-| initiator (node 0) | 19.7 | 27.1 | 27,654 | 4,581 | 4,323 | 0.50 | 7 | 20.6 |
+| router (node 5), earlier tree | 637.6 | 25.8 | 112,741 | 25,405 | 15,437 | 0.50 | 0 | 17.8 |
+| configuration unit (`cfg`), earlier tree | 871.6 | 37.8 | 21,334 | 3,918 | 3,068 | 0.60 | 0 | 2.9 |
+| local link, earlier tree | 631.3 | 49.8 | 2,203 | 16 | 198 | 0.16 | 0 | 0.3 |
+| target (node 3), earlier tree | 802.4 | 14.1 | 92,507 | 17,831 | 15,920 | 0.49 | 11 | 38.1 |
+| initiator converter, 64-bit (`conv_init64`) | 110.6 | 19.5 | 35,277 | 7,614 | 4,999 | 0.48 | 0 | 4.7 |
+| target converter, 512-bit (`conv_tgt512`), earlier tree | 336.7 | 16.1 | 105,174 | 25,100 | 14,979 | 0.49 | 0 | 15.2 |
+| reorder buffer (`rob`), earlier tree with open ports | 149.7 | 10.5 | 39,486 | 7,914 | 7,166 | 0.32 | 5 | 18.1 |
+| initiator (node 0) | 32.7 | 28.4 | 26,624 | 4,728 | 4,301 | 0.50 | 7 | 20.0 |
 
 `make equiv` proves each unit's synthesized and routed netlist equal to
 its RTL, with the macros compared at their pins. Both netlists of the
 router, the configuration unit, the local link, the target, the reorder
-buffer, the initiator and the 64-bit initiator converter were proved. The
+buffer, the initiator and the 64-bit initiator converter were proved, those
+of the initiator and the 64-bit converter again on this tree, and the
+synthesized reorder buffer too. The
 512-bit target converter gave no answer on its synthesized netlist and its
 routed run was not finished, see the known issues. `make gate` runs the
 router's mesh tests and the local link's unit tests on their routed
