@@ -311,7 +311,6 @@ module gx_noc_tb;
   // Under Verilator the tasks marked no_inline_task stay calls. Inlined into the main
   // initial block they made one C++ function too large to compile in minutes.
   task automatic watch_settings_at_mesh();
-    /*verilator no_inline_task*/
     settings_edge = 0;
     settings_checked = 0;
     settings_taken = 0;
@@ -422,7 +421,6 @@ module gx_noc_tb;
   // Reset control
 
   task automatic release_port_resets();
-    /*verilator no_inline_task*/
     fork
       for (int node = 0; node < Nodes; node++) begin
         fork
@@ -837,7 +835,6 @@ module gx_noc_tb;
   endtask
 
   task automatic run_same_id();
-    /*verilator no_inline_task*/
     program_plain_map();
     interleave_pct = 60;
     latency_min = 1;

@@ -262,7 +262,6 @@
 
   // Grandchildren of the calling process, so that a later wait fork there does not wait for them
   task automatic start_monitors();
-    /*verilator no_inline_task*/
     if (monitors_started) return;
     monitors_started = 1;
     for (int node = 0; node < Nodes; node++) begin
@@ -552,7 +551,6 @@
   endtask
 
   task automatic run_clock_spread();
-    /*verilator no_inline_task*/
     report_port_clocks();
     for (int node = 0; node < Nodes; node++) begin
       spread_cycles[node] = 0;
@@ -674,7 +672,6 @@
   endtask
 
   task automatic run_read_latency();
-    /*verilator no_inline_task*/
     int target;
     int latency;
     int sources[$];

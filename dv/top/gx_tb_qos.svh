@@ -210,7 +210,6 @@
 
   // Started once, as a grandchild of the main process like the settings watcher
   task automatic qos_start();
-    /*verilator no_inline_task*/
     qos_cycle = 0;
     qos_offset = 0;
     qos_calibrating = 0;

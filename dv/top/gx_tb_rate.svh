@@ -160,7 +160,6 @@
   endfunction
 
   task automatic run_read_rate();
-    /*verilator no_inline_task*/
     int target;
     int count;
     int latency;
