@@ -81,9 +81,15 @@ Missed targets
        converter's read tracker, and inside the reorder buffer's R and B
        pickers (about -350 ps and -210 ps). The best small-build figure of
        the two rounds was -400.1 ps, with the earlier initiator and the
-       target fixes. The large build was not synthesized on this tree. Flop
-       arrays above 4,096 bits in a small-build tile are the target
-       converter's R and W crossing FIFOs (4,272 and 4,624 bits).
+       target fixes. ``make synth`` of the large build, on this tree before
+       the last change to the target's response stream, misses by 662.8 ps
+       on the mesh clock and by 40.7 to 248.5 ps on the eight initiator
+       port clocks. Its worst path runs from the AR port of the same-clock
+       initiator at node 1 into the reorder buffer's pending beat count and
+       the read path's continuation state. Flop arrays above 4,096 bits in
+       a small-build tile are the target converter's R and W crossing FIFOs
+       (4,272 and 4,624 bits), and in a large-build tile the 512-bit target
+       converter's gather register (8,192 bits).
    * - read rate of a DDR port at 100 cycles of subordinate latency
      - The 0.95 R beats per port cycle is not reached. A 16-beat response
        is 17 flits at the flit width, which caps a port at 16/17 (0.941),

@@ -73,9 +73,9 @@ row says synthesis. Targets are the customer's requirements.
 | R beats per port cycle at DDR-port target 5, same-clock large build, 16-beat reads at 100 cycles of subordinate read latency, one / two / four 256-bit readers | 0.95 | 0.617 / 0.862 / 0.842 arriving, 0.617 / 0.842 / 0.831 leaving (missed: one reader is held by its reorder buffer, more by the local link at 16/19, see the known issues) | `make read_rate` |
 | RTL line and branch coverage, unit and top tests under Verilator | 90% of lines and of branches | 97.5% lines, 96.7% branches on an earlier tree, not measured on this tree (not in CI, see the known issues) | `make coverage` |
 | mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 58 killed, 5 waived as proved equivalent (over the limit, see the known issues), 63 rows | `make mutants` |
-| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -680 ps on an earlier tree, worst path the AR port of a same-clock initiator into its reorder buffer (missed, not measured on this tree, see the known issues) | `make synth` |
+| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -662.8 ps, the AR port of the same-clock initiator at node 1 into its reorder buffer and read path (missed, see the known issues), on this tree before the last response-stream change | `make synth` |
 | the same, small build (synthesis) | at least 0 ps | -486.7 ps, the AR port of the 64-bit same-clock initiator into its read path's continuation state (missed) | `make synth_small` |
-| cells, registers, area with macros, macros, large build (synthesis) | none | 4,745,226 cells, 1,154,054 registers, 781,241 um2, 368 register file macros, on an earlier tree with half the response staging | `make synth` |
+| cells, registers, area with macros, macros, large build (synthesis) | none | 5,606,137 cells, 1,325,225 registers, 928,801 um2, 464 register file macros, on this tree before the last response-stream change | `make synth` |
 | the same, small build (synthesis) | none | 787,886 cells, 196,610 registers, 122,776 um2, 72 register file macros | `make synth_small` |
 
 The 512-bit target port is limited by its 256-bit local link. The coverage
