@@ -11,6 +11,7 @@ gx_verilate = GX_VL_MAKE='$(MAKE)' dv/coverage/verilate.sh $(strip $(1)) $(strip
 # left out (anchor_target_on), because a run that fails here fails the goal.
 # The lists of the testbenches included after this file are spelled out.
 VL_TESTS := \
+  top_large_random \
   $(ALLOC_TESTS) \
   $(filter-out anchor_target_on,$(ANCHOR_TESTS)) \
   common_ram_s1 \
@@ -67,8 +68,7 @@ VL_TESTS := \
   top_reset_tgt \
   top_reset_tgt_s301 \
   top_reset_tgt_s304 \
-  top_settings_small \
-  top_large_random
+  top_settings_small
 
 # One test of each testbench build, the longest compiles first. Every build
 # finishes before the first run, because a run waiting on its build would hold
