@@ -163,20 +163,15 @@ Checks not run
        They stay in ``make formal_open``, outside CI, and
        ``dv/formal/README.rst`` gives each one's strongest result.
    * - coverage
-     - Not in CI. ``make coverage`` now builds each Verilator testbench once
-       with compiles on the make job server, fails below 90% of lines or
-       branches, and has no exclusions, but no full run finished on this
-       tree: on a machine at load 40 to 85 the large and small top
-       testbenches were still building after 24 minutes, so its wall time
-       does not fit the CI run. The 42 unit tests that finished give 99.4%
-       of lines and 98.2% of branches of the common, local link, mesh,
-       reorder buffer, router and target units only, which is not the
-       figure the requirement asks for. The last full figure, 97.5% of
-       lines and 96.7% of branches, was measured on an earlier tree.
-       ``common_cross`` fails under Verilator only (one R beat left when the
-       mesh side opens in round 0, cause open), and Verilator 5.052 stops
-       with an internal fault on the reset testbench, so the three reset
-       tests give no coverage.
+     - ``make coverage`` runs in CI and gives 98.3% of lines and 90.6% of
+       branches over 82 Verilator runs (13.6 minutes at ``make -j8`` on an
+       idle machine), against 90% of each. Branches of the configuration
+       unit (71.3%), the target (87.5%), the initiator (88.1%) and the
+       converters (88.9%) are below 90% on their own. Only 19 of the top
+       tests run under Verilator, and the newer top tests (full tables,
+       read rate, the kept seeds, four-state) do not. Nothing of the RTL is
+       excluded. Verilator cannot call the testbench tasks that hold a fork
+       as functions, so those stay inlined into the top testbench.
    * - timing beyond setup
      - ``make synth`` times setup at the slow corner before placement only.
        Layout times setup and hold at both corners, and reset recovery and

@@ -71,18 +71,15 @@ row says synthesis. Targets are the customer's requirements.
 | 512-bit target port bandwidth at saturation, writes / reads | none | 28.5 / 29.6 bytes per port cycle (10.9 / 11.4 GB/s at 384 MHz) | `make saturation` |
 | R beats per port cycle at a target at the flit width, 16 sources, 100 cycles of subordinate read latency, 256 staging slots | 0.95 | 0.941, the 16/17 cap of 17-flit responses (missed, see the known issues) | `make target_read_rate` |
 | R beats per port cycle at DDR-port target 5, same-clock large build, 16-beat reads at 100 cycles of subordinate read latency, one / two / four 256-bit readers | 0.95 | 0.617 / 0.862 / 0.842 arriving, 0.617 / 0.842 / 0.831 leaving (missed: one reader is held by its reorder buffer, more by the local link at 16/19, see the known issues) | `make read_rate` |
-| RTL line and branch coverage, unit and top tests under Verilator | 90% of lines and of branches | 97.5% lines, 96.7% branches on an earlier tree, not measured on this tree (not in CI, see the known issues) | `make coverage` |
+| RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 98.3% of lines, 90.6% of branches (13.6 minutes at `make -j8` on an idle machine) | `make coverage` |
 | mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 58 killed, 5 waived as proved equivalent (over the limit, see the known issues), 63 rows | `make mutants` |
 | worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -662.8 ps, the AR port of the same-clock initiator at node 1 into its reorder buffer and read path (missed, see the known issues), on this tree before the last response-stream change | `make synth` |
 | the same, small build (synthesis) | at least 0 ps | -486.7 ps, the AR port of the 64-bit same-clock initiator into its read path's continuation state (missed) | `make synth_small` |
 | cells, registers, area with macros, macros, large build (synthesis) | none | 5,606,137 cells, 1,325,225 registers, 928,801 um2, 464 register file macros, on this tree before the last response-stream change | `make synth` |
 | the same, small build (synthesis) | none | 787,886 cells, 196,610 registers, 122,776 um2, 72 register file macros | `make synth_small` |
 
-The 512-bit target port is limited by its 256-bit local link. The coverage
-figure was measured on an earlier tree, and coverage is not yet in CI. The
-large build was not synthesized after the initiator redesign and the
-doubled response staging of this tree. Synthesis times setup before
-placement only.
+The 512-bit target port is limited by its 256-bit local link. Synthesis
+times setup before placement only.
 
 ## Layout
 
@@ -138,9 +135,9 @@ README says which tool runs each step.
 | `make formal`, `make formal_open` | the SymbiYosys proofs on 2 x 1 and 2 x 2 meshes that pass (in CI), and those that fail, stay undecided or take too long for CI (outside CI) |
 | `make synth`, `make synth_small` | synthesis and slow-corner setup timing of each build for ASAP7, failing on negative slack (outside CI) |
 | `make pnr`, `make equiv`, `make gate` | layout of each unit of the large build, equivalence of its netlists with the RTL, and gate-level runs of two units (outside CI) |
-| `make verilate`, `make coverage` | the unit and top tests under Verilator, and line and branch coverage of the RTL from those runs, failing below 90% of lines or branches (outside CI) |
+| `make verilate`, `make coverage` | the unit and top tests under Verilator, and line and branch coverage of the RTL from those runs, failing below 90% of lines or branches (coverage is in CI) |
 | `make bound`, `make bound_admit`, `make throughput`, `make saturation`, `make read_latency`, `make target_read_rate`, `make read_rate`, `make seed_sweep`, `make clock_sweep`, `make reset_sweep` | the long runs behind the figures above (outside CI) |
-| `bash .ci/run` | what CI runs: lint, elab, test, mutants and formal, ending in `N passed, N failed` |
+| `bash .ci/run` | what CI runs: lint, elab, test, mutants, formal and coverage, ending in `N passed, N failed` |
 
 Tests that fail today are listed with their reason in
 `dv/known_failures.txt` and in the known-issues list; they do not fail CI.
