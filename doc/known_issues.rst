@@ -128,9 +128,13 @@ was traced to two causes: the reference model matched a presented AW to the
 wrong one of several pieces that share an AW (a FIXED burst split into one
 piece per beat), and the converter's count of owed W bursts could go below
 zero, so that a reset in that window dropped a W beat of a later burst. Both
-are fixed, and ``make reset_sweep_tgt`` passes 20 of 20 seeds. The cut read
-beat is now specified in the interface document ("Target port reset
-alone") and kept with its received data.
+are fixed. The cut read beat is now specified in the interface document
+("Target port reset alone") and kept with its received data. ``make
+reset_sweep`` passes 180 of 180 runs, 20 seeds for each reset domain (mesh,
+initiator port, target port) in the small and the large build and in the
+directed reset testbench. The mesh and initiator parts ran while the
+initiator's read port fix was merged, and the three target parts were run
+again on the final RTL.
 
 Checks not run
 --------------
