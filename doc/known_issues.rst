@@ -393,8 +393,12 @@ Weaknesses
        other nodes. The mesh's link monitors read its ports, but they do not
        see its anchors, so the one-anchor-holder assertion is blind there.
    * - layout tops repeat port lists
-     - The layout tops in ``syn/units`` and the gate-level stand-ins repeat
-       their unit's port list, so a port change must be made there too.
+     - The layout tops in ``syn/units``, the gate-level stand-ins and the
+       testbench of the initiator with its reorder buffer
+       (``dv/rob/gx_init_rob_tb.sv``) repeat the connections of
+       ``gx_tile``, so a port change must be made there too. The path
+       tracing of the progress corollary is written twice, in
+       ``gx_fv_corollary`` and in ``gx_fv_sva``.
    * - AR acceptance in the small build
      - The registered room of the reorder buffer deducts a worst case of 16
        slots and one tag for any grant, so in the small build a second
