@@ -68,8 +68,12 @@ Missed targets
        ``test-top_throughput_large``).
    * - 384 MHz at the ASAP7 slow corner
      - Not met after two more rounds. ``make synth_small`` on this tree
-       misses by 486.7 ps on the mesh clock (-194.3 ps and -138.0 ps on the
-       two initiator port clocks), and the layout estimate by 278 ps. The
+       misses by 464.3 ps on the mesh clock (-165.9 ps and -145.0 ps on the
+       two initiator port clocks), and the layout estimate by 132 ps. Its
+       worst path now runs from the reorder buffer's R channel at node 2
+       into the read tracker of the initiator converter. Before the last
+       initiator and target changes it missed by 486.7 ps, from the AR
+       port into the read path's continuation state. The
        initiator was redesigned so that ARREADY and AWREADY come from
        registers and the reorder buffer's bookkeeping follows a cycle after
        acceptance, which removed the reservation paths into the tag tables

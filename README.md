@@ -75,9 +75,9 @@ row says synthesis. Targets are the customer's requirements.
 | RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 98.3% of lines, 90.6% of branches (13.6 minutes at `make -j8` on an idle machine) | `make coverage` |
 | mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 58 killed, 5 waived as proved equivalent (over the limit, see the known issues), 63 rows | `make mutants` |
 | worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -662.8 ps, the AR port of the same-clock initiator at node 1 into its reorder buffer and read path (missed, see the known issues), on this tree before the last response-stream change | `make synth` |
-| the same, small build (synthesis) | at least 0 ps | -486.7 ps, the AR port of the 64-bit same-clock initiator into its read path's continuation state (missed) | `make synth_small` |
+| the same, small build (synthesis) | at least 0 ps | -464.3 ps, the reorder buffer's R channel at node 2 into the read tracker of its initiator converter (missed) | `make synth_small` |
 | cells, registers, area with macros, macros, large build (synthesis) | none | 5,606,137 cells, 1,325,225 registers, 928,801 um2, 464 register file macros, on this tree before the last response-stream change | `make synth` |
-| the same, small build (synthesis) | none | 787,886 cells, 196,610 registers, 122,776 um2, 72 register file macros | `make synth_small` |
+| the same, small build (synthesis) | none | 791,428 cells, 196,614 registers, 122,974 um2, 72 register file macros | `make synth_small` |
 
 The 512-bit target port is limited by its 256-bit local link. Synthesis
 times setup before placement only.
