@@ -73,17 +73,17 @@ Missed targets
        worst path now runs from the reorder buffer's R channel at node 2
        into the read tracker of the initiator converter. Before the last
        initiator and target changes it missed by 486.7 ps, from the AR
-       port into the read path's continuation state. The
-       initiator was redesigned so that ARREADY and AWREADY come from
+       port into the read path's continuation state. The initiator was
+       redesigned so that ARREADY and AWREADY come from
        registers and the reorder buffer's bookkeeping follows a cycle after
        acceptance, which removed the reservation paths into the tag tables
        and cut the failing end points to 6,169 (13,264 before), and the
        two target-side paths into the return-ID table and the read tracker
-       now meet. The worst paths still run from the AR port of a same-clock
-       initiator through the converter's packing and the splitter into the
-       read path's continuation state, the injection stage and the
-       converter's read tracker, and inside the reorder buffer's R and B
-       pickers (about -350 ps and -210 ps). The best small-build figure of
+       now meet. On the tree before the last changes the other failing
+       paths ran from the AR port of a same-clock initiator through the
+       converter's packing and the splitter into the injection stage and
+       the converter's read tracker, and inside the reorder buffer's R and
+       B pickers (about -350 ps and -210 ps). The best small-build figure of
        the two rounds was -400.1 ps, with the earlier initiator and the
        target fixes. ``make synth`` of the large build, on this tree before
        the last change to the target's response stream, misses by 662.8 ps
