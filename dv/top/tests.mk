@@ -137,17 +137,18 @@ SEED_TESTS := \
 TESTS += $(SEED_TESTS)
 .PHONY: $(addprefix test-,$(SEED_TESTS))
 
-# Mixed QoS seeds that hang with a split critical read and a split bulk read at one port
+# Mixed QoS seeds that hang with a split critical read and a split bulk read at one port, run
+# with the sweep's own plusargs
 test-top_qos_random_small_s412:
-	$(call top_sim,top_qos_random_small_s412,412,$(TOP_SMALL),+test=qos_random +txns=40 +rounds=3 +zero_load_check=1)
+	$(call top_sim,top_qos_random_small_s412,412,$(TOP_SMALL),$(SEED_ARGS_qos_random_small))
 test-top_qos_random_small_s414:
-	$(call top_sim,top_qos_random_small_s414,414,$(TOP_SMALL),+test=qos_random +txns=40 +rounds=3 +zero_load_check=1)
+	$(call top_sim,top_qos_random_small_s414,414,$(TOP_SMALL),$(SEED_ARGS_qos_random_small))
 test-top_qos_random_small_s5001:
-	$(call top_sim,top_qos_random_small_s5001,5001,$(TOP_SMALL),+test=qos_random +txns=40 +rounds=3 +zero_load_check=1)
+	$(call top_sim,top_qos_random_small_s5001,5001,$(TOP_SMALL),$(SEED_ARGS_qos_random_small))
 test-top_qos_random_small_s5025:
-	$(call top_sim,top_qos_random_small_s5025,5025,$(TOP_SMALL),+test=qos_random +txns=40 +rounds=3 +zero_load_check=1)
+	$(call top_sim,top_qos_random_small_s5025,5025,$(TOP_SMALL),$(SEED_ARGS_qos_random_small))
 test-top_qos_random_small_s5026:
-	$(call top_sim,top_qos_random_small_s5026,5026,$(TOP_SMALL),+test=qos_random +txns=40 +rounds=3 +zero_load_check=1)
+	$(call top_sim,top_qos_random_small_s5026,5026,$(TOP_SMALL),$(SEED_ARGS_qos_random_small))
 
 # A narrow WRAP to an unmapped page is the first logged error, and the log holds its packed address
 test-top_reset_init_small_s5003:
@@ -157,4 +158,4 @@ test-top_reset_tgt_small_s5003:
 
 # A target reset answers some pieces of a FIXED read that share one AR and presents a later one
 test-top_reset_tgt_small_s5009:
-	$(call top_sim,top_reset_tgt_small_s5009,5009,$(TOP_SMALL),+test=reset_target +txns=40 +rounds=3)
+	$(call top_sim,top_reset_tgt_small_s5009,5009,$(TOP_SMALL),$(SEED_ARGS_reset_tgt_small))
