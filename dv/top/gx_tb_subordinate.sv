@@ -1,3 +1,9 @@
+// Per-node WREADY stall that a test sets: WREADY stays low under WVALID for the node's stated
+// limit on every beat
+package gx_tb_stall_pkg;
+  bit w_stall[gx_tb_pkg::MaxNodes];
+endpackage
+
 // AXI subordinate at one target port: a memory kept by the model, with random latency,
 // backpressure, reordering across IDs and injected error responses
 module gx_tb_subordinate
@@ -385,7 +391,11 @@ module gx_tb_subordinate
   function automatic void drive();
     rsp.ar_ready <= !ready_hold[Node] && (percent(ar_ready_pct) || at_limit(ar_low));
     rsp.aw_ready <= !ready_hold[Node] && (percent(aw_ready_pct) || at_limit(aw_low));
-    rsp.w_ready <= !ready_hold[Node] && (percent(w_ready_pct) || at_limit(w_low));
+    if (gx_tb_stall_pkg::w_stall[Node] && ready_limit[Node] >= 0) begin
+      rsp.w_ready <= !ready_hold[Node] && at_limit(w_low);
+    end else begin
+      rsp.w_ready <= !ready_hold[Node] && (percent(w_ready_pct) || at_limit(w_low));
+    end
     if (!rsp.r_valid || req.r_ready) rsp.r_valid <= 1'b0;
     if (!rsp.b_valid || req.b_ready) rsp.b_valid <= 1'b0;
     drive_r();
