@@ -15,9 +15,17 @@
 #define BOUND_LINKS (BOUND_NODES * BOUND_NODES + 2 * BOUND_NODES)
 #define BOUND_LIMIT 65535
 #define BOUND_ROUNDS 10000
-#define STAGING_CRIT_SLOTS 16
 #define CRIT_WRITE_TRACKERS 16
 #define BULK_BURST_BEATS 16
+#define BUCKET_DEPTH_MIN 18
+
+// Target pipeline figures. Change them with the target: cycles from RLAST or BVALID to the
+// response packet's timestamp, cycles from a write tail's ejection to its AW, the bulk ARs that
+// can be ahead of a critical AR at the port, and W beats buffered between staging and port.
+#define RESPONSE_BUILD_CYCLES 4
+#define WRITE_ISSUE_CYCLES 4
+#define AR_AHEAD 2
+#define W_BUFFER_BEATS 2
 
 typedef struct {
   int initiator;
@@ -39,14 +47,14 @@ typedef struct {
 
 // Terms of one target, from the last round of the solver
 typedef struct {
-  double write_stall;
   int64_t response_bound;
-  double read_round;
   int reads_alive;
+  double read_beats;
+  double read_wait;
+  int writes_staged;
+  double write_beats;
+  double write_time;
   int writes_alive;
-  double read_queue_time;
-  int queue_full;
-  int trackers_full;
 } bound_terms_t;
 
 static int bound_mesh_x;
@@ -54,6 +62,9 @@ static int bound_mesh_y;
 static int bound_flit_bits;
 static int bound_link_stages;
 static int bound_ret_id_share;
+static int bound_read_queue;
+static int bound_write_stage;
+static int bound_response_share;
 static double bound_rho[BOUND_NODES];
 static int bound_sigma[BOUND_NODES];
 static bound_target_t bound_targets[BOUND_NODES];
@@ -77,26 +88,31 @@ static double bound_burst[BOUND_NODES];
 
 static const char *bound_packet_names[4] = {"read request", "write request", "read response", "write response"};
 
-void gx_bound_init(int x, int y, int flits, int stages) {
+void gx_bound_init(int x, int y, int flits, int stages, int ret_id_share, int crit_read_queue, int write_stage_crit,
+                   int crit_response_slots) {
   bound_mesh_x = x;
   bound_mesh_y = y;
   bound_flit_bits = flits;
   bound_link_stages = stages;
-  bound_ret_id_share = x * y;
+  bound_ret_id_share = ret_id_share;
+  bound_read_queue = crit_read_queue;
+  bound_write_stage = write_stage_crit;
+  bound_response_share = crit_response_slots;
   bound_num_flows = 0;
   bound_solved = 0;
   bound_message[0] = 0;
   memset(bound_targets, 0, sizeof(bound_targets));
+  memset(bound_terms, 0, sizeof(bound_terms));
   for (int node = 0; node < BOUND_NODES; node++) {
     bound_rho[node] = 0;
-    bound_sigma[node] = 18;
+    bound_sigma[node] = BUCKET_DEPTH_MIN;
   }
 }
 
 // Register fields as written, clamped as the interface document states
 void gx_bound_set_regulator(int node, int rate, int depth) {
   bound_rho[node] = (rate > 1024 ? 1024 : rate) / 1024.0;
-  bound_sigma[node] = depth < 18 ? 18 : depth;
+  bound_sigma[node] = depth < BUCKET_DEPTH_MIN ? BUCKET_DEPTH_MIN : depth;
   bound_solved = 0;
 }
 
@@ -190,17 +206,6 @@ static int bound_port_beats(int node) {
   return ratio < 1 ? 1 : ratio;
 }
 
-// S_w: one bulk W burst and the critical write's own beats, each beat with its WREADY stall
-static double bound_write_stall_of(int node) {
-  const bound_target_t *target = &bound_targets[node];
-  int beats = 0;
-  for (int f = 0; f < bound_num_flows; f++) {
-    if (bound_flows[f].write && bound_flows[f].target == node && bound_flows[f].beats_max > beats) beats = bound_flows[f].beats_max;
-  }
-  if (beats == 0) return 0;
-  return 2.0 * (target->aw_wait + 1) + (double)(BULK_BURST_BEATS + beats) * bound_port_beats(node) * (target->w_wait + 1) + 4;
-}
-
 static int64_t bound_zero_load(int packet) { return 2 * bound_hops(bound_source_of(packet), bound_destination_of(packet)) + bound_flits_of(packet) + 1; }
 
 // Largest charge of one read and one write piece of an initiator, taken before their timestamps
@@ -216,57 +221,98 @@ static double bound_pending_of(int node) {
   return read + write;
 }
 
-// Critical reads or writes of every initiator that can be alive at a target at once, and the
-// most beats those reads can hold in the response staging. Each initiator adds the one piece
-// that took its tokens before the window.
-static int bound_alive_at(int node, int write, double *beats) {
-  int alive = 0;
-  *beats = 0;
-  for (int i = 0; i < BOUND_NODES; i++) {
-    int charge = 0;
-    int most = 0;
-    double flits;
-    for (int f = 0; f < bound_num_flows; f++) {
-      const bound_flow_t *flow = &bound_flows[f];
-      if (flow->write != write || flow->target != node || flow->initiator != i) continue;
-      if (charge == 0 || flow->beats_min + 2 < charge) charge = flow->beats_min + 2;
-      if (flow->beats_max > most) most = flow->beats_max;
-    }
-    if (!charge) continue;
-    flits = bound_sigma[i] + bound_rho[i] * bound_delta[i];
-    alive += (int)floor(flits / charge) + 1;
-    *beats += flits * most / (most + 2) + most;
+// Pieces of one initiator and direction at one target whose timestamps fall in a window
+typedef struct {
+  int any;
+  int beats_min;
+  int beats_max;
+  double request;
+  double response;
+} bound_group_t;
+
+static bound_group_t bound_group(int initiator, int node, int write) {
+  bound_group_t group = {0, 0, 0, 0, 0};
+  for (int f = 0; f < bound_num_flows; f++) {
+    const bound_flow_t *flow = &bound_flows[f];
+    if (flow->initiator != initiator || flow->target != node || flow->write != write) continue;
+    if (!group.any || flow->beats_min < group.beats_min) group.beats_min = flow->beats_min;
+    if (flow->beats_max > group.beats_max) group.beats_max = flow->beats_max;
+    if (bound[2 * f] > group.request) group.request = (double)bound[2 * f];
+    if (bound[2 * f + 1] > group.response) group.response = (double)bound[2 * f + 1];
+    group.any = 1;
   }
-  return alive;
+  return group;
 }
 
-static void bound_target_terms(void) {
-  for (int node = 0; node < BOUND_NODES; node++) {
-    const bound_target_t *target = &bound_targets[node];
-    bound_terms_t *terms = &bound_terms[node];
-    int64_t response = 0;
-    double beats;
-    for (int f = 0; f < bound_num_flows; f++) {
-      const bound_flow_t *flow = &bound_flows[f];
-      if (flow->target != node) continue;
-      if (bound[2 * f + 1] > response) response = bound[2 * f + 1];
-    }
-    terms->response_bound = response;
-    terms->read_round = target->read_time + 4 + (double)response;
+// Charge of initiator i in a window, plus the piece that took its tokens before it
+static double bound_window_flits(int initiator, double window) { return bound_sigma[initiator] + bound_rho[initiator] * window; }
 
-    // Critical reads alive and their wait between ejection and the AR handshake
-    terms->reads_alive = bound_alive_at(node, 0, &beats);
-    terms->read_queue_time = 0;
-    if (terms->reads_alive) {
-      terms->read_queue_time = (double)(terms->reads_alive + 1) * (target->ar_wait + 1) +
-                               (ceil(floor(beats) / STAGING_CRIT_SLOTS) - 1) * terms->read_round;
-    }
-    terms->queue_full = terms->reads_alive > bound_ret_id_share;
+// Pieces alive and the most beats they hold at a target, with the windows from the previous round.
+// A read is in the critical read queue from ejection to its AR handshake and holds response
+// staging until its response leaves. A write holds critical staging until its last W beat and a
+// tracker until its response is built.
+static void bound_target_terms(int node, bound_terms_t *terms) {
+  const bound_target_t *target = &bound_targets[node];
+  const bound_terms_t previous = *terms;
+  int64_t response = 0;
+  int reads = 0;
+  int writes = 0;
 
-    // Critical writes holding a tracker or a write slot
-    terms->writes_alive = bound_alive_at(node, 1, &beats);
-    terms->trackers_full = terms->writes_alive > CRIT_WRITE_TRACKERS;
+  for (int f = 0; f < bound_num_flows; f++) {
+    if (bound_flows[f].target != node) continue;
+    if (bound[2 * f + 1] > response) response = bound[2 * f + 1];
+    if (bound_flows[f].write) writes = 1;
+    else reads = 1;
   }
+  terms->response_bound = response;
+  terms->reads_alive = 0;
+  terms->read_beats = 0;
+  terms->writes_staged = 0;
+  terms->write_beats = 0;
+  terms->writes_alive = 0;
+
+  for (int i = 0; i < BOUND_NODES; i++) {
+    bound_group_t read = bound_group(i, node, 0);
+    bound_group_t write = bound_group(i, node, 1);
+    if (read.any) {
+      double queue = bound_window_flits(i, read.request + previous.read_wait);
+      double staging = bound_window_flits(i, read.request + previous.read_wait + target->read_time +
+                                                RESPONSE_BUILD_CYCLES + read.response);
+      terms->reads_alive += (int)floor(queue / (read.beats_min + 2)) + 1;
+      terms->read_beats += staging * read.beats_max / (read.beats_max + 2) + read.beats_max;
+    }
+    if (write.any) {
+      double staging = bound_window_flits(i, write.request + previous.write_time);
+      double tracker = bound_window_flits(i, write.request + previous.write_time + target->write_time +
+                                                RESPONSE_BUILD_CYCLES);
+      terms->writes_staged += (int)floor(staging / (write.beats_min + 2)) + 1;
+      terms->write_beats += staging * write.beats_max / (write.beats_max + 2) + write.beats_max;
+      terms->writes_alive += (int)floor(tracker / (write.beats_min + 2)) + 1;
+    }
+  }
+
+  // Ejection to the AR handshake: the reads ahead and the bulk ARs at the port, then the staging
+  // rounds
+  terms->read_wait = 0;
+  if (reads) {
+    double rounds = ceil(floor(terms->read_beats) / bound_response_share) - 1;
+    terms->read_wait = (double)(terms->reads_alive + AR_AHEAD) * (target->ar_wait + 1) +
+                       (rounds > 0 ? rounds : 0) * (target->read_time + RESPONSE_BUILD_CYCLES + (double)response);
+  }
+
+  // Ejection to the last W beat: one bulk AW and burst, then every staged critical write in order,
+  // its own included. With more writes alive than trackers, each further round waits for a BRESP
+  // and one AW.
+  terms->write_time = 0;
+  if (writes) {
+    double rounds = ceil((double)terms->writes_alive / CRIT_WRITE_TRACKERS) - 1;
+    terms->write_time = WRITE_ISSUE_CYCLES + (double)(terms->writes_staged + 1) * (target->aw_wait + 1) +
+                        (BULK_BURST_BEATS + W_BUFFER_BEATS + floor(terms->write_beats)) * bound_port_beats(node) *
+                            (target->w_wait + 1) +
+                        (rounds > 0 ? rounds : 0) * (target->write_time + target->aw_wait + 2);
+  }
+  if (terms->read_wait < previous.read_wait) terms->read_wait = previous.read_wait;
+  if (terms->write_time < previous.write_time) terms->write_time = previous.write_time;
 }
 
 // Longest time from a charge to the ejection of its response tail, per initiator
@@ -276,8 +322,8 @@ static void bound_windows(void) {
     const bound_flow_t *flow = &bound_flows[f];
     const bound_target_t *target = &bound_targets[flow->target];
     const bound_terms_t *terms = &bound_terms[flow->target];
-    double time = (double)bound[2 * f] + bound[2 * f + 1] + 4;
-    time += flow->write ? terms->write_stall + target->write_time : terms->read_queue_time + target->read_time;
+    double time = (double)bound[2 * f] + bound[2 * f + 1] + RESPONSE_BUILD_CYCLES;
+    time += flow->write ? terms->write_time + target->write_time : terms->read_wait + target->read_time;
     if (time > bound_delta[flow->initiator]) bound_delta[flow->initiator] = time;
   }
 }
@@ -285,7 +331,6 @@ static void bound_windows(void) {
 // Cost of one transaction of a flow with `beats` beats to a packet flow on the request or the
 // response VC, split into the part its request side brings (near) and its response (far)
 static void bound_costs(const bound_flow_t *flow, int beats, int response_vc, double *near, double *far) {
-  const bound_terms_t *terms = &bound_terms[flow->target];
   int hold = 2 + 2 * bound_link_stages;
   int loop = 4 + 2 * bound_link_stages;
   int gap = 2 + bound_link_stages;
@@ -299,16 +344,6 @@ static void bound_costs(const bound_flow_t *flow, int beats, int response_vc, do
   }
   *near = (double)hold * request_flits + reallocation;
   *far = (double)hold * response_flits;
-  if (flow->write) *near += terms->write_stall;
-}
-
-// How long before P's timestamp a request of this flow can have been stamped and still cost P
-static double bound_near_window(int f, int response_vc) {
-  const bound_flow_t *flow = &bound_flows[f];
-  const bound_terms_t *terms = &bound_terms[flow->target];
-  double window = (double)bound[2 * f];
-  if (!response_vc && flow->write) window += terms->write_stall;
-  return window;
 }
 
 static int bound_flow_in(int f, int root) { return bound_find(2 * f) == root || bound_find(2 * f + 1) == root; }
@@ -328,7 +363,6 @@ static double bound_next(int packet, double *rate_out) {
     for (int f = 0; f < bound_num_flows; f++) {
       const bound_flow_t *flow = &bound_flows[f];
       int ends[2] = {flow->beats_min, flow->beats_max};
-      double flow_window;
       if (flow->initiator != i || !bound_flow_in(f, root)) continue;
       any = 1;
       for (int end = 0; end < 2; end++) {
@@ -338,8 +372,7 @@ static double bound_next(int packet, double *rate_out) {
         if (near / (ends[end] + 2) > near_weight) near_weight = near / (ends[end] + 2);
         if (far / (ends[end] + 2) > far_weight) far_weight = far / (ends[end] + 2);
       }
-      flow_window = bound_near_window(f, response_vc);
-      if (flow_window > window) window = flow_window;
+      if ((double)bound[2 * f] > window) window = (double)bound[2 * f];
     }
     if (!any) continue;
     load += near_weight * (bound_burst[i] + bound_rho[i] * window);
@@ -349,6 +382,38 @@ static double bound_next(int packet, double *rate_out) {
   *rate_out = rate;
   if (rate >= 1) return -1;
   return ceil(((double)bound_zero_load(packet) + bound_hops(bound_source_of(packet), bound_destination_of(packet)) + 2 + load) / (1 - rate));
+}
+
+// Capacity conditions. Every term only grows from round to round, so a condition that fails in
+// any round also fails at the fixed point.
+static int bound_capacity_check(void) {
+  for (int node = 0; node < BOUND_NODES; node++) {
+    const bound_terms_t *terms = &bound_terms[node];
+    int initiators = 0;
+    for (int i = 0; i < BOUND_NODES; i++) {
+      bound_group_t read = bound_group(i, node, 0);
+      bound_group_t write = bound_group(i, node, 1);
+      initiators += read.any || write.any;
+    }
+    if (initiators > bound_ret_id_share) {
+      snprintf(bound_message, sizeof(bound_message),
+               "target %d: %d critical initiators, above the %d entries of a critical return-ID table", node, initiators,
+               bound_ret_id_share);
+      return -1;
+    }
+    if (terms->reads_alive > bound_read_queue) {
+      snprintf(bound_message, sizeof(bound_message), "target %d: up to %d critical reads alive, above the %d entries of its queue",
+               node, terms->reads_alive, bound_read_queue);
+      return -1;
+    }
+    if ((int)floor(terms->write_beats) > bound_write_stage) {
+      snprintf(bound_message, sizeof(bound_message),
+               "target %d: up to %d beats of critical writes staged, above the %d slots of its critical write staging", node,
+               (int)floor(terms->write_beats), bound_write_stage);
+      return -1;
+    }
+  }
+  return 0;
 }
 
 int gx_bound_solve(void) {
@@ -377,7 +442,6 @@ int gx_bound_solve(void) {
     bound_delta[node] = 0;
     bound_burst[node] = bound_sigma[node] + bound_pending_of(node);
     memset(&bound_terms[node], 0, sizeof(bound_terms[node]));
-    bound_terms[node].write_stall = bound_targets[node].declared ? bound_write_stall_of(node) : 0;
   }
   for (int packet = 0; packet < 2 * bound_num_flows; packet++) {
     int64_t h = bound_hops(bound_source_of(packet), bound_destination_of(packet));
@@ -385,10 +449,16 @@ int gx_bound_solve(void) {
   }
 
   for (round = 0; changed && round < BOUND_ROUNDS; round++) {
-    bound_target_terms();
+    changed = 0;
+    for (int node = 0; node < BOUND_NODES; node++) {
+      bound_terms_t before = bound_terms[node];
+      if (!bound_targets[node].declared) continue;
+      bound_target_terms(node, &bound_terms[node]);
+      if (bound_terms[node].read_wait != before.read_wait || bound_terms[node].write_time != before.write_time) changed = 1;
+    }
+    if (bound_capacity_check() != 0) return -1;
     bound_windows();
 
-    changed = 0;
     for (int packet = 0; packet < 2 * bound_num_flows; packet++) {
       double rate;
       next[packet] = bound_next(packet, &rate);
@@ -414,25 +484,18 @@ int gx_bound_solve(void) {
     snprintf(bound_message, sizeof(bound_message), "no fixed point after %d rounds", round);
     return -1;
   }
-
-  // Conditions of the method
-  for (int node = 0; node < BOUND_NODES; node++) {
-    if (bound_terms[node].queue_full) {
-      snprintf(bound_message, sizeof(bound_message), "target %d: up to %d critical reads alive, above the %d entries of its queue",
-               node, bound_terms[node].reads_alive, bound_ret_id_share);
-      return -1;
-    }
-    if (bound_terms[node].trackers_full) {
-      snprintf(bound_message, sizeof(bound_message), "target %d: up to %d critical writes alive, above its %d write trackers",
-               node, bound_terms[node].writes_alive, CRIT_WRITE_TRACKERS);
-      return -1;
-    }
-  }
   for (int packet = 0; packet < 2 * bound_num_flows; packet++) bound_worst_margin[packet] = bound[packet];
   snprintf(bound_message, sizeof(bound_message), "%d flows settled after %d rounds", bound_num_flows, round);
   bound_solved = 1;
   return 0;
 }
+
+int gx_bound_reads_alive(int node) { return bound_terms[node].reads_alive; }
+int gx_bound_write_beats(int node) { return (int)floor(bound_terms[node].write_beats); }
+int gx_bound_writes_alive(int node) { return bound_terms[node].writes_alive; }
+int gx_bound_read_beats(int node) { return (int)floor(bound_terms[node].read_beats); }
+int gx_bound_read_wait(int node) { return (int)bound_terms[node].read_wait; }
+int gx_bound_write_time(int node) { return (int)bound_terms[node].write_time; }
 
 static int bound_packet_flow(int source, int destination, int msg) {
   int response = msg >= 2;
@@ -451,14 +514,16 @@ int gx_bound_of(int source, int destination, int msg) {
   return (int)bound[packet];
 }
 
-// The margin of this packet, negative when it is over the bound; INT32_MIN for an unknown flow
+// The margin of this packet, negative when it is over the bound; INT32_MIN for an unknown flow and
+// INT32_MAX when the setting has no bound, in which case the latency is still recorded
 int gx_bound_record(int source, int destination, int msg, int latency) {
   int packet = bound_packet_flow(source, destination, msg);
   int64_t margin;
-  if (!bound_solved || packet < 0) return INT32_MIN;
-  margin = bound[packet] - latency;
+  if (packet < 0) return INT32_MIN;
   bound_packets[packet]++;
   if (latency > bound_worst_latency[packet]) bound_worst_latency[packet] = latency;
+  if (!bound_solved) return INT32_MAX;
+  margin = bound[packet] - latency;
   if (margin < bound_worst_margin[packet]) bound_worst_margin[packet] = margin;
   return (int)margin;
 }
@@ -467,6 +532,12 @@ int gx_bound_flows(void) { return 2 * bound_num_flows; }
 
 const char *gx_bound_flow_text(int packet) {
   double ratio = bound_worst_latency[packet] ? (double)bound[packet] / bound_worst_latency[packet] : 0;
+  if (!bound_solved) {
+    snprintf(bound_text, sizeof(bound_text), "%-14s %2d -> %2d: %7lld packets, no bound, worst %5lld", bound_name_of(packet),
+             bound_source_of(packet), bound_destination_of(packet), (long long)bound_packets[packet],
+             (long long)bound_worst_latency[packet]);
+    return bound_text;
+  }
   snprintf(bound_text, sizeof(bound_text), "%-14s %2d -> %2d: %7lld packets, bound %5lld, worst %5lld, ratio %6.1f",
            bound_name_of(packet), bound_source_of(packet), bound_destination_of(packet), (long long)bound_packets[packet],
            (long long)bound[packet], (long long)bound_worst_latency[packet], ratio);
@@ -477,9 +548,9 @@ const char *gx_bound_flow_text(int packet) {
 const char *gx_bound_target_text(int node) {
   const bound_terms_t *terms = &bound_terms[node];
   snprintf(bound_text, sizeof(bound_text),
-           "target %2d: S_w %.0f, reads alive %d, Q_r %.0f, read queue %s, writes alive %d, trackers %s", node,
-           terms->write_stall, terms->reads_alive, terms->read_queue_time, terms->queue_full ? "can fill" : "never full",
-           terms->writes_alive, terms->trackers_full ? "can fill" : "never full");
+           "target %2d: reads alive %d of %d, Q_r %.0f, write beats staged %d of %d, T_w %.0f, writes alive %d of %d", node,
+           terms->reads_alive, bound_read_queue, terms->read_wait, (int)floor(terms->write_beats), bound_write_stage,
+           terms->write_time, terms->writes_alive, CRIT_WRITE_TRACKERS);
   return bound_text;
 }
 
@@ -502,6 +573,11 @@ const char *gx_bound_summary(void) {
   }
   if (smallest_packet < 0) {
     snprintf(bound_text, sizeof(bound_text), "0 of %d packet flows measured", 2 * bound_num_flows);
+    return bound_text;
+  }
+  if (!bound_solved) {
+    snprintf(bound_text, sizeof(bound_text), "%d of %d packet flows measured, worst latency %lld cycles, no bound to compare with",
+             measured, 2 * bound_num_flows, (long long)worst);
     return bound_text;
   }
   snprintf(bound_text, sizeof(bound_text),

@@ -4,8 +4,9 @@
 
 #include <stdint.h>
 
-// Inputs
-void gx_bound_init(int x, int y, int flit_bits, int link_stages);
+// Inputs, with the target capacities of the build
+void gx_bound_init(int x, int y, int flit_bits, int link_stages, int ret_id_share, int crit_read_queue,
+                   int write_stage_crit, int crit_response_slots);
 void gx_bound_set_regulator(int node, int rate, int depth);
 void gx_bound_set_target(int node, int port_bits, int ar_wait, int aw_wait, int w_wait, int read_time,
                          int write_time);
@@ -15,6 +16,14 @@ int gx_bound_add_flow(int initiator, int target, int write, int beats_min, int b
 int gx_bound_solve(void);
 const char *gx_bound_message(void);
 int gx_bound_of(int source, int destination, int msg);
+
+// Target terms of the last solve, for sizing
+int gx_bound_reads_alive(int node);
+int gx_bound_write_beats(int node);
+int gx_bound_writes_alive(int node);
+int gx_bound_read_beats(int node);
+int gx_bound_read_wait(int node);
+int gx_bound_write_time(int node);
 
 // Measured packets and the report
 int gx_bound_record(int source, int destination, int msg, int latency);

@@ -1,7 +1,10 @@
 // Critical class tests: latency bound, preemption, regulator settings and latency capture
 
   import "DPI-C" function void gx_bound_init(input int x, input int y, input int flit_bits,
-                                             input int link_stages);
+                                             input int link_stages, input int ret_id_share,
+                                             input int crit_read_queue,
+                                             input int write_stage_crit,
+                                             input int crit_response_slots);
   import "DPI-C" function void gx_bound_set_regulator(input int node, input int rate,
                                                       input int depth);
   import "DPI-C" function void gx_bound_set_target(input int node, input int port_bits,
@@ -20,6 +23,14 @@
   import "DPI-C" function string gx_bound_flow_text(input int flow);
   import "DPI-C" function string gx_bound_target_text(input int node);
   import "DPI-C" function string gx_bound_summary();
+  import "DPI-C" function int gx_bound_read_wait(input int node);
+  import "DPI-C" function int gx_bound_write_time(input int node);
+
+  // Target capacities of the build. The package has no critical read queue depth of its own
+  // yet, and today that queue has RetIdShare entries. The critical response staging share is
+  // fixed by the architecture.
+  localparam int CritReadQueue = Cfg.RetIdShare;
+  localparam int CritResponseSlots = 16;
 
   localparam int QosClasses = 2;  // 0 critical, 1 bulk, as LAT_CRIT and LAT_BULK
 
@@ -69,8 +80,11 @@
   int          preempt_mesh;
   int          preempt_inject;
 
-  // Mesh cycle in which each critical write request left the mesh, per target
+  // Mesh cycle in which each critical write or read request left the mesh, per target, and the
+  // beats of the critical writes
   longint      crit_write_ejected[gx_tb_pkg::MaxNodes][$];
+  longint      crit_read_ejected[gx_tb_pkg::MaxNodes][$];
+  longint      crit_write_beats_in[gx_tb_pkg::MaxNodes];
 
   function automatic int node_of(int x, int y);
     return y * Cfg.MeshX + x;
@@ -122,7 +136,11 @@
     end
 
     qos_packets++;
-    if (packet.crit && packet.msg == 1) crit_write_ejected[node].push_back(mesh_cycle);
+    if (packet.crit && packet.msg == 1) begin
+      crit_write_ejected[node].push_back(mesh_cycle);
+      crit_write_beats_in[node] += packet.flits - 1;
+    end
+    if (packet.crit && packet.msg == 0) crit_read_ejected[node].push_back(mesh_cycle);
     cls = packet.crit ? 0 : 1;
     if (packet.crit) qos_crit_packets++;
     if (!lat_valid[node][cls] || latency > lat_worst[node][cls]) begin
@@ -226,6 +244,8 @@
     lat_reset();
     for (int node = 0; node < gx_tb_pkg::MaxNodes; node++) begin
       crit_write_ejected[node].delete();
+      crit_read_ejected[node].delete();
+      crit_write_beats_in[node] = 0;
       for (int vc = 0; vc < NumVcs; vc++) qos_open[node][vc].open = 0;
       for (int link = 0; link <= NumPorts; link++) begin
         bulk_middle[node][link] = '{0, 0};
@@ -411,6 +431,12 @@
     return txn;
   endfunction
 
+  // Bound inputs from the build's own capacities
+  function automatic void bound_init();
+    gx_bound_init(Cfg.MeshX, Cfg.MeshY, Cfg.FlitWidth, Cfg.LinkStages, Cfg.RetIdShare,
+                  CritReadQueue, Cfg.WrStageCrit, CritResponseSlots);
+  endfunction
+
   // The bound run: regulated critical initiators send short reads and writes to every DDR-port
   // target while every other initiator saturates one of those targets with 17-flit reads and writes
 
@@ -432,32 +458,39 @@
 
     if (!$value$plusargs("packets=%d", packet_goal)) packet_goal = 100000;
     if (!$value$plusargs("crit_goal=%d", crit_goal)) crit_goal = 0;
-    if (!$value$plusargs("crit_nodes=%d", crit_count)) crit_count = 2;
-    if (!$value$plusargs("rate=%d", rate)) rate = 4;
-    if (!$value$plusargs("beats_min=%d", beats_min)) beats_min = 4;
+    if (!$value$plusargs("rate=%d", rate)) rate = 16;
+    if (!$value$plusargs("beats_min=%d", beats_min)) beats_min = 1;
     if (!$value$plusargs("beats_max=%d", beats_max)) beats_max = 4;
     if (!$value$plusargs("crit_out=%d", crit_out)) crit_out = 4;
 
-    // Critical initiators have ports at least as wide as the flit, so a piece of n beats is
-    // exactly n network beats and never packed below the declared minimum
+    // In the large build the critical initiators are the narrow ports, in the SoC the safety
+    // island (node 0, 64 bits on its own clock), the vehicle network gateway (12, 64 bits), the
+    // control master of the image pipeline (1, 128 bits) and a real-time core of the CPU clusters
+    // (13, 128 bits). They make short accesses with deadlines, and every 256- and 512-bit node
+    // stays bulk, so every bulk packet carries 16 beats.
     if (Nodes == 16) begin
       ports = '{5, 7, 8, 10};
-      pool = '{2, 15, 9, 4, 11, 6};
+      pool = '{0, 12, 1, 13, 2, 15};
     end else begin
       ports = '{1};
       pool = '{2, 3};
     end
+    if (!$value$plusargs("crit_nodes=%d", crit_count)) crit_count = pool.size() < 4 ? pool.size() : 4;
     if (crit_count < 1 || crit_count > pool.size()) fail($sformatf("bound: %0d critical initiators, at most %0d", crit_count, pool.size()));
     for (int k = 0; k < crit_count; k++) critical.push_back(pool[k]);
+
+    // Packing can merge the beats of a narrow manager, so its pieces have 1 to beats_max network beats
     foreach (critical[k]) begin
-      if (port_bytes(Cfg.InitWidth[critical[k]]) * 8 < Cfg.FlitWidth) fail($sformatf("bound: critical initiator %0d is narrower than the flit", critical[k]));
+      if (port_bytes(Cfg.InitWidth[critical[k]]) * 8 < Cfg.FlitWidth && beats_min != 1) begin
+        fail($sformatf("bound: critical initiator %0d is narrower than the flit, so its pieces can have 1 network beat", critical[k]));
+      end
     end
     program_plain_map();
     qos_start();
     qos_calibrate();
 
     // Subordinates keep to the figures that the bound assumes
-    gx_bound_init(Cfg.MeshX, Cfg.MeshY, Cfg.FlitWidth, Cfg.LinkStages);
+    bound_init();
     for (int node = 0; node < Nodes; node++) begin
       is_critical[node] = 0;
       ready_limit[node] = 3;
@@ -485,9 +518,11 @@
         void'(gx_bound_add_flow(critical[k], ports[t], 1, beats_min, beats_max));
       end
     end
+
+    // Without a bound the run still goes on, so that the latencies are measured, and fails at the end
     result = gx_bound_solve();
     foreach (ports[t]) $display("  %s", gx_bound_target_text(ports[t]));
-    if (result != 0) fail($sformatf("bound: %s", gx_bound_message()));
+    if (result != 0) late_fail("no bound", $sformatf("bound: the setting has no bound: %s", gx_bound_message()));
     $display("bound: %s; DDR-port targets %p, critical initiators %p at rate %0d/1024 and depth 18, reads and writes of %0d to %0d beats to every DDR-port target",
              gx_bound_message(), ports, critical, rate, beats_min, beats_max);
     for (int flow = 0; flow < gx_bound_flows(); flow++) $display("  %s", gx_bound_flow_text(flow));

@@ -11,14 +11,17 @@ QOS_TESTS := \
 TESTS += $(QOS_TESTS)
 .PHONY: bound $(addprefix test-,$(QOS_TESTS))
 
-# The full bound run, outside CI: at least 100,000 packets in the large build at the largest
-# critical load that the bound admits in this traffic pattern
+# The required critical load: four initiators at RATE 16 with 1- to 4-beat reads and writes to
+# every DDR-port target, every other initiator saturating one DDR port
+BOUND_LOAD := +test=bound +crit_nodes=4 +rate=16 +beats_min=1 +beats_max=4
+
+# The full bound run, outside CI: at least 100,000 packets and 5,000 critical ones
 bound:
-	GX_SIM_TIMEOUT=21600 $(call top_sim,top_bound,401,$(TOP_LARGE),+test=bound +packets=100000 +max_cycles=4000000)
+	GX_SIM_TIMEOUT=21600 $(call top_sim,top_bound,401,$(TOP_LARGE),$(BOUND_LOAD) +packets=100000 +crit_goal=5000 +max_cycles=4000000)
 
 # The same load cut short for CI
 test-top_bound_short:
-	$(call top_sim,top_bound_short,402,$(TOP_LARGE),+test=bound +packets=6000)
+	$(call top_sim,top_bound_short,402,$(TOP_LARGE),$(BOUND_LOAD) +packets=6000)
 
 # A critical flit between two data flits of a bulk packet on a mesh link and an injection link
 test-top_preempt_large:
@@ -38,9 +41,21 @@ test-top_qos_random_small:
 test-top_qos_random_large:
 	$(call top_sim,top_qos_random_large,406,$(TOP_LARGE),+test=qos_random +txns=12 +rounds=2 +zero_load_check=1)
 
-# Largest regulator rate that the bound admits in the bound run's traffic pattern, outside CI
+# Largest regulator rate that the bound admits in the bound run's traffic pattern, and the target
+# capacities that the required load needs, outside CI. The capacities come from the package. Its
+# critical read queue has RetIdShare entries until the package names a depth of its own, and the
+# critical response staging share is fixed by the architecture. ADMIT_READ_QUEUE,
+# ADMIT_WRITE_STAGE and ADMIT_RESPONSE_SLOTS try other sizes in the large build.
+cfg_field = $(shell awk '/gx_cfg_t $(1) = /{found=1} found && $$1 == "$(2):" {gsub(/[^0-9]/, "", $$2); print $$2; exit}' rtl/pkg/gx_pkg.sv)
+cfg_read_queue = $(or $(call cfg_field,$(1),CritReadQueue),$(call cfg_field,$(1),RetIdShare))
+CRIT_RESPONSE_SLOTS := 16
+ADMIT_READ_QUEUE ?= $(call cfg_read_queue,GxCfgLarge)
+ADMIT_WRITE_STAGE ?= $(call cfg_field,GxCfgLarge,WrStageCrit)
+ADMIT_RESPONSE_SLOTS ?= $(CRIT_RESPONSE_SLOTS)
+
 .PHONY: bound_admit
 bound_admit:
 	mkdir -p build/bound
 	$(CC) -O2 -Wall -Idv/top -o build/bound/admit dv/top/gx_bound_admit.c dv/top/gx_bound.c -lm
-	build/bound/admit
+	build/bound/admit 0 $(call cfg_field,GxCfgLarge,RetIdShare) $(ADMIT_READ_QUEUE) $(ADMIT_WRITE_STAGE) $(ADMIT_RESPONSE_SLOTS)
+	build/bound/admit 1 $(call cfg_field,GxCfgSmall,RetIdShare) $(call cfg_read_queue,GxCfgSmall) $(call cfg_field,GxCfgSmall,WrStageCrit) $(CRIT_RESPONSE_SLOTS)
