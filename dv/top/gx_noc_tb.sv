@@ -1611,6 +1611,7 @@ module gx_noc_tb;
       "rate_zero": run_rate_zero();
       "qos_random": run_qos_random();
       "crit_behind_bulk": run_crit_behind_bulk();
+      "crit_writes": run_crit_writes();
       "narrow_wrap": run_narrow_wrap();
       "saturation": run_saturation();
       "clock_spread": run_clock_spread();

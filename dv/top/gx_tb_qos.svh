@@ -792,3 +792,238 @@
     if (behind == 0) fail("R2: no critical write waited for a bulk W burst");
     lat_compare("critical behind bulk");
   endtask
+
+  // Critical ARs presented and critical W beats taken at one target port, seen at the port
+  int     crit_port;
+  longint crit_ar_presented[$];
+  longint crit_w_beats;
+  longint crit_staged_most;
+
+  task automatic crit_port_monitor();
+    /*verilator no_inline_task*/
+    bit ar_counted;
+    bit aw_counted;
+    bit aw_crit[$];
+    ar_counted = 0;
+    aw_counted = 0;
+    forever begin
+      @(posedge clk);
+      if (tgt_req[crit_port].ar_valid && !ar_counted) begin
+        if (int'(tgt_req[crit_port].ar.id) >= Cfg.RetIdShare) crit_ar_presented.push_back(mesh_cycle);
+        ar_counted = 1;
+      end
+      if (tgt_req[crit_port].ar_valid && tgt_rsp[crit_port].ar_ready) ar_counted = 0;
+      if (tgt_req[crit_port].aw_valid && !aw_counted) begin
+        aw_crit.push_back(int'(tgt_req[crit_port].aw.id) >= Cfg.RetIdShare);
+        aw_counted = 1;
+      end
+      if (tgt_req[crit_port].aw_valid && tgt_rsp[crit_port].aw_ready) aw_counted = 0;
+      if (tgt_req[crit_port].w_valid && tgt_rsp[crit_port].w_ready) begin
+        if (aw_crit.size() == 0) fail($sformatf("target %0d: W beat taken with no AW presented", crit_port));
+        if (aw_crit[0]) crit_w_beats++;
+        if (tgt_req[crit_port].w.last) void'(aw_crit.pop_front());
+      end
+    end
+  endtask
+
+  // Beats of critical writes that have left the mesh and not yet been taken on W. A write is
+  // counted from its tail, so this never exceeds what the staging holds.
+  task automatic crit_staging_monitor();
+    /*verilator no_inline_task*/
+    forever begin
+      @(negedge clk);
+      if (crit_write_beats_in[crit_port] - crit_w_beats > crit_staged_most) begin
+        crit_staged_most = crit_write_beats_in[crit_port] - crit_w_beats;
+      end
+    end
+  endtask
+
+  function automatic void crit_bulk_top_up(int bulk[$], int target);
+    foreach (bulk[k]) begin
+      if (write_queue[bulk[k]].size() < 2) write_queue[bulk[k]].push_back(piece_txn(bulk[k], target, 1, 16, 0, 0));
+    end
+  endfunction
+
+  // Critical writes of `beats` (0 for 1 to 4) from every writer and reads from the reader, with the
+  // bulk writers kept busy at the same target until every critical transaction has completed
+  task automatic crit_writes_round(int target, int writers[$], int reader, int bulk[$], int writes,
+                                   int beats, int reads);
+    /*verilator no_inline_task*/
+    int writes_goal[$];
+    int reads_goal;
+    bit done;
+    repeat (150) begin
+      @(posedge clk);
+      crit_bulk_top_up(bulk, target);
+    end
+    foreach (writers[k]) begin
+      writes_goal.push_back(writes_done[writers[k]] + writes);
+      for (int index = 0; index < writes; index++) begin
+        write_queue[writers[k]].push_back(piece_txn(writers[k], target, 1, beats ? beats : $urandom_range(4, 1), 15, 1));
+      end
+    end
+    reads_goal = reads_done[reader] + reads;
+    for (int index = 0; index < reads; index++) begin
+      read_queue[reader].push_back(piece_txn(reader, target, 0, $urandom_range(4, 1), 15, 1));
+    end
+    done = 0;
+    while (!done) begin
+      @(posedge clk);
+      crit_bulk_top_up(bulk, target);
+      done = reads_done[reader] >= reads_goal;
+      foreach (writers[k]) done &= writes_done[writers[k]] >= writes_goal[k];
+    end
+    wait_idle($sformatf("critical writes at target %0d", target));
+  endtask
+
+  // Several critical writes at one target while WREADY holds every bulk W burst there at the
+  // stated limit, with critical reads to the same target behind them on VC 0. Then the critical
+  // write staging is offered more than it holds, and must fill and drain.
+  task automatic run_crit_writes();
+    /*verilator no_inline_task*/
+    int target;
+    int writers[$];
+    int reader;
+    int bulk[$];
+    int rate;
+    int per_round;
+    int fill;
+    int solved;
+    int read_wait;
+    int write_time;
+    int worst_read;
+    int worst_write;
+    int behind;
+    int overlap;
+    longint staged_a;
+
+    if (!$value$plusargs("rate=%d", rate)) rate = 8;
+    if (!$value$plusargs("per_round=%d", per_round)) per_round = 12;
+    if (Nodes == 16) begin
+      target = 5;
+      writers = '{2, 15};
+      reader = 9;
+      bulk = '{4, 6, 1, 13};
+    end else begin
+      target = 2;
+      writers = '{3, 2};
+      reader = 1;
+      bulk = '{0, 1};
+    end
+    if (Cfg.TgtWidth[target] != flit_size() - 3 || Cfg.TgtAsync[target]) fail("critical writes: the target must be a mesh-clock port at the flit width");
+    program_plain_map();
+    qos_start();
+    qos_calibrate();
+
+    crit_port = target;
+    crit_ar_presented.delete();
+    crit_w_beats = 0;
+    crit_staged_most = 0;
+    fork
+      fork
+        crit_port_monitor();
+        crit_staging_monitor();
+      join_none
+    join
+
+    // The stated subordinate figures at the target, with WREADY low for 3 cycles on every beat
+    ready_limit[target] = 3;
+    read_time_limit[target] = 200;
+    write_time_limit[target] = 120;
+    gx_tb_stall_pkg::w_stall[target] = 1;
+    crit_first = 1;
+    ar_ready_pct = 30;
+    aw_ready_pct = 30;
+    r_gap_pct = 0;
+    interleave_pct = 0;
+    latency_min = 10;
+    latency_max = 40;
+    error_pct = 0;
+    exokay_pct = 0;
+    request_gap_pct = 0;
+    max_writes_out = 64;
+    max_reads_out = 32;
+
+    bound_init();
+    gx_bound_set_target(target, port_bytes(Cfg.TgtWidth[target]) * 8, 3, 3, 3, 200, 120);
+    foreach (writers[k]) begin
+      set_regulator(writers[k], 8, rate, 18);
+      void'(gx_bound_add_flow(writers[k], target, 1, 1, 4));
+    end
+    set_regulator(reader, 8, rate, 18);
+    void'(gx_bound_add_flow(reader, target, 0, 1, 4));
+    solved = gx_bound_solve() == 0;
+    $display("critical writes: %s", gx_bound_target_text(target));
+    if (!solved) late_fail("no bound", $sformatf("critical writes: the setting has no bound: %s", gx_bound_message()));
+    $display("critical writes: writers %p and reader %0d at rate %0d/1024 and depth 18 to target %0d, bulk writers %p: %s",
+             writers, reader, rate, target, bulk, gx_bound_message());
+    read_wait = gx_bound_read_wait(target);
+    write_time = gx_bound_write_time(target);
+
+    // Within the bound's setting, every critical packet is checked against its flow's bound
+    qos_check_bound = 1;
+    for (int round = 0; round < rounds; round++) crit_writes_round(target, writers, reader, bulk, per_round, 0, per_round);
+    qos_check_bound = 0;
+    staged_a = crit_staged_most;
+    for (int flow = 0; flow < gx_bound_flows(); flow++) $display("  %s", gx_bound_flow_text(flow));
+
+    // Ejection to the port, in order, against the target terms of the bound
+    if (crit_read_ejected[target].size() != crit_ar_presented.size()) begin
+      fail($sformatf("critical writes: %0d critical reads left the mesh at target %0d and %0d critical ARs were presented",
+                     crit_read_ejected[target].size(), target, crit_ar_presented.size()));
+    end
+    if (crit_write_ejected[target].size() != crit_wlast_cycle[target].size()) begin
+      fail($sformatf("critical writes: %0d critical writes left the mesh at target %0d and %0d critical WLAST handshakes followed",
+                     crit_write_ejected[target].size(), target, crit_wlast_cycle[target].size()));
+    end
+    worst_read = 0;
+    foreach (crit_ar_presented[i]) begin
+      int wait_cycles;
+      wait_cycles = int'(crit_ar_presented[i] - crit_read_ejected[target][i]);
+      if (wait_cycles > worst_read) worst_read = wait_cycles;
+      if (solved && wait_cycles > read_wait) begin
+        late_fail("read at port", $sformatf("critical writes: critical read %0d reached the port of target %0d %0d cycles after it left the mesh, Q_r is %0d",
+                                            i, target, wait_cycles, read_wait));
+      end
+    end
+    worst_write = 0;
+    behind = 0;
+    overlap = 0;
+    foreach (crit_write_ejected[target][i]) begin
+      int wait_cycles;
+      wait_cycles = int'(crit_wlast_cycle[target][i] - crit_write_ejected[target][i]);
+      if (wait_cycles > worst_write) worst_write = wait_cycles;
+      if (wait_cycles > 2 * (3 + 1) + 4 * (3 + 1) + 4) behind++;  // longer than its own AW and beats
+      if (i > 0 && crit_write_ejected[target][i] < crit_wlast_cycle[target][i - 1]) overlap++;
+      if (solved && wait_cycles > write_time) begin
+        late_fail("write at port", $sformatf("critical writes: critical write %0d at target %0d took %0d cycles from leaving the mesh to WLAST, T_w is %0d",
+                                             i, target, wait_cycles, write_time));
+      end
+    end
+    $display("critical writes: %0d critical reads, worst %0d cycles from the mesh to ARVALID (Q_r %0d); %0d critical writes, worst %0d cycles from the mesh to WLAST (T_w %0d), %0d waited longer than their own AW and beats, %0d left the mesh before the previous one's WLAST; up to %0d beats staged",
+             crit_ar_presented.size(), worst_read, read_wait, crit_write_ejected[target].size(), worst_write,
+             write_time, behind, overlap, staged_a);
+    if (behind == 0) fail("critical writes: no critical write waited longer than its own AW and beats");
+    if (overlap == 0) fail("critical writes: no critical write left the mesh while an earlier one was still staged");
+    if (qos_over_bound != 0) late_fail("over bound", $sformatf("critical writes: %0d critical packets over their flow's bound", qos_over_bound));
+
+    // Four-beat writes from both writers at full rate, far more beats than the staging holds. The
+    // staging must fill to within one piece of its size, never above it, and drain.
+    foreach (writers[k]) set_regulator(writers[k], 8, 1024, 18);
+    set_regulator(reader, 8, 1024, 18);
+    fill = (int'(Cfg.WrStageCrit) + 3) / 4 + 8;
+    crit_staged_most = 0;
+    crit_writes_round(target, writers, reader, bulk, fill, 4, 4);
+    $display("critical writes: %0d four-beat writes offered to a critical write staging of %0d slots, up to %0d beats staged",
+             fill * writers.size(), Cfg.WrStageCrit, crit_staged_most);
+    if (crit_staged_most > longint'(Cfg.WrStageCrit)) begin
+      late_fail("staging", $sformatf("critical writes: %0d critical write beats staged at target %0d, above its %0d slots",
+                                     crit_staged_most, target, Cfg.WrStageCrit));
+    end
+    if (crit_staged_most < longint'(Cfg.WrStageCrit) - 3) begin
+      late_fail("staging", $sformatf("critical writes: at most %0d critical write beats staged at target %0d, so four-beat writes never filled its %0d slots",
+                                     crit_staged_most, target, Cfg.WrStageCrit));
+    end
+    gx_tb_stall_pkg::w_stall[target] = 0;
+    lat_compare("critical writes");
+  endtask

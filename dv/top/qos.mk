@@ -5,6 +5,8 @@ QOS_TESTS := \
   top_preempt_large \
   top_rate_zero_large \
   top_crit_behind_bulk_large \
+  top_crit_writes_small \
+  top_crit_writes_large \
   top_qos_random_small \
   top_qos_random_large
 
@@ -34,6 +36,13 @@ test-top_rate_zero_large:
 # Critical writes behind bulk writes held in the mesh at a full target (the design review, R2)
 test-top_crit_behind_bulk_large:
 	$(call top_sim,top_crit_behind_bulk_large,407,$(TOP_LARGE),+test=crit_behind_bulk +rounds=2)
+
+# Several critical writes and reads at one target behind bulk W bursts held by WREADY, then the
+# critical write staging offered more than it holds
+test-top_crit_writes_small:
+	$(call top_sim,top_crit_writes_small,411,$(TOP_SMALL),+test=crit_writes +rounds=2)
+test-top_crit_writes_large:
+	$(call top_sim,top_crit_writes_large,412,$(TOP_LARGE),+test=crit_writes +rounds=2)
 
 # Mixed classes with random regulators, errors and backpressure, and the capture registers
 test-top_qos_random_small:
