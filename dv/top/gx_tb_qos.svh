@@ -989,7 +989,7 @@
     worst_write = 0;
     behind = 0;
     overlap = 0;
-    foreach (crit_write_ejected[target][i]) begin
+    for (int i = 0; i < crit_write_ejected[target].size(); i++) begin
       int wait_cycles;
       wait_cycles = int'(crit_wlast_cycle[target][i] - crit_write_ejected[target][i]);
       if (wait_cycles > worst_write) worst_write = wait_cycles;

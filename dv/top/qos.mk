@@ -2,6 +2,7 @@
 
 QOS_TESTS := \
   top_bound_short \
+  top_bound_one \
   top_preempt_large \
   top_rate_zero_large \
   top_crit_behind_bulk_large \
@@ -24,6 +25,10 @@ bound:
 # The same load cut short for CI
 test-top_bound_short:
 	$(call top_sim,top_bound_short,402,$(TOP_LARGE),$(BOUND_LOAD) +packets=6000)
+
+# One critical initiator, the safety island, at the largest rate that this tree's capacities admit
+test-top_bound_one:
+	$(call top_sim,top_bound_one,410,$(TOP_LARGE),+test=bound +crit_nodes=1 +rate=6 +beats_min=1 +beats_max=4 +packets=4000 +crit_goal=120)
 
 # A critical flit between two data flits of a bulk packet on a mesh link and an injection link
 test-top_preempt_large:
