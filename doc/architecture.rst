@@ -440,7 +440,8 @@ output. The testbench measures the same thing at the mesh's local ports, so
 it needs nothing from inside the tiles. Time spent before the timestamp (in
 the regulator, waiting for tags or slots, staging W beats) and at the
 subordinate is outside a packet's latency. The subordinate's time only
-decides how long a transaction keeps flits in the mesh.
+decides how long a transaction keeps flits in the mesh and entries at its
+target.
 
 The bound is a derivation that the bound run checks by simulation, not a
 proof. We kept it safe rather than tight, and where a term was hard to argue
@@ -461,60 +462,88 @@ a. a critical flit that is sent in this cycle,
 b. a VC whose last packet has already left the downstream buffer, waiting
    for that packet's last credit, because reallocation is atomic (the design
    review, S4),
-c. a critical write at the ejection of its target, which has no room in the
-   critical write staging because the previous critical write is still
-   waiting for the W channel (S5 and R2),
+c. a critical request at the ejection of its target that cannot leave VC 0:
+   a write whose beats do not fit in the free part of the critical write
+   staging, a read that finds the critical read queue full, or either one
+   waiting for a return-ID entry,
 d. a bulk flit that was granted the link in the cycle before P's flit
    arrived.
 
 While the packet before it still has flits in the downstream buffer, a
 waiting VC is not at an end of the chain, because that packet holds the
 buffer and the chain goes on through it. Every link in a chain joins two
-packets of one VC, so a chain never changes VC. A chain of a request (VC 0)
-ends at a, at b on VC 0, at c or at d. A chain of a response (VC 2) ends at
-a, at b on VC 2 or at d, and never at c, because VC 2 is ejected at
-initiators, which never stall it.
+packets of one VC, so a chain never changes VC. A chain of a response (VC 2)
+never ends at c, because VC 2 is ejected at initiators, which never stall
+it. The bound refuses every setting in which a full queue or a full staging
+can stop a request at its target (see `Target terms`_ below) and assumes
+that no critical request waits for a return-ID entry, so in a setting that
+has a bound every chain ends at a, b or d.
+
+Bulk traffic reaches P only through d, and d never happens at a router
+port. We derive this from the router specification. A flit that wins
+allocation in cycle ``t`` moves into its input's switch traversal register
+and drives the link in ``t + 1`` whatever else happens, so a link carries
+exactly the flits granted one cycle before, and every output grants one
+flit a cycle. The output's link scheduler grants a critical candidate ahead
+of every bulk one, the input stage picks a critical VC ahead of every bulk
+one, and credits and VC allocation are kept per VC, so a bulk flit never
+holds anything a critical flit needs. A bulk flit granted in ``t - 1``
+takes the link in ``t``, and a critical flit that reaches the front of its
+buffer in ``t`` is granted in ``t`` and takes the link in ``t + 1``, which
+is no later than with the link idle. Link stages are plain registers and
+change none of this. The local link grants a critical flit first and passes
+it to the router's local input in the cycle of the grant, so the same holds
+at injection, and the ejection port is a router output like the others. We
+still charge one cycle per link on P's route (the ``H + 2`` below), because
+the interfaces do not specify to the cycle when a critical stream presents
+its next flit. That one bulk flit per link is therefore a margin, not a
+cost that the argument needs.
 
 The allocator and every link scheduler rank a ready critical flit above any
-bulk flit, so bulk traffic reaches P only through d, once per link, and
-through the W channel of a target in c. A chain can run through packets that
-never share a link with P. A packet ahead of P can itself wait for a third
-flow that P never meets, and so on. We therefore count every critical flow
-that is connected to P's flow by shared links, followed transitively. That
-covers the indirect blocking.
+bulk flit, so only critical packets end P's chain at a or b. A chain can
+run through packets that never share a link with P. A packet ahead of P can
+itself wait for a third flow that P never meets, and so on. We therefore
+count every critical flow that is connected to P's flow by shared links,
+followed transitively. That covers the indirect blocking.
 
 Inputs
 ^^^^^^
 
-============  ==============================================================
-symbol        meaning
-============  ==============================================================
-``rho_i``     ``min(RATE, 1024) / 1024`` of initiator ``i``, flits per cycle
-``sigma_i``   ``max(DEPTH, 18)`` of initiator ``i``, flits
-``H``         links between routers on the XY route of a packet flow
-``bmin_f``,   fewest and most network beats in a piece of critical flow
-``bmax_f``    ``f``
-``ar_d``,     most consecutive cycles that subordinate ``d`` holds ARREADY,
-``aw_d``,     AWREADY or WREADY low while VALID is high
+=================  ==========================================================
+symbol             meaning
+=================  ==========================================================
+``rho_i``          ``min(RATE, 1024) / 1024`` of initiator ``i``, flits per
+                   cycle
+``sigma_i``        ``max(DEPTH, 18)`` of initiator ``i``, flits
+``H``              links between routers on the XY route of a packet flow
+``bmin_f``,        fewest and most network beats in a piece of critical flow
+``bmax_f``         ``f``
+``ar_d``,          most consecutive cycles that subordinate ``d`` holds
+``aw_d``,          ARREADY, AWREADY or WREADY low while VALID is high
 ``w_d``
-``lr_d``      most cycles from a critical AR handshake to its RLAST
-              handshake at port ``d``
-``lb_d``      most cycles from a critical WLAST handshake to its BVALID
-``k_d``       port beats per network beat at port ``d``,
-              ``max(1, FlitWidth / port width)``
-``K``         ``2 + 2 * LinkStages``, cycles one critical flit can hold a
-              chain
-``Tc``        ``4 + 2 * LinkStages``, the credit loop
-``Tr``        ``2 + LinkStages``, cycles a VC of a router-to-router link
-              waits for the last credit once the packet before has left the
-              downstream buffer
-============  ==============================================================
+``lr_d``           most cycles from a critical AR handshake to its RLAST
+                   handshake at port ``d``
+``lb_d``           most cycles from a critical WLAST handshake to its BVALID
+``k_d``            port beats per network beat at port ``d``,
+                   ``max(1, FlitWidth / port width)``
+``K``              ``2 + 2 * LinkStages``, cycles one critical flit can hold
+                   a chain
+``Tc``             ``4 + 2 * LinkStages``, the credit loop
+``Tr``             ``2 + LinkStages``, cycles a VC of a router-to-router link
+                   waits for the last credit once the packet before has left
+                   the downstream buffer
+``CritReadQueue``  entries of the critical read queue of a target
+``WrStageCrit``    beats of the critical write staging of a target
+``Sr``             response staging slots reserved for critical reads (16)
+=================  ==========================================================
 
 The router specification gives ``Tr``. The credit pulse follows in the
 cycle after a flit leaves its buffer, passes the link stages, and the
 allocator can use it in the next cycle. At the injection and ejection links
 the network interfaces' credit timing is not specified to the cycle, so we
-charge the whole loop ``Tc`` there.
+charge the whole loop ``Tc`` there. The model takes ``CritReadQueue`` and
+``WrStageCrit`` from the build configuration, as the testbench reads it
+from the package.
 
 The subordinate figures are counted in mesh cycles at the target port. They
 are properties of the SoC, and the bound holds only while every subordinate
@@ -543,52 +572,85 @@ write of ``i`` (each term is left out when ``i`` has no such flow). A count
 of pieces of at least ``c`` flits each, out of ``X`` flits of charge, is at
 most ``floor(X / c)``.
 
+To count the pieces of ``i`` that are at a target at one time, we use the
+window of their timestamps. A piece that is still at ``d`` in cycle ``t``
+has its timestamp at most its request bound plus its time at ``d`` before
+``t``. Its charge lies in that window, or it is the one read or write
+piece that took its tokens before it, which adds one piece and
+``bmax`` beats per initiator.
+
 Target terms
 ^^^^^^^^^^^^
 
-A critical write holds the ejection of VC 0 at target ``d`` for at most
+A critical read leaves VC 0 for the critical read queue as soon as it has
+its return-ID entry and the queue has room. It waits there for its AR
+handshake and for room in the ``Sr`` response staging slots reserved for
+critical reads, and its beats keep those slots until its response packet
+has been injected. With ``Breq`` and ``Bresp`` the largest request and
+response bounds of the reads of ``i`` to ``d``, the reads in the queue and
+the read beats in the staging are at most
 
 ::
 
-   S_w(d) = 2 * (aw_d + 1) + (16 + bmax_w) * k_d * (w_d + 1) + 4
-
-where ``bmax_w`` is the most beats of a critical write to ``d``. Its AW first
-waits for a bulk AW that is already presented and then for its own
-handshake. Its W beats then follow at most one complete bulk W burst of 16
-network beats, because a bulk AW is only presented when no W burst is
-unfinished, and every write is staged whole before its AW, so that burst
-stalls only on WREADY (R2). Until its beats have left the critical staging
-share, which holds one packet, the next critical write cannot eject.
-
-A critical read leaves VC 0 at once for the critical read queue. There it
-waits for its AR handshake and for room in the 16 response staging slots
-reserved for critical reads. Let ``delta_i`` be the longest time from a
-charge of initiator ``i`` to the ejection of its response's tail (below). The
-critical reads alive at ``d`` at once, and the most beats they hold, are at
-most
-
-::
-
-   N_d = sum over i with reads to d of ( floor((sigma_i + rho_i * delta_i) / (bmin_r + 2)) + 1 )
-   R_d = sum over i with reads to d of ( (sigma_i + rho_i * delta_i) * bmax_r / (bmax_r + 2) + bmax_r )
+   N_d = sum over i with reads to d of ( floor((sigma_i + rho_i * (Breq + Q_r(d))) / (bmin_r + 2)) + 1 )
+   R_d = sum over i with reads to d of ( (sigma_i + rho_i * (Breq + Q_r(d) + lr_d + 4 + Bresp)) * bmax_r / (bmax_r + 2) + bmax_r )
 
 with ``bmin_r`` and ``bmax_r`` the fewest and most beats of a critical read
 from ``i`` to ``d``. A read of ``b`` beats is charged ``b + 2`` flits, so
-its beats are at most ``bmax_r / (bmax_r + 2)`` of its charge. The ``+ 1``
-and ``+ bmax_r`` are the read that took its tokens before the window. With
+its beats are at most ``bmax_r / (bmax_r + 2)`` of its charge. With
 ``Bresp_d`` the largest bound of a response flow from ``d``, the time from
 ejection to the AR handshake is at most
 
 ::
 
-   Q_r(d) = (N_d + 1) * (ar_d + 1) + (ceil(floor(R_d) / 16) - 1) * (lr_d + 4 + Bresp_d)
+   Q_r(d) = (N_d + 2) * (ar_d + 1) + (ceil(floor(R_d) / Sr) - 1) * (lr_d + 4 + Bresp_d)
 
-The second term is zero when all those beats fit in the reserved slots at
-once. Otherwise each extra round waits for earlier reads to return and
-their response packets to leave.
+The first term is the AR handshakes of the reads in the queue, its own
+included, and of two bulk ARs, the one presented and one in the port's AR
+output register, which are never withdrawn. The second term is zero when all those beats fit in the reserved
+slots at once. Otherwise each extra round waits for earlier reads to return
+and their response packets to leave.
 
-The critical writes alive at ``d`` at once, ``M_d``, are counted like
-``N_d`` with the write flows.
+A critical write leaves VC 0 as soon as it has its return-ID entry and its
+``b`` beats fit in the free part of the ``WrStageCrit`` slots. It takes
+exactly ``b`` slots and frees one with each W beat it sends. Its time from
+ejection to its WLAST handshake is at most
+
+::
+
+   T_w(d) = 4 + (C_d + 1) * (aw_d + 1) + (16 + 2 + floor(W_d)) * k_d * (w_d + 1)
+              + (ceil(M_d / 16) - 1) * (lb_d + aw_d + 2)
+
+where
+
+::
+
+   W_d = sum over i with writes to d of ( (sigma_i + rho_i * (Breq + T_w(d))) * bmax_w / (bmax_w + 2) + bmax_w )
+   C_d = sum over i with writes to d of ( floor((sigma_i + rho_i * (Breq + T_w(d))) / (bmin_w + 2)) + 1 )
+   M_d = sum over i with writes to d of ( floor((sigma_i + rho_i * (Breq + T_w(d) + lb_d + 4)) / (bmin_w + 2)) + 1 )
+
+``W_d`` bounds the beats in the critical write staging, ``C_d`` the writes
+in it and ``M_d`` the critical writes that hold a write tracker or a write
+slot, with ``Breq`` the largest request bound of the writes of ``i`` to
+``d``. The AW of a write first waits for a bulk AW that is already
+presented and then for the AWs of the staged critical writes ahead of it
+and its own. Its W beats follow at most one bulk W burst of 16 network
+beats, because a bulk AW is only presented when no W burst is unfinished
+and every write is staged whole before its AW, plus the two beats that the
+port's W output register can hold. The beats of the critical writes staged
+ahead of it and its own are at most ``floor(W_d)``. The target keeps 16
+write trackers per class and takes one when the AW is presented, so when
+more than 16 critical writes can be alive, each further round of 16 waits
+for a BRESP and an AW handshake. The 4 cycles cover the staging and the AW
+pipeline after the tail's ejection.
+
+A write no longer holds VC 0 while it waits for the W channel, so it adds
+nothing to the charges of other packets. The bound refuses a setting in
+which the target could hold VC 0, that is when, at any target,
+
+* ``N_d`` exceeds ``CritReadQueue``,
+* ``floor(W_d)`` exceeds ``WrStageCrit``, or
+* more critical initiators send to it in one direction than ``RetIdShare``.
 
 Per packet flow
 ^^^^^^^^^^^^^^^
@@ -602,18 +664,16 @@ flits and sends exactly that many: ``q`` flits of request (1 for a read,
 ``1 + b`` for a write) and ``r`` of response (``1 + b`` for a read, 1 for a
 write). Each flit costs a chain at most ``K`` cycles. Each of its two
 packets reallocates one VC at each of its links, which keeps a chain at b
-for at most ``G_f = Tr * H_f + 2 * Tc`` cycles per packet. A write can also
-hold its target for ``S_w(d)``. We split the cost of the transaction into the part
-its request brings and the part its response brings, because the two are
-in the mesh at different times:
+for at most ``G_f = Tr * H_f + 2 * Tc`` cycles per packet. We split the cost
+of the transaction into the part its request brings and the part its
+response brings, because the two are in the mesh at different times:
 
-====================  ===================================  ==========================
-P on                  request part ``n_f(b)``              response part ``m_f(b)``
-====================  ===================================  ==========================
-VC 0 (a request)      ``K * q + G_f``, plus ``S_w(d)``     ``K * r``
-                      for a write
-VC 2 (a response)     ``K * q``                            ``K * r + G_f``
-====================  ===================================  ==========================
+====================  ===========================  ==========================
+P on                  request part ``n_f(b)``      response part ``m_f(b)``
+====================  ===========================  ==========================
+VC 0 (a request)      ``K * q + G_f``              ``K * r``
+VC 2 (a response)     ``K * q``                    ``K * r + G_f``
+====================  ===========================  ==========================
 
 Per flit of charge, initiator ``i`` is charged at ``u_i``, the largest
 ``n_f(b) / (b + 2)`` over its flows in ``J_p`` and ``b`` in ``bmin_f`` and
@@ -621,27 +681,20 @@ Per flit of charge, initiator ``i`` is charged at ``u_i``, the largest
 ``b``, so the ratio is largest at one of the two ends.
 
 A request of flow ``f`` can cost P only while it is in the mesh during P's
-life, so its timestamp lies at most ``Breq_f`` before P's. A critical write
-keeps its target in c for at most ``S_w(d)`` after its ejection. The
-request parts therefore come from charges taken at most
-
-::
-
-   A_i = largest over the flows of i of  Breq_f + S_w(d)   (a write flow, P on VC 0)
-                                         Breq_f            (otherwise)
-
-cycles before P's timestamp or during its life. The response parts come
-from charges taken at most ``delta_i`` before, where ``delta_i`` is the
-largest over the flows of ``i`` of
+life, so its timestamp lies at most ``Breq_f`` before P's. The request
+parts therefore come from charges taken at most ``A_i``, the largest
+``Breq_f`` over the flows of ``i``, before P's timestamp or during its
+life. The response parts come from charges taken at most ``delta_i``
+before, the largest over the flows of ``i`` of
 
 ::
 
    read:   delta_f = Breq_f + Q_r(d) + lr_d + 4 + Bresp_f
-   write:  delta_f = Breq_f + S_w(d) + lb_d + 4 + Bresp_f
+   write:  delta_f = Breq_f + T_w(d) + lb_d + 4 + Bresp_f
 
-and 4 cycles cover building the response packet. With the zero-load latency
-``L0_p = 2 * H_p + n_p + 1`` for a packet of ``n_p`` flits and one bulk flit
-per link, the bound is the smallest ``B_p`` with
+where 4 cycles cover building the response packet. With the zero-load
+latency ``L0_p = 2 * H_p + n_p + 1`` for a packet of ``n_p`` flits and one
+cycle per link of margin, the bound is the smallest ``B_p`` with
 
 ::
 
@@ -655,17 +708,16 @@ which is
    B_p = ceil( (L0_p + H_p + 2 + sum (u_i * (beta_i + rho_i * A_i) + v_i * (beta_i + rho_i * delta_i)))
                / (1 - sum (u_i + v_i) * rho_i) )
 
-``A_i``, ``delta_i``, ``N_d``, ``R_d`` and ``Q_r`` depend on the bounds, so
-the model iterates. It starts from ``B_p = L0_p + H_p + 2`` and ``delta_i =
-0``, computes the target terms, the windows and the weights, recomputes
-every ``B_p``, keeps the larger of the old and new value, and repeats until
-nothing changes. A setting has no bound, and must not be used where a bound
-is needed, when ``sum (u_i + v_i) * rho_i`` reaches 1 for some flow, a bound
+The target terms, ``A_i`` and ``delta_i`` depend on the bounds, so the
+model iterates. It starts from ``B_p = L0_p + H_p + 2``, ``Q_r = T_w = 0``
+and ``delta_i = 0``, computes the target terms from the values of the round
+before, then the windows and the weights, recomputes every ``B_p``, keeps
+the larger of the old and new value, and repeats until nothing changes.
+Every term only grows from round to round, so a refusal in any round holds
+at the end. A setting has no bound, and must not be used where a bound is
+needed, when ``sum (u_i + v_i) * rho_i`` reaches 1 for some flow, a bound
 passes 65,535 cycles (the range of the capture registers), the iteration
-does not settle in 10,000 rounds, ``N_d`` exceeds ``RetIdShare`` (the
-critical read queue would fill and hold VC 0) or ``M_d`` exceeds 16 (the
-critical write trackers would fill, see the interface document, section
-"IDs").
+does not settle in 10,000 rounds, or a target condition above fails.
 
 The bound also assumes that at every target the critical (source, AXI ID)
 pairs in flight in one direction are at most ``RetIdShare``, so that no
@@ -677,51 +729,74 @@ it, so the ejection into the initiator never stalls.
 Load the bound admits
 ^^^^^^^^^^^^^^^^^^^^^
 
-The write path limits any bound, not only this one. A critical write can
-wait for one bulk W burst at its target, and the critical staging share
-holds one write, so a target takes at most one critical write per
-``S_w(d)`` cycles. With the bound run's subordinates (``aw = w = 3``,
-``k = 1``) and pieces of up to 4 beats that is 92 cycles. Four initiators at
-1/64 flit a cycle writing 1-beat pieces to one target send it one write
-every 48 cycles, so the critical write queue there can grow until the
-initiators run out of write tags, and no useful bound exists for that load.
+The required load is four critical initiators at ``RATE`` 16 (1/64 flit a
+cycle), ``DEPTH`` 18, with 1- to 4-beat reads and writes to the four
+DDR-port targets of the large build. It has no bound, whatever the target
+capacities. With an unlimited read queue and write staging the iteration
+still passes 65,535 cycles, because two windows feed back into the bounds.
+A request part is counted over ``B_p + A_i`` cycles with ``A_i`` itself a
+request bound, and a response part over ``B_p + delta_i`` with ``delta_i``
+containing a request and a response bound. With 1-beat pieces the per-flit
+weights are about 6 (mostly ``G_f`` of a one-flit packet spread over three
+flits of charge), so four initiators at 1/64 give each loop a gain near 0.9,
+and together they pass 1. The 16 response staging slots reserved for
+critical reads add a third loop at ``lr = 200``, because each staging round
+waits for a response bound. Without that share's limit four initiators
+settle up to ``RATE`` 12, and with it only at ``RATE`` 1.
+
+The bucket depth alone sets a floor on the capacities. Four full buckets of
+18 flits, with their pending pieces, put 28 one-beat reads
+(``4 * (18/3 + 1)``) and 64 write beats (``4 * (18 * 4/6 + 4)``) at one
+target before any window is counted, so four critical initiators need at
+least 28 entries of ``CritReadQueue`` and 64 slots of ``WrStageCrit``.
 
 ``make bound_admit`` solves the bound in the bound run's traffic pattern
-(critical reads and writes to all four DDR-port targets, ``DEPTH`` 18,
-the subordinate figures of the example below) and reports the largest
-``RATE`` that still has a bound:
+(critical initiators 0, 12, 1 and 13, reads and writes to all four
+DDR-port targets, ``DEPTH`` 18, the subordinate figures of the example
+below). It prints the capacities that each number of initiators needs at
+``RATE`` 16, or at the largest rate that has a bound, and the largest
+``RATE`` that still has a bound with the capacities of the build. With the
+capacities in the package of this tree (``WrStageCrit`` 17, a critical
+read queue of ``RetIdShare`` = 16 entries, ``Sr`` = 16), and with those of
+``make bound_admit ADMIT_READ_QUEUE=48 ADMIT_WRITE_STAGE=96
+ADMIT_RESPONSE_SLOTS=64``:
 
-==========================  ============  ============  ============
-critical initiators         1 to 4 beats  3 to 4 beats  4 beats
-==========================  ============  ============  ============
-2                           1             3             4
-3                           none          1             1
-4                           none          none          none
-==========================  ============  ============  ============
+==========================  ==================  ==================
+critical initiators, beats  17 / 16 / 16        96 / 48 / 64
+==========================  ==================  ==================
+1, 1 to 4                   6                   33
+1, 4                        7                   45
+2, 1 to 4                   none                12
+2, 4                        none                17
+3, 1 to 4                   none                6
+3, 4                        none                9
+4, 1 to 4                   none                4
+4, 4                        none                6
+==========================  ==================  ==================
 
-In every refused setting of the table the critical read queue condition
-fails first. Four buckets alone can put 16 reads of 4 beats or 28 of 1 beat
-at one target, and the staging rounds then lengthen ``delta_i`` until
-``N_d`` passes 16. One initiator alone is admitted up to ``RATE`` 6 with 1 to
-4 beats and 14 with 4 beats.
+With the capacities of this tree the write staging condition refuses most
+settings, since two writers of 4-beat pieces already put 32 beats at a
+target, and the read queue condition refuses the rest. With the larger ones
+the read queue condition fails first, except for four initiators with
+4-beat pieces, where the write staging does. At ``RATE`` 4 four initiators with 1- to
+4-beat pieces need 48 queue entries and 88 staged beats.
 
 Example
 ^^^^^^^
 
-The bound run of the large build has two critical initiators, 2 and 15,
-each at ``RATE`` 4 and ``DEPTH`` 18, so ``rho = 4/1024``, ``sigma = 18`` and
-``beta = 18 + 6 + 6 = 30``. Each reads and writes 4-beat pieces at every
-DDR-port target (5, 7, 8 and 10), which makes 16 flows and 32 packet flows.
-Both have ports at least as wide as the flit (256 and 512 bits), so a 4-beat
-piece is 4 network beats. The other 14 nodes are bulk initiators, and each
-saturates one of the DDR-port targets with 16-beat reads and writes. Every
-subordinate keeps ``ar = aw = w = 3``, ``lr = 200`` and ``lb = 120``, and
-the DDR-port targets are 256-bit ports on the mesh clock (``k = 1``). With
-no link stages ``K = 2``, ``Tc = 4`` and ``Tr = 2``. All 32 packet flows
-share links with each other, so ``J_p`` holds all of them.
+Take two critical initiators, 2 and 15, each at ``RATE`` 4 and ``DEPTH``
+18, so ``rho = 4/1024``, ``sigma = 18`` and ``beta = 18 + 6 + 6 = 30``.
+Each reads and writes 4-beat pieces at every DDR-port target (5, 7, 8 and
+10), which makes 16 flows and 32 packet flows. Both have ports at least as
+wide as the flit, so a 4-beat piece is 4 network beats. Every subordinate
+keeps ``ar = aw = w = 3``, ``lr = 200`` and ``lb = 120``, and the DDR-port
+targets are 256-bit ports on the mesh clock (``k = 1``). With no link
+stages ``K = 2``, ``Tc = 4`` and ``Tr = 2``. All 32 packet flows share
+links with each other, so ``J_p`` holds all of them.
 
 We take the read request of node 2 to target 5, one flit over two links, so
-``L0 = 4 + 1 + 1 = 6`` and ``H + 2 = 4``.
+``L0 = 4 + 1 + 1 = 6`` and ``H + 2 = 4``. These are the values of the last
+round, at which the iteration has settled.
 
 .. list-table::
    :header-rows: 1
@@ -730,66 +805,78 @@ We take the read request of node 2 to target 5, one flit over two links, so
    * - term
      - computation
      - value
-   * - ``S_w(5)``
-     - ``2 * 4 + (16 + 4) * 1 * 4 + 4``
-     - 92
    * - ``u_2``, ``u_15``
-     - write to a target 4 links away: ``(2 * 5 + 2 * 4 + 2 * 4 + 92) / 6``
-     - 19.67
+     - write to a target 4 links away: ``(2 * 5 + 2 * 4 + 2 * 4) / 6``
+     - 4.33
    * - ``v_2``, ``v_15``
      - read response: ``2 * 5 / 6``
      - 1.67
-   * - ``A_2``, ``A_15``
-     - ``Breq + S_w`` of the write 2 to 8: ``2037 + 92``
-     - 2129
    * - ``N_5``
-     - ``2 * (floor((18 + 21.0) / 6) + 1)``, with ``rho * delta = 5380 / 256``
-     - 14
+     - ``floor((18 + (440 + 1452) / 256) / 6) + 1`` for 2, the same with
+       447 for 15
+     - 10
    * - ``R_5``
-     - ``2 * (39.0 * 4 / 6 + 4)``
-     - 60.0
+     - ``(18 + 2587 / 256) * 4 / 6 + 4`` for 2 and ``(18 + 2601 / 256) * 4 / 6 + 4``
+       for 15
+     - 45.5
    * - ``Q_r(5)``
-     - ``15 * 4 + (ceil(60 / 16) - 1) * (200 + 4 + 618)``, with ``Bresp_5 = 618`` (5 to 15)
-     - 2526
+     - ``12 * 4 + (ceil(45 / 16) - 1) * (200 + 4 + 498)``, with ``Bresp_5 = 498`` (5 to 15)
+     - 1452
+   * - ``W_5``
+     - ``(18 + (444 + 252) / 256) * 4 / 6 + 4`` for 2, the same with 451 for 15
+     - 35.6
+   * - ``C_5``, ``M_5``
+     - ``2 * (floor(20.7 / 6) + 1)``, and ``2 * (floor(21.2 / 6) + 1)``
+     - 8, 8
+   * - ``T_w(5)``
+     - ``4 + 9 * 4 + (16 + 2 + 35) * 1 * 4``
+     - 252
+   * - ``A_2``, ``A_15``
+     - ``Breq`` of the write 2 to 8 and of the write 15 to 5
+     - 451
    * - ``delta_2``, ``delta_15``
-     - read 2 to 8: ``2032 + 2526 + 200 + 4 + 618``
-     - 5380
+     - read 2 to 8: ``447 + 1452 + 200 + 4 + 498``
+     - 2601
    * - ``sum (u_i + v_i) * rho_i``
-     - ``2 * 21.33 * 4 / 1024``
-     - 0.1667
+     - ``2 * 6.0 * 4 / 1024``
+     - 0.0469
    * - load
-     - ``2 * (19.67 * (30 + 2129 / 256) + 1.67 * (30 + 5380 / 256))``
-     - 1677.2
+     - ``2 * (4.33 * (30 + 451 / 256) + 1.67 * (30 + 2601 / 256))``
+     - 409.1
    * - ``B``
-     - ``ceil((6 + 4 + 1677.2) / (1 - 0.1667))``
-     - 2025
+     - ``ceil((6 + 4 + 409.1) / (1 - 0.0469))``
+     - 440
 
-The iteration has settled, since the values it used come back unchanged. The
-bounds of the request flows lie between 2025 and 2037 cycles and those of
-the response flows between 608 and 618. ``make bound`` runs this setting in
-the large build until 100,000 packets have left the mesh, and
-``test-top_bound_short`` runs it for 6,000 packets in CI.
+The request bounds lie between 440 and 451 cycles and the response bounds
+between 487 and 498. The setting needs 10 entries of the critical read
+queue and 35 slots of critical write staging at each DDR-port target. Most
+of ``delta_i`` is the two staging rounds of the 16 reserved response slots
+at ``lr = 200``.
 
-=====================================  ======================================
-figure                                 ``make bound``
-=====================================  ======================================
-packets                                100,500 in 205,573 mesh cycles
-critical packets                       542, in all 32 packet flows
-worst critical latency                 22 cycles (write requests 2 to 8 and
-                                       15 to 8)
-smallest ratio of bound to worst       41.2 (read response, 5 to 15)
-largest ratio of bound to worst        337.5 (read requests 2 to 5 and 15
-                                       to 10)
-=====================================  ======================================
+``make bound`` runs the required load in the large build until 100,000
+packets and 5,000 critical ones have left the mesh, and
+``test-top_bound_short`` runs it for 6,000 packets in CI. Both fail today,
+because the setting has no bound, and both still measure every critical
+packet and print the worst latency of each packet flow.
+``test-top_bound_one`` keeps a bound check that this tree admits in CI, the
+safety island (node 0) alone at ``RATE`` 6 with the same pattern.
+
+=========================  =========================  ==========================  ==========================
+figure                     ``make bound``             ``test-top_bound_short``    ``test-top_bound_one``
+=========================  =========================  ==========================  ==========================
+packets                    100,498 in 214,625 mesh    6,498 in 15,294 mesh        17,480 in 36,611 mesh
+                           cycles                     cycles                      cycles
+critical packets           7,564, in all 64 packet    528, in all 64 packet       128, in all 16 packet
+                           flows                      flows                       flows
+worst critical latency     29 cycles (read request    26 cycles (write request    15 cycles
+                           1 to 10)                   13 to 5)
+bound                      none                       none                        20.8 times the worst or
+                                                                                  more
+=========================  =========================  ==========================  ==========================
 
 Critical packets cross the saturated bulk traffic within a few cycles of
-their zero-load latency (6 to 22 cycles), so the bound is still loose by
-40 to 340 times. Most of a request bound is ``S_w``, charged for every
-critical write of the connected flows (92 of the 118 cycles that a 4-beat
-write costs), and most of ``delta_i`` is the staging rounds at
-``lr = 200``. At
-this load 5,000 critical packets would take about 1.9 million mesh cycles,
-so the run stops at 100,000 packets with 542.
+their zero-load latency, so the required load is far inside what the mesh
+delivers. The bound is what falls short.
 
 Budgets
 -------

@@ -53,6 +53,25 @@ Missed targets
 
    * - target
      - best figure and reason
+   * - no critical packet over its flow's bound, every bulk initiator
+       saturating a DDR port
+     - Not met. The required load, four critical initiators at ``RATE`` 16
+       (1/64 flit a cycle) with 1- to 4-beat reads and writes to every
+       DDR-port target, has no bound at any target capacity
+       (``make bound_admit``). The request and response windows of the
+       method feed back into the bounds with a gain above 1, and the 16
+       response staging slots reserved for critical reads add staging
+       rounds that each wait for a response bound. The best four-initiator
+       loads with a bound are ``RATE`` 1 with 16 reserved slots and
+       ``RATE`` 4 with 64 (with a critical read queue of 48 and 96 critical
+       write staging slots), and with this tree's capacities no load of two
+       or more initiators has one. At the required load the measured
+       critical packets stay within 29 cycles (``make bound``, 7,564
+       critical packets among 100,498). Bounding the packets alive at a
+       packet's timestamp by the VC buffers instead of the windows settled
+       the network part in a trial but not the staging rounds, and rests on
+       stream timing that the interfaces do not specify, so it was not
+       kept.
    * - anchoring, 90% of 17-flit packets within 19 cycles at 0.40 load, mesh level
      - The target is met at the top level through the network interfaces,
        with 91.5% (792 of 866 packets, ``test-top_perf_large``) and 90.8%
@@ -123,6 +142,15 @@ Tests that fail
      - reason
    * - ``anchor_target_on``
      - The anchoring target missed at mesh level, above.
+   * - ``top_bound_short``
+     - The required critical load has no bound, above. The run measures
+       every critical packet and then fails.
+   * - ``top_crit_writes_small``, ``top_crit_writes_large``
+     - With this tree's capacities the bound refuses the tests' setting (32
+       beats of critical writes at target 5 against 17 slots in the large
+       build, 7 critical reads at target 2 against 4 queue entries in the
+       small), so no packet is compared with a bound. Data, responses, the
+       staging limit and the drain are checked and pass.
 
 Open faults
 -----------
@@ -224,25 +252,16 @@ Weaknesses
 
    * - issue
      - reason
-   * - latency bound
-     - The bound of the reference model is safe but loose, and admits far
-       less critical traffic than the SoC needs. Four critical initiators at
-       1/64 flit a cycle with 1- to 4-beat reads and writes to every DDR-port
-       target have no bound at any rate (``make bound_admit``), after two
-       rounds of tightening (the credit loop charged by VC and link kind, and
-       the staging rounds counted in beats). The critical read queue
-       condition fails first, and one target takes only one critical write
-       per ``S_w`` (92 cycles with the bound run's subordinates). The largest
-       load admitted in that pattern is two initiators at 4/1024 with 4-beat
-       pieces. ``make bound`` checks it with 542 critical packets among
-       100,500, with bounds 41 to 338 times the measured worst, and does not
-       reach 5,000 critical packets, which would take about 1.9 million mesh
-       cycles at that load.
    * - critical write path at a target
-     - The critical write staging holds one write and each critical write can
-       wait for one bulk W burst, so a target takes at most one critical
-       write per ``S_w`` cycles whatever its size. The interface document does
-       not say whether several small critical writes may share the 17 slots.
+     - The bound follows the planned target, in which a critical write
+       takes exactly its beats from a ``WrStageCrit`` share and holds VC 0
+       only while that share is full. The specification of this tree still
+       says the 17-slot share holds one packet, and this tree's target
+       takes a write whenever its beats plus one slot fit, so four 4-beat
+       writes (16 beats) were seen staged at once
+       (``test-top_crit_writes_large``). The package has no depth of the
+       critical read queue yet, so the testbench and ``make bound_admit``
+       use ``RetIdShare``.
    * - charges before the timestamp
      - The bound counts one read and one write piece per initiator that took
        tokens before their timestamp. The interface document does not say
@@ -422,12 +441,17 @@ Weaknesses
        slots, so the bulk read ID limit is not isolated there. The
        acceptance test runs on the same-clock builds only.
    * - bound method assumptions
-     - The charge of one interfering flit per hop rather than per flit and
-       link rests on a pipelining argument that was not re-derived when the
-       bound was tightened, and the credit timing of the injection and
-       ejection links is assumed to be within the mesh credit loop. Bulk
-       initiators with 64- or 128-bit ports send packed bursts, so not every
-       bulk packet of the bound run has 17 flits.
+     - The one bulk flit per link that the bound charges is derived again in
+       the architecture document and is a margin there. The bound still
+       assumes that the credit timing of the injection and ejection links
+       is within the mesh credit loop, that at most one read and one write
+       piece of an initiator sit between their tokens and their timestamp,
+       and that a critical flit holds a chain for ``K`` cycles once rather
+       than once per link, which rests on a pipelining argument that was
+       not derived again. The target figures of the model (4 cycles from a
+       write's tail to its AW, 4 to build a response packet, two bulk ARs
+       and two W beats in the port's output registers) follow the planned
+       target structure and were not measured.
    * - exclusive access
      - An exclusive write is performed as a normal write and answered
        OKAY. A manager that carries on after the OKAY of its exclusive

@@ -64,8 +64,8 @@ row says synthesis. Targets are the customer's requirements.
 | the same over a longer run | at least 90% | 90.8%, 5,422 of 5,971 | `test-top_perf_large_long` |
 | the same with flit injectors at the mesh ports | at least 90% | 87.7% (missed, see the known issues) | `test-anchor_target_on` |
 | the same at mesh level, anchoring off | none | 80.8% | `test-anchor_target_off` |
-| critical packets within their flow's computed bound, every bulk initiator saturating a DDR port | none over the bound | 100,500 packets, 542 critical in 32 flows (two initiators at 4/1024 flit a cycle, 4-beat reads and writes to all four DDR ports), none over, worst 22 cycles, bounds 41 to 338 times the worst | `make bound` |
-| largest regulator rate with a latency bound, critical reads and writes to all four DDR ports | none | none for four initiators at 1/64 or any lower rate; two at 4/1024 with 4-beat pieces, or at 1/1024 with 1 to 4 beats | `make bound_admit` |
+| critical packets within their flow's computed bound, four critical initiators at 1/64 flit a cycle with 1- to 4-beat reads and writes to all four DDR ports, every bulk initiator saturating a DDR port | none over the bound | no bound for this load (missed, see the known issues); 100,498 packets, 7,564 critical in 64 flows, worst 29 cycles | `make bound` |
+| largest regulator rate with a latency bound, critical reads and writes of 1 to 4 beats to all four DDR ports | none | none for four initiators at 1/64 with any target capacity; with this tree's capacities one initiator at 6/1024 and none for two or more; with a read queue of 48, 96 write staging slots and 64 response slots, four at 4/1024 | `make bound_admit` |
 | flits per packet, 64-bit manager, 16-beat modifiable INCR | none | 5.00 (17 without packing) | `make saturation` |
 | 64-bit initiator port bandwidth at saturation, writes / reads | none | 7.28 / 7.27 bytes per port cycle | `make saturation` |
 | 512-bit target port bandwidth at saturation, writes / reads | none | 28.5 / 29.6 bytes per port cycle (10.9 / 11.4 GB/s at 384 MHz) | `make saturation` |
