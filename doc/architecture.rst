@@ -607,9 +607,10 @@ ejection to the AR handshake is at most
 
 The first term is the AR handshakes of the reads in the queue, its own
 included, and of two bulk ARs, the one presented and one in the port's AR
-output register, which are never withdrawn. The second term is zero when all those beats fit in the reserved
-slots at once. Otherwise each extra round waits for earlier reads to return
-and their response packets to leave.
+output register, which are never withdrawn. The second term is zero when
+all those beats fit in the reserved slots at once. Otherwise each extra
+round waits for earlier reads to return and their response packets to
+leave.
 
 A critical write leaves VC 0 as soon as it has its return-ID entry and its
 ``b`` beats fit in the free part of the ``WrStageCrit`` slots. It takes
@@ -644,7 +645,7 @@ more than 16 critical writes can be alive, each further round of 16 waits
 for a BRESP and an AW handshake. The 4 cycles cover the staging and the AW
 pipeline after the tail's ejection.
 
-A write no longer holds VC 0 while it waits for the W channel, so it adds
+A write waits for the W channel in the staging and not on VC 0, so it adds
 nothing to the charges of other packets. The bound refuses a setting in
 which the target could hold VC 0, that is when, at any target,
 

@@ -389,15 +389,17 @@ static double bound_next(int packet, double *rate_out) {
 static int bound_capacity_check(void) {
   for (int node = 0; node < BOUND_NODES; node++) {
     const bound_terms_t *terms = &bound_terms[node];
-    int initiators = 0;
+    int readers = 0;
+    int writers = 0;
+    int initiators;
     for (int i = 0; i < BOUND_NODES; i++) {
-      bound_group_t read = bound_group(i, node, 0);
-      bound_group_t write = bound_group(i, node, 1);
-      initiators += read.any || write.any;
+      readers += bound_group(i, node, 0).any;
+      writers += bound_group(i, node, 1).any;
     }
+    initiators = readers > writers ? readers : writers;
     if (initiators > bound_ret_id_share) {
       snprintf(bound_message, sizeof(bound_message),
-               "target %d: %d critical initiators, above the %d entries of a critical return-ID table", node, initiators,
+               "target %d: %d critical initiators in one direction, above the %d entries of a critical return-ID table", node, initiators,
                bound_ret_id_share);
       return -1;
     }
