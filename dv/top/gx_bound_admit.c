@@ -99,9 +99,9 @@ int main(int argc, char **argv) {
     }
   }
 
-  printf("%s build, return-ID share %d, critical read queue %d, critical write staging %d: largest RATE in 1/1024 flit a "
-         "cycle with a bound (up to %d), DEPTH 18\n",
-         build->name, ret_id_share, read_queue, write_stage, RATE_LIMIT);
+  printf("%s build, return-ID share %d, critical read queue %d, critical write staging %d, critical response share %d: "
+         "largest RATE in 1/1024 flit a cycle with a bound (up to %d), DEPTH 18\n",
+         build->name, ret_id_share, read_queue, write_stage, response_share, RATE_LIMIT);
   for (int initiators = 1; initiators <= build->critical_count; initiators++) {
     for (int shape = 0; shape < 3; shape++) {
       int largest = 0;

@@ -431,10 +431,24 @@
     return txn;
   endfunction
 
-  // Bound inputs from the build's own capacities
+  // Bound inputs from the build's own capacities. The plusargs give the model other target
+  // capacities than the package has, to try sizes before the target is built with them. The
+  // log then says so, because the bound only holds for a target that has those capacities.
   function automatic void bound_init();
+    int read_queue = CritReadQueue;
+    int write_stage = Cfg.WrStageCrit;
+    int response_slots = CritResponseSlots;
+    bit forced = 0;
+
+    if ($value$plusargs("bound_read_queue=%d", read_queue)) forced = 1;
+    if ($value$plusargs("bound_write_stage=%d", write_stage)) forced = 1;
+    if ($value$plusargs("bound_response_slots=%d", response_slots)) forced = 1;
+    if (forced) begin
+      $display("bound: model capacities forced to a critical read queue of %0d, %0d critical write staging slots and %0d critical response staging slots (package: %0d, %0d, %0d)",
+               read_queue, write_stage, response_slots, CritReadQueue, Cfg.WrStageCrit, CritResponseSlots);
+    end
     gx_bound_init(Cfg.MeshX, Cfg.MeshY, Cfg.FlitWidth, Cfg.LinkStages, Cfg.RetIdShare,
-                  CritReadQueue, Cfg.WrStageCrit, CritResponseSlots);
+                  read_queue, write_stage, response_slots);
   endfunction
 
   // The bound run: regulated critical initiators send short reads and writes to every DDR-port
