@@ -733,54 +733,76 @@ Load the bound admits
 The required load is four critical initiators at ``RATE`` 16 (1/64 flit a
 cycle), ``DEPTH`` 18, with 1- to 4-beat reads and writes to the four
 DDR-port targets of the large build. It has no bound, whatever the target
-capacities. With an unlimited read queue and write staging the iteration
-still passes 65,535 cycles, because two windows feed back into the bounds.
-A request part is counted over ``B_p + A_i`` cycles with ``A_i`` itself a
-request bound, and a response part over ``B_p + delta_i`` with ``delta_i``
-containing a request and a response bound. With 1-beat pieces the per-flit
-weights are about 6 (mostly ``G_f`` of a one-flit packet spread over three
-flits of charge), so four initiators at 1/64 give each loop a gain near 0.9,
-and together they pass 1. The 16 response staging slots reserved for
-critical reads add a third loop at ``lr = 200``, because each staging round
-waits for a response bound. Without that share's limit four initiators
-settle up to ``RATE`` 12, and with it only at ``RATE`` 1.
+capacities. Two windows feed back into the bounds. A request part is counted
+over ``B_p + A_i`` cycles with ``A_i`` itself a request bound, and a response
+part over ``B_p + delta_i`` with ``delta_i`` holding a request and a response
+bound. With 1-beat pieces the per-flit weights are about 7 on the VC of P
+(mostly ``G_f`` of a one-flit packet spread over three flits of charge), so
+the request bounds grow with about twice and the response bounds with about
+three times ``sum (u_i + v_i) * rho_i``. At four initiators and 1/64 that
+gain is about 1.3. The response staging rounds make it worse, because each
+round waits for a response bound.
+
+We looked at three ways out and kept none of them.
+
+* A critical response share large enough that every read the buckets admit
+  at a target fits at once removes the rounds. Four initiators then settle
+  up to ``RATE`` 12, but the capacities grow without limit near that rate
+  (572 queue entries, 1,566 staged write beats and 3,123 response slots at
+  ``RATE`` 12), and ``RATE`` 16 still has no bound.
+* Counting the packets alive at P's timestamp by what the network can hold
+  (one packet per VC buffer on the routes) instead of by the windows leaves
+  only the window ``B_p`` and settles at ``RATE`` 16. It needs a limit on
+  the critical packets that an initiator or a target has stamped but not
+  yet started on its stream, and neither the interface document nor the
+  tile document gives one. Even with two such packets per initiator and
+  no staging rounds the bounds reach about 4,800 cycles, and the target
+  counts that follow from them ask for 136 queue entries and 417 staged
+  write beats.
+* Charging a packet's VC reallocation once per route instead of once per
+  link fails when the packet ahead stalls at every hop, because the packet
+  behind it then waits ``Tr`` again at each link. ``G_f`` stays as above.
 
 The bucket depth alone sets a floor on the capacities. Four full buckets of
 18 flits, with their pending pieces, put 28 one-beat reads
 (``4 * (18/3 + 1)``) and 64 write beats (``4 * (18 * 4/6 + 4)``) at one
-target before any window is counted, so four critical initiators need at
-least 28 entries of ``CritReadQueue`` and 64 slots of ``WrStageCrit``.
+target before any window is counted.
 
 ``make bound_admit`` solves the bound in the bound run's traffic pattern
 (critical initiators 0, 12, 1 and 13, reads and writes to all four
 DDR-port targets, ``DEPTH`` 18, the subordinate figures of the example
 below). It prints the capacities that each number of initiators needs at
 ``RATE`` 16, or at the largest rate that has a bound, and the largest
-``RATE`` that still has a bound with the capacities of the build. With the
-capacities in the package of this tree (``WrStageCrit`` 17, a critical
-read queue of ``RetIdShare`` = 16 entries, ``Sr`` = 16), and with those of
-``make bound_admit ADMIT_READ_QUEUE=48 ADMIT_WRITE_STAGE=96
-ADMIT_RESPONSE_SLOTS=64``:
+``RATE`` that still has a bound with the capacities of the build. The
+variables ``ADMIT_READ_QUEUE``, ``ADMIT_WRITE_STAGE`` and
+``ADMIT_RESPONSE_SLOTS`` (and the same with ``ADMIT_SMALL_`` for the small
+build) try other sizes. With the capacities of this tree (``WrStageCrit``
+17, a critical read queue of ``RetIdShare`` entries, ``Sr`` = 16), and
+with the sizes we propose for the target (``CritReadQueue`` 40,
+``WrStageCrit`` 104 and a critical response share of 128 of the 256
+staging slots in the large build):
 
 ==========================  ==================  ==================
-critical initiators, beats  17 / 16 / 16        96 / 48 / 64
+critical initiators, beats  16 / 17 / 16        40 / 104 / 128
 ==========================  ==================  ==================
-1, 1 to 4                   6                   33
-1, 4                        7                   45
-2, 1 to 4                   none                12
-2, 4                        none                17
-3, 1 to 4                   none                6
-3, 4                        none                9
-4, 1 to 4                   none                4
-4, 4                        none                6
+1, 1 to 4                   6                   40
+1, 4                        14                  55
+2, 1 to 4                   1                   16
+2, 4                        4                   22
+3, 1 to 4                   none                9
+3, 4                        1                   12
+4, 1 to 4                   none                5
+4, 4                        none                7
 ==========================  ==================  ==================
 
-With the capacities of this tree the write staging condition refuses most
-settings, since two writers of 4-beat pieces already put 32 beats at a
-target, and the read queue condition refuses the rest. With the larger ones
-the read queue condition fails first, except for four initiators with
-4-beat pieces, where the write staging does. At ``RATE`` 4 four initiators with 1- to
-4-beat pieces need 48 queue entries and 88 staged beats.
+With the proposed sizes the response share is large enough that no
+admitted read waits for a staging round, and the bulk reads keep 128 slots,
+which hold one port at full read rate up to about 100 cycles of subordinate
+read latency. Two critical initiators then have a bound at the required
+``RATE`` 16 and four up to ``RATE`` 5. For the small build (critical
+initiators 2 and 3) we propose ``CritReadQueue`` 24, ``WrStageCrit`` 80
+and a critical response share of 96, which admits both initiators at
+``RATE`` 16 and needs ``RespStageSlots`` raised from 32 to at least 128.
 
 Example
 ^^^^^^^

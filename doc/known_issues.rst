@@ -59,19 +59,19 @@ Missed targets
        (1/64 flit a cycle) with 1- to 4-beat reads and writes to every
        DDR-port target, has no bound at any target capacity
        (``make bound_admit``). The request and response windows of the
-       method feed back into the bounds with a gain above 1, and the 16
-       response staging slots reserved for critical reads add staging
-       rounds that each wait for a response bound. The best four-initiator
-       loads with a bound are ``RATE`` 1 with 16 reserved slots and
-       ``RATE`` 4 with 64 (with a critical read queue of 48 and 96 critical
-       write staging slots), and with this tree's capacities no load of two
-       or more initiators has one. At the required load the measured
+       method feed back into the bounds with a gain of about 1.3. A
+       critical response share large enough to remove the staging rounds
+       lets four initiators settle up to ``RATE`` 12, with capacities that
+       grow without limit there. Counting the packets alive at a packet's
+       timestamp by the VC buffers settles at ``RATE`` 16 but needs a limit
+       on stamped packets not yet on their stream that the specification
+       does not give, so it was not used. With the proposed target sizes
+       (critical read queue 40, 104 critical write staging slots, 128
+       critical response slots) two initiators have a bound at ``RATE`` 16
+       and four at ``RATE`` 5, and with this tree's capacities no load of
+       three or more initiators has one. At the required load the measured
        critical packets stay within 29 cycles (``make bound``, 7,564
-       critical packets among 100,498). Bounding the packets alive at a
-       packet's timestamp by the VC buffers instead of the windows settled
-       the network part in a trial but not the staging rounds, and rests on
-       stream timing that the interfaces do not specify, so it was not
-       kept.
+       critical packets among 100,498).
    * - anchoring, 90% of 17-flit packets within 19 cycles at 0.40 load, mesh level
      - The target is met at the top level through the network interfaces,
        with 91.5% (792 of 866 packets, ``test-top_perf_large``) and 90.8%

@@ -65,7 +65,7 @@ row says synthesis. Targets are the customer's requirements.
 | the same with flit injectors at the mesh ports | at least 90% | 87.7% (missed, see the known issues) | `test-anchor_target_on` |
 | the same at mesh level, anchoring off | none | 80.8% | `test-anchor_target_off` |
 | critical packets within their flow's computed bound, four critical initiators at 1/64 flit a cycle with 1- to 4-beat reads and writes to all four DDR ports, every bulk initiator saturating a DDR port | none over the bound | no bound for this load (missed, see the known issues); 100,498 packets, 7,564 critical in 64 flows, worst 29 cycles | `make bound` |
-| largest regulator rate with a latency bound, critical reads and writes of 1 to 4 beats to all four DDR ports | none | none for four initiators at 1/64 with any target capacity; with this tree's capacities one initiator at 6/1024 and none for two or more; with a read queue of 48, 96 write staging slots and 64 response slots, four at 4/1024 | `make bound_admit` |
+| largest regulator rate with a latency bound, critical reads and writes of 1 to 4 beats to all four DDR ports | none | none for four initiators at 1/64 with any target capacity; with this tree's capacities one initiator at 6/1024, two at 1/1024 and none for three or more; with a read queue of 40, 104 write staging slots and 128 response slots, two at 16/1024 and four at 5/1024 | `make bound_admit` |
 | flits per packet, 64-bit manager, 16-beat modifiable INCR | none | 5.00 (17 without packing) | `make saturation` |
 | 64-bit initiator port bandwidth at saturation, writes / reads | none | 7.28 / 7.27 bytes per port cycle | `make saturation` |
 | 512-bit target port bandwidth at saturation, writes / reads | none | 28.5 / 29.6 bytes per port cycle (10.9 / 11.4 GB/s at 384 MHz) | `make saturation` |
