@@ -87,10 +87,12 @@ equiv-synth-%:
 equiv-routed-%:
 	$(call gx_equiv,$*,routed)
 
-# Mutant table, each row on its own copy of the tree
+# Mutant table, each row on its own copy of the tree with its proof if it
+# names one. MUTANTS limits the run to the rows it lists.
+MUTANTS ?=
+
 mutants:
-	dv/mutants/run.sh dv/mutants/mutants.tsv
-	dv/mutants/proofs/prove.sh
+	dv/mutants/run.sh dv/mutants/mutants.tsv $(MUTANTS)
 
 clean:
 	rm -rf build

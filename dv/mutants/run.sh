@@ -57,8 +57,8 @@ baseline() {
 
 # One row on its own copy, its report line in results/ID
 mutant() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 waiver=$7 dir=$work/$1 base
-  local out=$work/results/$id
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 reason=$7 proof=$8 dir=$work/$1 base
+  local out=$work/results/$id proved='' outcome
   base=$(cat "$work/baseline-$test.result" 2>/dev/null)
   if [ "$base" != pass ]; then
     echo "BASEFAIL $id test-$test gives ${base:-no result} without the fault" >"$out"
@@ -79,11 +79,24 @@ mutant() {
     return
   fi
 
-  case $(run_test "$dir" "$test") in
+  # A row that names a proof fails unless the proof passes, whatever its test does
+  outcome=$(run_test "$dir" "$test")
+  if [ -n "$proof" ]; then
+    # shellcheck disable=SC2086
+    proved=$(dv/mutants/prove.sh "$id" $proof)
+  fi
+  if [ -n "$proof" ] && [ "$proved" != proved ]; then
+    echo "UNPROVED $id proof '$proof' $proved, test-$test gives $outcome (build/mutants/proofs/$id/proof.log)" >"$out"
+    return
+  fi
+
+  case $outcome in
   fail) echo "KILLED $id by test-$test" ;;
   pass)
-    if [ -n "$waiver" ]; then
-      echo "WAIVED $id survives test-$test: $waiver"
+    if [ -n "$proof" ]; then
+      echo "PROVED $id survives test-$test, equivalent by '$proof'"
+    elif [ -n "$reason" ]; then
+      echo "WAIVED $id survives test-$test: $reason"
     else
       echo "SURVIVED $id test-$test passes with $file:$line as '$new'"
     fi
@@ -99,7 +112,7 @@ ids=()
 declare -A row=()
 declare -A tests=()
 while IFS= read -r text; do
-  IFS=$'\x1f' read -r id file line old new test waiver <<<"${text//$'\t'/$'\x1f'}"
+  IFS=$'\x1f' read -r id file line old new test reason proof <<<"${text//$'\t'/$'\x1f'}"
   case "$id" in
   '' | '#'*) continue ;;
   esac
@@ -125,13 +138,13 @@ done
 wait
 
 for id in "${ids[@]}"; do
-  IFS=$'\x1f' read -r id file line old new test waiver <<<"${row[$id]//$'\t'/$'\x1f'}"
+  IFS=$'\x1f' read -r id file line old new test reason proof <<<"${row[$id]//$'\t'/$'\x1f'}"
   if [ -z "$test" ] || [ "$test" = - ]; then
     echo "NOTEST $id no test named for $file:$line" >"$work/results/$id"
     continue
   fi
   throttle
-  mutant "$id" "$file" "$line" "$old" "$new" "$test" "$waiver" &
+  mutant "$id" "$file" "$line" "$old" "$new" "$test" "$reason" "$proof" &
 done
 wait
 
@@ -150,5 +163,13 @@ done
 for kind in "${!tally[@]}"; do
   echo "$kind: ${tally[$kind]}"
 done | sort
+
+# At most two rows of the whole table may be waived
+waived=$(awk -F '\t' '!/^#/ && NF && $7 != "" && $8 == ""' "$table" | wc -l)
+waiver_limit=2
+if [ "$waived" -gt "$waiver_limit" ]; then
+  echo "ERROR waivers: $waived rows of $table are waived, at most $waiver_limit may be"
+fi
 echo "mutants: ${#ids[@]} rows, ${#tests[@]} baseline tests, $jobs jobs, $(($(date +%s) - start)) s"
-[ $((${tally[KILLED]:-0} + ${tally[WAIVED]:-0})) -eq "${#ids[@]}" ]
+[ $((${tally[KILLED]:-0} + ${tally[PROVED]:-0} + ${tally[WAIVED]:-0})) -eq "${#ids[@]}" ] &&
+  [ "$waived" -le "$waiver_limit" ]
