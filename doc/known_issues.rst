@@ -193,12 +193,21 @@ Checks not run
        off, so glitches and clock crossings are not judged there. Every
        proof matches registers freely, so it assumes the RTL starts in
        whatever state suits it.
-   * - mutant waivers
-     - Five rows are waived, against the limit of two: two lint sinks
-       (m011, m032), a splitter row that eqy proves equivalent (m070), and
-       two converter rows proved equivalent by a k-induction proof and a
-       structural check (m045, m065, ``dv/mutants/proofs``, run by ``make
-       mutants``). Each is equivalent, so no test can kill it.
+   * - mutant proofs
+     - No row is waived. Five rows survive their tests and are proved
+       equivalent instead, and ``make mutants`` runs each proof and fails
+       the row when it does not pass. eqy proves the two lint sinks (m011,
+       m032) and the splitter row (m070) with every other module as a black
+       box. m011 is proved on one RAM shape only (128 by 100 bits, two
+       macros wide). m045 has a k-induction proof at both clockings. The
+       check of m065 shows that a mesh-clock initiator converter leaves its
+       port clock without a load, and that this clock feeds nothing else in
+       ``gx_tile`` is read from the RTL, not proved. As a control, eqy
+       refused a killed row that inverts a flit payload (m022) but passed
+       m031, which changes the mesh timestamp's increment to zero and is
+       killed by its test. We have not found why, so we rely on eqy here
+       only for the combinational lines of the three rows above, never for
+       a change to a register's next value.
    * - protocol model limits
      - The Murphi model leaves out two link stages, critical flits and
        bounded release counters, and models the kept input at one input
