@@ -143,6 +143,7 @@ module gx_noc_tb;
   );
 
   // One VC buffer, one packet
+`ifndef GX_NO_PROBES
   bind gx_mesh gx_tb_vc_monitor #(
     .Cfg   (Cfg),
     .sent_t(type(link_sent_ctl)),
@@ -153,6 +154,7 @@ module gx_noc_tb;
     .link_sent_ctl(link_sent_ctl),
     .link_rev     (link_rev)
   );
+`endif
 
   // Mesh clock
   initial begin
@@ -268,6 +270,10 @@ module gx_noc_tb;
   endfunction
 
   function automatic void check_settings(string when);
+`ifdef GX_NO_PROBES
+    fail($sformatf("%s: the settings at the mesh are internal signals, which a netlist does not keep",
+                   when));
+`else
     if (dut.u_mesh.anchor_timeout !== expected_timeout) begin
       fail($sformatf("%s: mesh anchor_timeout %0d, expected %0d", when, dut.u_mesh.anchor_timeout,
                      expected_timeout));
@@ -278,6 +284,7 @@ module gx_noc_tb;
                        dut.u_mesh.anchor_en[node], expected_en[node]));
       end
     end
+`endif
     settings_checked++;
   endfunction
 
@@ -1528,13 +1535,21 @@ module gx_noc_tb;
     end
   endtask
 
+`ifdef GX_NO_PROBES
+`include "gx_tb_no_probes.svh"
+`else
 `include "gx_tb_qos.svh"
+`endif
 `include "gx_tb_port.svh"
+`ifndef GX_NO_PROBES
 `include "gx_tb_perf.svh"
+`endif
 `include "gx_tb_xstart.svh"
 `include "gx_tb_tables.svh"
 `include "gx_tb_accept.svh"
+`ifndef GX_NO_PROBES
 `include "gx_tb_rate.svh"
+`endif
 
   // Main
   // Every reset is asserted by an edge just after time zero, as at power-on
@@ -1631,14 +1646,18 @@ module gx_noc_tb;
     check_error_log("end");
     model_check(gx_model_final_check(), "final check");
     if (gx_model_errors() != 0) fail($sformatf("%0d model errors", gx_model_errors()));
+`ifndef GX_NO_PROBES
     if (dut.u_mesh.u_vc_monitor.heads == 0) fail("the VC monitor saw no packet");
+`endif
     if (late_failures != 0) begin
       foreach (late_kinds[kind]) $display("first '%s' failure: %s", kind, late_kinds[kind]);
       fail($sformatf("%0d failures of port timing rules", late_failures));
     end
     summary(target_name);
+`ifndef GX_NO_PROBES
     $display("%0d heads checked by the VC monitor, %0d made-up and %0d dropped pieces",
              dut.u_mesh.u_vc_monitor.heads, gx_model_stat(StatMadeUp), gx_model_stat(StatDropped));
+`endif
     $display("TEST PASSED");
     $finish;
   end

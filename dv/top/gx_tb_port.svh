@@ -245,6 +245,9 @@
     forever begin
       @(posedge clk);
       if (!measuring || !rst_n) continue;
+`ifdef GX_NO_PROBES
+      fail("the flits on the local links are internal signals, which a netlist does not keep");
+`else
       for (int node = 0; node < Nodes; node++) begin
         flit = dut.u_mesh.inj_ctl[node];
         if (flit.valid) begin
@@ -257,6 +260,7 @@
           if (flit.head) ej_heads[node][flit.vc]++;
         end
       end
+`endif
     end
   endtask
 

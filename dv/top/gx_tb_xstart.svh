@@ -168,6 +168,11 @@
     end
   endtask
 
+`ifdef GX_NO_PROBES
+  task automatic scan_design_x(string when);
+    $display("four-state: no design scan %s, as a netlist keeps none of the names it waives", when);
+  endtask
+`else
   // The value dump keeps each AXI struct as one vector, so the waiver list takes the tile's inner
   // structs whole and their VALID and READY bits are checked here by name instead
   logic [Nodes-1:0] inner_handshake_unknown;
@@ -220,6 +225,8 @@
       end
     end
   endtask
+
+`endif
 
   // Right after the power-on reset, before any register write
   task automatic check_four_state_start();
