@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run a testbench on a routed netlist from unknown values: gate_sim.sh NAME FILELIST TOP SEED [EXTRA...]
+# Run a testbench on a synthesized or routed netlist from unknown values: gate_sim.sh NAME FILELIST TOP SEED [EXTRA...]
 set -u
 
 name=$1
