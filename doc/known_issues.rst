@@ -223,6 +223,16 @@ Checks not run
        every cycle, and the whole design at one instant after the power-on
        reset against a waiver list of registers that are deliberately not
        reset (``dv/tests/cases/four_state_waivers.txt``).
+   * - top-level run of the synthesized netlist
+     - ``make gate-noc_small_four_state`` runs the small build's
+       synthesized netlist from X through random AXI traffic against the
+       model and checks every VALID, READY, PREADY, PSLVERR and irq from
+       reset on. The testbench is built without its probes of internal
+       signals, so that run has no VC monitor, no scan of the design for X
+       after reset and no check of the anchoring settings at the mesh. The
+       large build's netlist is not run. The simulator took 1.8 GB for the
+       small build's 791,428 cells, which scales to about 13 GB for the
+       large build's 5.6 million, more than a shared machine can give.
 
 Weaknesses
 ----------
