@@ -69,8 +69,8 @@ row says synthesis. Targets are the customer's requirements.
 | flits per packet, 64-bit manager, 16-beat modifiable INCR | none | 5.00 (17 without packing) | `make saturation` |
 | 64-bit initiator port bandwidth at saturation, writes / reads | none | 7.28 / 7.27 bytes per port cycle | `make saturation` |
 | 512-bit target port bandwidth at saturation, writes / reads | none | 28.5 / 29.6 bytes per port cycle (10.9 / 11.4 GB/s at 384 MHz) | `make saturation` |
-| R beats per port cycle at a target at the flit width, 16 sources, 100 cycles of subordinate read latency, 256 staging slots | 0.95 | 0.941, the 16/17 cap of 17-flit responses (missed, see the known issues) | `make target_read_rate` |
-| R beats per port cycle at DDR-port target 5, same-clock large build, 16-beat reads at 100 cycles of subordinate read latency, one / two / four 256-bit readers | 0.95 | 0.617 / 0.862 / 0.842 arriving, 0.617 / 0.842 / 0.831 leaving (missed: one reader is held by its reorder buffer, more by the local link at 16/19, see the known issues) | `make read_rate` |
+| R beats per port cycle at a target at the flit width, 16 sources, 100 cycles of subordinate read latency, 256 staging slots | 0.95, design review R11, not a requirement | 0.941, the 16/17 cap of 17-flit responses (missed, see the known issues) | `make target_read_rate` |
+| R beats per port cycle at DDR-port target 5, same-clock large build, 16-beat reads at 100 cycles of subordinate read latency, one / two / four 256-bit readers | 0.95, design review R11, not a requirement | 0.617 / 0.862 / 0.842 arriving, 0.617 / 0.842 / 0.831 leaving (missed: one reader is held by its reorder buffer, more by the local link at 16/19, see the known issues) | `make read_rate` |
 | reset of one domain alone in mid-traffic (mesh, initiator port, target port), seeds passing in each build and in the directed reset testbench | 20 of 20 per domain | 180 of 180 | `make reset_sweep` |
 | RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 98.3% of lines, 90.6% of branches (13.6 minutes at `make -j8` on an idle machine) | `make coverage` |
 | mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 63 rows: 58 killed, 5 proved equivalent by their proofs (m011, m032, m045, m065, m070), none waived. The five proved rows were run again with their proofs on this tree, the killed rows on an earlier one | `make mutants` |
