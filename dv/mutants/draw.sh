@@ -162,7 +162,7 @@ if [ -f "$table" ]; then
     "$table")
 else
   printf '# Deliberate one-line faults for mutation testing, applied to copies of the tree only\n' >"$table"
-  printf '# id\tfile\tline\told\tnew\ttest\twaiver\n' >>"$table"
+  printf '# id\tfile\tline\told\tnew\ttest\treason\tproof\n' >>"$table"
 fi
 
 # One operator per line, drawn from those that apply
