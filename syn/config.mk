@@ -42,7 +42,7 @@ else ifeq ($(UNIT),rob)
 else
   export CORE_UTILIZATION = 45
 endif
-ifeq ($(UNIT),rob)
+ifneq ($(filter rob target,$(UNIT)),)
   export MACRO_PLACEMENT_TCL = $(SYN_DIR)gx_units_macros.tcl
 endif
 ifneq ($(filter local_link cfg,$(UNIT)),)
