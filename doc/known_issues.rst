@@ -25,24 +25,6 @@ Features not built
        registers kept, the netlist grew by 7.3% in area and missed setup by
        121.1 ps, and the check had not answered after 1,560 s, so that
        change was not kept. The routed netlist was not checked.
-   * - layout of the current tree
-     - The initiator and the 64-bit initiator converter were laid out
-       again on this tree and both of their netlists proved equal to the
-       RTL. The initiator changed once more afterwards (the turn of its
-       read reservation port) and was not laid out again. The reorder
-       buffer leaves 3 to 6 router DRC violations at one macro pin
-       (``wdata_in[59]``, in line with a supply bar of the macro) with its
-       macros placed in a row, and 337 with the macro placer. The target
-       leaves 715 at one macro's pins with the macro placer and misses
-       setup by 324.7 ps in synthesis, from ``u_rsp.r_id_q`` through the
-       staging entry decode into the write address of the response staging
-       macros, although the router's timer gives +761 ps on the same path
-       after global routing, which we have not explained. The 512-bit
-       target converter was not laid out again, and one end-to-end
-       ``make pnr`` has not been run. Earlier layouts of the initiator and
-       the reorder buffer were built with six ports between them left
-       open, which the layout tops now connect.
-
 
 Missed targets
 --------------
@@ -149,6 +131,11 @@ Checks not run
 
    * - check
      - reason
+   * - equivalence and gate-level runs of the current layouts
+     - The layouts in the README's layout table come from one ``make pnr``
+       on the current tree. Their synthesized and routed netlists were not
+       checked with ``make equiv`` and not run in ``make gate``. The proofs
+       listed in the README are of earlier layouts.
    * - formal, open proofs
      - ``make formal`` (16 proofs, 600 s limit each) runs in CI and passes
        on the current router with a 16-bit test flit: credit and ownership
@@ -385,6 +372,32 @@ Weaknesses
        even while RVALID is low, so it is unknown in a four-state run
        although harmless in hardware. Neither shipped build carries it to a
        port's RREADY.
+   * - synthesis slack of the layout units
+     - Synthesis times its netlist before any buffering, so a small cell
+       that drives a wide net shows a much later path than the layout
+       leaves. In the synthesis step of ``make pnr-target`` the worst path
+       runs from ``u_rsp.r_id_q`` through the entry decode and the beat slot
+       sum into the write address of the response staging macros, and
+       misses by 424.2 ps on the current tree. Its last stage is a full
+       adder, which the library has in one size only, driving ``waddr_in``
+       of all ten staging macros (53.5 fF). That stage alone takes 1,677 ps
+       with a 1,436 ps slew. The layout buffers the net with two inverters,
+       and after detailed routing the router's timer gives +1,432.1 ps on
+       the same start and end at the slow corner. The layout estimate of the
+       same synthesis run meets the clock by 21 ps. A 320 ps transition
+       limit on the whole design did not make synthesis buffer that net
+       (-325.0 ps), so it was not added to the constraints.
+   * - macro rows
+     - ``syn/gx_units_macros.tcl`` assumes that every signal pin of a
+       macro is on M4 at its left edge and stops the layout otherwise. It
+       takes the pitch and offset of the M5 power straps as numbers from
+       the platform's grid rather than reading them, so a change of the
+       grid would move the pin columns onto straps without an error. The
+       reorder buffer routes without violations with either of its two
+       changes alone: the new rows without the M5 obstructions beside pins
+       that are level with a supply bar, or the obstructions with the old
+       single row that had left three violations at ``wdata_in[59]``. Both
+       are kept, and neither was tried alone on the target.
    * - layout budgets and coverage
      - Each unit is laid out at one node only, with assumed port budgets
        (15% of the period outside the unit for links, resets and settings,

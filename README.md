@@ -88,34 +88,35 @@ times setup before placement only.
 flow configuration (`syn/config.mk`) and one set of constraints
 (`syn/gx_units.sdc`), with the mesh clock and every port clock at 384 MHz.
 Setup is timed at the slow corner (WC) and hold at the fast corner (BC).
-The initiator and the 64-bit initiator converter were laid out again on
-this tree, the initiator before its last change to the read reservation
-port. The reorder buffer and the target were run again and their routing
-does not close (see the known issues), so their rows are from an earlier
-tree, as are those of the router, the configuration unit, the local link
-and the 512-bit target converter. The earlier reorder-buffer and initiator
-layouts also left six ports between the two units open. One end-to-end
-`make pnr` has not been run. No unit in the table has an unplaced or
-unrouted net, a router DRC violation or an antenna violation.
+The table comes from one end-to-end `make pnr` on this tree, which passed
+for all eight units. No unit has an unplaced or unrouted net, a router DRC
+violation, an antenna violation or negative slack at either corner.
+
+The register files of the reorder buffer and the target are placed by
+`syn/gx_units_macros.tcl` in rows along the top and bottom edges of the
+core, all in R0 with a channel on the pin side. The rows are built from the
+macros that the netlist holds, so a RAM that grows needs no new
+coordinates, and the layout stops if the rows do not fit the core. The
+initiator's macros are placed by the flow's macro placer.
 
 | unit (`make pnr-UNIT`) | setup WNS ps | hold WNS ps | cells | registers | area um2 | util | macros | power mW |
 |---|---|---|---|---|---|---|---|---|
-| router (node 5), earlier tree | 637.6 | 25.8 | 112,741 | 25,405 | 15,437 | 0.50 | 0 | 17.8 |
-| configuration unit (`cfg`), earlier tree | 871.6 | 37.8 | 21,334 | 3,918 | 3,068 | 0.60 | 0 | 2.9 |
-| local link, earlier tree | 631.3 | 49.8 | 2,203 | 16 | 198 | 0.16 | 0 | 0.3 |
-| target (node 3), earlier tree | 802.4 | 14.1 | 92,507 | 17,831 | 15,920 | 0.49 | 11 | 38.1 |
+| router (node 5) | 637.6 | 25.8 | 112,741 | 25,405 | 15,437 | 0.50 | 0 | 17.8 |
+| configuration unit (`cfg`) | 870.0 | 38.5 | 20,696 | 3,918 | 2,999 | 0.59 | 0 | 2.8 |
+| local link | 631.3 | 49.8 | 2,203 | 16 | 198 | 0.16 | 0 | 0.3 |
+| target (node 3) | 848.2 | 18.2 | 126,805 | 21,605 | 21,742 | 0.48 | 17 | 52.7 |
 | initiator converter, 64-bit (`conv_init64`) | 110.6 | 19.5 | 35,277 | 7,614 | 4,999 | 0.48 | 0 | 4.7 |
-| target converter, 512-bit (`conv_tgt512`), earlier tree | 336.7 | 16.1 | 105,174 | 25,100 | 14,979 | 0.49 | 0 | 15.2 |
-| reorder buffer (`rob`), earlier tree with open ports | 149.7 | 10.5 | 39,486 | 7,914 | 7,166 | 0.32 | 5 | 18.1 |
-| initiator (node 0) | 32.7 | 28.4 | 26,624 | 4,728 | 4,301 | 0.50 | 7 | 20.0 |
+| target converter, 512-bit (`conv_tgt512`) | 286.7 | 15.6 | 162,184 | 36,401 | 22,600 | 0.50 | 0 | 21.8 |
+| reorder buffer (`rob`) | 187.5 | 14.1 | 39,357 | 7,935 | 7,186 | 0.32 | 5 | 17.9 |
+| initiator (node 0) | 71.2 | 23.9 | 27,140 | 4,729 | 4,339 | 0.50 | 7 | 20.4 |
 
 `make equiv` proves each unit's synthesized and routed netlist equal to
 its RTL, with the macros compared at their pins. Both netlists of the
 router, the configuration unit, the local link, the target, the reorder
-buffer, the initiator and the 64-bit initiator converter were proved, those
-of the initiator and the 64-bit converter again on this tree, and the
-synthesized reorder buffer too. The
-512-bit target converter gave no answer on its synthesized netlist and its
+buffer, the initiator and the 64-bit initiator converter were proved on
+earlier layouts, those of the initiator and the 64-bit converter on an
+earlier state of this tree. The netlists behind the table above have not
+been checked again. The 512-bit target converter gave no answer on its synthesized netlist and its
 routed run was not finished, see the known issues. `make gate` runs the
 router's mesh tests and the local link's unit tests on their routed
 netlists from unknown values, and all four runs pass.
