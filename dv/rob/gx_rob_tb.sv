@@ -126,13 +126,17 @@ module gx_rob_tb;
   logic [      NumVcs-1:0] rsp_credit;
   logic                    r_valid;
   logic                    r_ready;
+  logic [Ids-1:0][Cfg.AxiIdWidth-1:0] r_id_table;
+  logic [Ids-1:0][Cfg.AxiIdWidth-1:0] b_id_table;
   logic [LocalIdWidth-1:0] r_id;
+  logic [Cfg.AxiIdWidth-1:0] r_axi_id;
   logic [   FlitWidth-1:0] r_data;
   logic [             1:0] r_resp;
   logic                    r_last;
   logic                    b_valid;
   logic                    b_ready;
   logic [LocalIdWidth-1:0] b_id;
+  logic [Cfg.AxiIdWidth-1:0] b_axi_id;
   logic [             1:0] b_resp;
 
   gx_rob #(
@@ -140,6 +144,8 @@ module gx_rob_tb;
   ) u_rob (
     .clk            (clk),
     .rst_n          (rst_n),
+    .r_id_table     (r_id_table),
+    .b_id_table     (b_id_table),
     .rd_req_valid   (rd_req_valid),
     .rd_req_ready   (rd_req_ready),
     .rd_req_id      (rd_req_id),
@@ -167,12 +173,14 @@ module gx_rob_tb;
     .r_valid        (r_valid),
     .r_ready        (r_ready),
     .r_id           (r_id),
+    .r_axi_id       (r_axi_id),
     .r_data         (r_data),
     .r_resp         (r_resp),
     .r_last         (r_last),
     .b_valid        (b_valid),
     .b_ready        (b_ready),
     .b_id           (b_id),
+    .b_axi_id       (b_axi_id),
     .b_resp         (b_resp)
   );
 
@@ -507,6 +515,9 @@ module gx_rob_tb;
       r_holds++;
     end
     if (r_valid && (!r_shown_prev || r_taken_prev)) r_shown_since = cycle;
+    if (r_valid && r_axi_id !== r_id_table[r_id])
+      fail($sformatf("R of local ID %0d carries AXI ID %0d, the table holds %0d", r_id, r_axi_id,
+                     r_id_table[r_id]));
     if (r_valid && r_ready) begin
       for (int word = 0; word < DataWords; word++) rob_ref_r_word(word, r_data[word*32+:32]);
       status = rob_ref_r_beat(cycle, int'(r_id), int'(r_resp), int'(r_last));
@@ -540,6 +551,9 @@ module gx_rob_tb;
       b_holds++;
     end
     if (b_valid && (!b_shown_prev || b_taken_prev)) b_shown_since = cycle;
+    if (b_valid && b_axi_id !== b_id_table[b_id])
+      fail($sformatf("B of local ID %0d carries AXI ID %0d, the table holds %0d", b_id, b_axi_id,
+                     b_id_table[b_id]));
     if (b_valid && b_ready) begin
       status = rob_ref_b(cycle, int'(b_id), int'(b_resp));
       if (status != 0) fail_model();
@@ -1433,6 +1447,8 @@ module gx_rob_tb;
   endfunction
 
   task automatic run_latency();
+    int b_order_ids[5] = '{9, 13, 14, 10, 11};
+    int b_order_expected[5] = '{9, 13, 14, 11, 10};
     read_burst burst;
     read_burst bulk;
     read_burst crit;
@@ -1451,7 +1467,7 @@ module gx_rob_tb;
     b_stall_left = 0;
     withdraw_pct = 0;
 
-    // First data flit of a burst in cycle t gives RVALID in t + 5
+    // First data flit of a burst in cycle t gives RVALID in t + 6
     burst = add_read(0, 1'b0, '{4});
     wait_read_granted(burst, 50, "latency packet");
     wait_cycles(5);
@@ -1461,9 +1477,9 @@ module gx_rob_tb;
     wait_read_done(burst, 100, "latency packet");
     data_cycle = rsp.flit_cycles[1];
     for (int beat = 0; beat < 4; beat++)
-      if (r_log[start+beat].shown != data_cycle + 5 + longint'(beat))
+      if (r_log[start+beat].shown != data_cycle + 6 + longint'(beat))
         fail($sformatf("beat %0d shown in cycle %0d, expected %0d", beat, r_log[start+beat].shown,
-                       data_cycle + 5 + longint'(beat)));
+                       data_cycle + 6 + longint'(beat)));
 
     // Beats of a burst already on R give RVALID four cycles after arrival
     burst = add_read(1, 1'b1, '{4});
@@ -1476,7 +1492,7 @@ module gx_rob_tb;
     wait_cycles(7);
     send_flits(rsp, 2);
     wait_read_done(burst, 100, "gapped packet");
-    if (r_log[start].shown != rsp.flit_cycles[1] + 5) fail("gapped packet: first beat late");
+    if (r_log[start].shown != rsp.flit_cycles[1] + 6) fail("gapped packet: first beat late");
     if (r_log[start+1].shown != rsp.flit_cycles[2] + 4)
       fail($sformatf("beat arriving in cycle %0d shown in cycle %0d, expected %0d",
                      rsp.flit_cycles[2], r_log[start+1].shown, rsp.flit_cycles[2] + 4));
@@ -1501,7 +1517,7 @@ module gx_rob_tb;
       if (r_log[start+beat].taken != r_log[start+beat-1].taken + 1)
         fail($sformatf("streaming burst: gap before beat %0d", beat));
 
-    // Write response flit in cycle t gives BVALID in t + 3
+    // Write response flit in cycle t gives BVALID in t + 4
     write = add_write(4, 1'b0, 1'b0);
     wait_write_granted(write, 50, "latency write");
     wait_cycles(3);
@@ -1510,19 +1526,19 @@ module gx_rob_tb;
     send_flits(rsp, 1);
     wait_cycles(10);
     if (b_log.size() != start + 1) fail("latency write: no B");
-    if (b_log[start].shown != rsp.flit_cycles[0] + 3)
+    if (b_log[start].shown != rsp.flit_cycles[0] + 4)
       fail($sformatf("BVALID in cycle %0d for a response flit in cycle %0d, expected %0d",
-                     b_log[start].shown, rsp.flit_cycles[0], rsp.flit_cycles[0] + 3));
+                     b_log[start].shown, rsp.flit_cycles[0], rsp.flit_cycles[0] + 4));
 
-    // DECERR write granted in cycle t gives BVALID in t + 2
+    // DECERR write granted in cycle t gives BVALID in t + 3
     write = add_write(5, 1'b1, 1'b1);
     start = b_log.size();
     wait_write_granted(write, 50, "DECERR write");
     wait_cycles(10);
     if (b_log.size() != start + 1) fail("DECERR write: no B");
-    if (b_log[start].shown != write.grant_cycle + 2)
+    if (b_log[start].shown != write.grant_cycle + 3)
       fail($sformatf("BVALID in cycle %0d for a DECERR write granted in cycle %0d, expected %0d",
-                     b_log[start].shown, write.grant_cycle, write.grant_cycle + 2));
+                     b_log[start].shown, write.grant_cycle, write.grant_cycle + 3));
 
     // A critical burst starts before a bulk one that was ready first
     burst = add_decerr_read(6, 1'b0, 255);
@@ -1545,28 +1561,25 @@ module gx_rob_tb;
         break;
       end
 
-    // B loads a critical response before a bulk one
+    // With BREADY low the output queue fills with two responses and the select
+    // register with a third. Of the two that are done behind them, the
+    // critical one is picked first once BREADY rises.
     b_ready_pct = 0;
-    write = add_write(9, 1'b0, 1'b0);
-    wait_write_granted(write, 50, "first B write");
-    rsp = take_manual(9);
-    send_flits(rsp, 1);
-    write = add_write(10, 1'b0, 1'b0);
-    wait_write_granted(write, 50, "bulk B write");
-    rsp = take_manual(10);
-    send_flits(rsp, 1);
-    write = add_write(11, 1'b1, 1'b0);
-    wait_write_granted(write, 50, "critical B write");
-    rsp = take_manual(11);
-    send_flits(rsp, 1);
-    wait_cycles(10);
+    foreach (b_order_ids[index]) begin
+      write = add_write(b_order_ids[index], b_order_ids[index] == 11, 1'b0);
+      wait_write_granted(write, 50, "B order write");
+      rsp = take_manual(b_order_ids[index]);
+      send_flits(rsp, 1);
+      wait_cycles(6);
+    end
     start = b_log.size();
     b_ready_pct = 100;
-    wait_cycles(10);
-    if (b_log.size() != start + 3) fail("B did not return three responses");
-    if (b_log[start].id != 9 || b_log[start+1].id != 11 || b_log[start+2].id != 10)
-      fail($sformatf("B order %0d %0d %0d, expected 9 11 10", b_log[start].id, b_log[start+1].id,
-                     b_log[start+2].id));
+    wait_cycles(20);
+    if (b_log.size() != start + 5) fail("B did not return five responses");
+    for (int index = 0; index < 5 && index + start < b_log.size(); index++)
+      if (b_log[start+index].id != b_order_expected[index])
+        fail($sformatf("B response %0d of ID %0d, expected ID %0d", index, b_log[start+index].id,
+                       b_order_expected[index]));
 
     net_manual = 1'b0;
     log_handshakes = 1'b0;
@@ -1644,6 +1657,11 @@ module gx_rob_tb;
     b_ready = 1'b0;
     rsp_ctl = '0;
     rsp_payload = '0;
+    // Distinct AXI IDs per local ID, drawn once per run
+    for (int id = 0; id < Ids; id++) begin
+      r_id_table[id] = Cfg.AxiIdWidth'($urandom());
+      b_id_table[id] = Cfg.AxiIdWidth'($urandom());
+    end
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     verbose = $test$plusargs("verbose");
     rob_ref_init(Slots, Cfg.ReadTags, Cfg.WriteTags, SlotShare, ReadTagShare, WriteTagShare,

@@ -4,7 +4,9 @@
 // loaded in the cycle of its grant and a critical one once the regulator has
 // paid it, a write head once the first two beats of its piece are fetched and
 // it is paid, and the data flits follow from a three-entry queue behind the
-// staging RAM. Both streams share the RAM read port. A stream that is sending
+// staging RAM. Which packet a stream may start is decided before the read's
+// grant is known, which comes late from the reorder buffer, so the grant only
+// sets the valid and framing bits. Both streams share the RAM read port. A stream that is sending
 // a packet and runs low on fetched beats reads first, so neither stream
 // bubbles as long as the local link takes one flit per cycle in total.
 module gx_init_inject
@@ -20,7 +22,7 @@ module gx_init_inject
   input  logic         [TimestampWidth-1:0]                   timestamp,
   // read heads
   input  logic         [               1:0]                   read_valid,
-  input  logic         [               1:0]                   read_may,
+  input  logic         [               1:0]                   read_want,
   input  gx_head_t     [               1:0]                   read_head,
   output logic         [               1:0]                   read_taken,
   output logic         [               1:0]                   stream_ok,
@@ -60,6 +62,7 @@ module gx_init_inject
   left_t    [1:0]      fetch_left_q;
   logic     [1:0]      head_fetched_q;
   logic     [1:0]      last_read_q;
+  logic     [1:0]      refused_q;
   logic                inflight_q;
   logic                owner_q;
 
@@ -112,16 +115,17 @@ module gx_init_inject
       .count    (queue_count[c])
     );
 
-    // Packet choice at a boundary, alternating between reads and writes
+    // Packet choice at a boundary, alternating between reads and writes. A
+    // write yields to any read that wants the stream, granted or not, so that
+    // the reorder buffer's ready stays out of the choice. A read refused in
+    // one cycle gives a waiting write the next, so a write loses at most a
+    // cycle to it.
     assign write_ready[c] = staged_valid[c] && staged_paid[c] && head_fetched_q[c] &&
         (occupancy[c] >= 3'd2 || fetch_left_q[c] == '0);
-    assign stream_ok[c] = boundary[c] && (!write_ready[c] || !last_read_q[c]);
-    assign read_go[c] = read_valid[c] && stream_ok[c];
+    assign stream_ok[c] = boundary[c] && (!write_ready[c] || (!last_read_q[c] && !refused_q[c]));
+    assign read_go[c] = read_valid[c];
     assign read_taken[c] = read_go[c];
-    // A write yields to a read handshake at the AR port even when that AR
-    // goes to the slot instead, which keeps the port's late decode out of the
-    // write staging. It costs the write at most that one cycle.
-    assign write_go[c] = boundary[c] && write_ready[c] && !(read_may[c] && stream_ok[c]);
+    assign write_go[c] = boundary[c] && write_ready[c] && !(read_want[c] && stream_ok[c]);
     assign staged_pop[c] = write_go[c];
 
     always_comb begin
@@ -147,7 +151,9 @@ module gx_init_inject
         fetch_left_q[c]   <= '0;
         head_fetched_q[c] <= 1'b0;
         last_read_q[c]    <= 1'b0;
+        refused_q[c]      <= 1'b0;
       end else begin
+        refused_q[c] <= stream_ok[c] && read_want[c] && !read_valid[c];
         if (read_go[c]) begin
           out_valid_q[c] <= 1'b1;
           out_head_q[c]  <= 1'b1;
@@ -181,10 +187,14 @@ module gx_init_inject
       end
     end
 
+    // At a boundary the register takes the read head unless the write goes,
+    // and it is only marked valid if the read is granted
     always_ff @(posedge clk) begin
-      if (read_go[c]) out_payload_q[c] <= payload_t'(stamped_read[c]);
-      else if (write_go[c]) out_payload_q[c] <= payload_t'(write_head[c]);
-      else if (refill[c]) out_payload_q[c] <= data_flit[c];
+      if (boundary[c]) begin
+        out_payload_q[c] <= write_go[c] ? payload_t'(write_head[c]) : payload_t'(stamped_read[c]);
+      end else if (refill[c]) begin
+        out_payload_q[c] <= data_flit[c];
+      end
     end
 
     assign inj_valid[c]     = out_valid_q[c];
@@ -247,7 +257,12 @@ module gx_init_inject
     assert property (@(posedge clk) disable iff (!rst_n) write_go[c] |-> staged_paid[c]);
 
     read_announced :
-    assert property (@(posedge clk) disable iff (!rst_n) read_valid[c] |-> read_may[c]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_valid[c] |-> read_want[c] && stream_ok[c] && !write_go[c]);
+
+    write_after_refusal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        refused_q[c] && boundary[c] && write_ready[c] |-> write_go[c]);
 
     occupancy_in_range :
     assert property (@(posedge clk) disable iff (!rst_n) occupancy[c] <= 3'(QueueDepth));

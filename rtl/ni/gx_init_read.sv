@@ -50,8 +50,8 @@ module gx_init_read
   output logic                                              held_taken,
   output logic                                              issue_valid,
   output logic                                              issue_crit,
-  output gx_head_t                                          issue_head,
-  output logic       [               1:0]                   issue_may,
+  output gx_head_t   [               1:0]                   issue_head,
+  output logic       [               1:0]                   issue_want,
   // reorder buffer reservation, checked there
   output logic                                              rd_req_valid,
   input  logic                                              rd_req_ready,
@@ -160,10 +160,12 @@ module gx_init_read
   logic                       held_take;
   logic                       held_take_slot;
   logic                       held_yield_q;
+  logic                       held_ready;
   logic                       held_go;
   logic                       held_grant;
   logic                       cont_want;
   logic                       cont_grant;
+  logic                       slot_ready;
   logic                       slot_want;
   logic                       slot_grant;
   logic                       fast_go;
@@ -308,8 +310,8 @@ module gx_init_read
   // because the room it waits for may only free once that request is granted.
   assign held_valid = held_q;
   assign held_beats_m1 = held_piece_q.beats_m1;
-  assign held_go = held_q && held_paid && stream_ok[0] && (!held_skip_q || held_piece_q.last) &&
-      !held_yield_q;
+  assign held_ready = held_q && held_paid && (!held_skip_q || held_piece_q.last) && !held_yield_q;
+  assign held_go = held_ready && stream_ok[0];
   assign held_grant = held_go && rd_req_ready;
   assign held_taken = held_grant;
 
@@ -320,8 +322,9 @@ module gx_init_read
   // The slot, checked exactly from its registers. A critical AR waits while a
   // held burst is there, to keep its ID in order.
   assign slot_decerr = !slot_entry_q.hit;
-  assign slot_want = slot_q && run && !cont_q && id_ok[1] && !(slot_entry_q.crit && slot_entry_q.hit) &&
-      !(slot_entry_q.crit && held_q) && (slot_decerr ? err_ready : stream_ok[1]);
+  assign slot_ready = slot_q && run && !cont_q && id_ok[1] && !(slot_entry_q.crit && slot_entry_q.hit) &&
+      !(slot_entry_q.crit && held_q);
+  assign slot_want = slot_ready && (slot_decerr ? err_ready : stream_ok[1]);
   assign slot_grant = !held_go && slot_want && rd_req_ready;
 
   // The port, on the registered room for the largest first piece
@@ -351,13 +354,17 @@ module gx_init_read
   assign rd_fast_last = port_entry.piece.last;
   assign rd_fast_beats_m1 = 10'(port_entry.piece.beats_m1);
 
-  // Read request heads
+  // Read request heads. The streams take a head on the grant alone, and what
+  // each stream is offered, and whether a read wants it, are settled ahead of
+  // the reorder buffer's ready, which comes late.
   assign new_grant = fast_go || (slot_grant && !slot_decerr);
   assign new_last = cur.piece.last;
   assign issue_valid = held_grant || cont_grant || new_grant;
   assign issue_crit = held_grant;
-  assign issue_may = {port_take || cont_grant || (slot_grant && !slot_decerr), held_grant};
-  assign issue_head = held_go ? held_head : cont_q ? cont_head : new_head;
+  assign issue_head = {cont_q ? cont_head : new_head, held_head};
+  assign issue_want = {
+    port_take || (cont_q && !cont_skip_q) || (slot_ready && !slot_decerr), held_ready
+  };
 
   function automatic gx_head_t head_of(piece_t piece, burst_t owner, logic [TagWidth-1:0] tag,
                                        logic [TimestampWidth-1:0] stamp);
@@ -424,8 +431,10 @@ module gx_init_read
     else held_yield_q <= held_go && !rd_req_ready && (cont_want || slot_want);
   end
 
+  // An empty held register follows the AR on offer, so that taking it depends
+  // on no enable
   always_ff @(posedge clk) begin
-    if (held_take) begin
+    if (!held_q) begin
       held_burst_q <= new_burst;
       held_piece_q <= cur.piece;
       held_state_q <= cur.state;
@@ -454,7 +463,7 @@ module gx_init_read
   end
 
   always_ff @(posedge clk) begin
-    if (new_grant && !new_last) begin
+    if (!cont_q) begin
       cont_burst_q <= new_burst;
       cont_state_q <= cur.state;
     end else if (cont_skip_q || cont_grant) begin
@@ -517,9 +526,12 @@ module gx_init_read
 
   piece_within_page :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_valid && issue_head.burst == 2'b01 |->
-      13'(issue_head.addr[11:0] >> issue_head.size) + 13'(issue_head.beats_m1) <
-      (13'h1000 >> issue_head.size));
+      issue_valid && issue_head[!issue_crit].burst == 2'b01 |->
+      13'(issue_head[!issue_crit].addr[11:0] >> issue_head[!issue_crit].size) +
+      13'(issue_head[!issue_crit].beats_m1) < (13'h1000 >> issue_head[!issue_crit].size));
+
+  grant_was_wanted :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> issue_want[!issue_crit]);
 
   wrap_start_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)

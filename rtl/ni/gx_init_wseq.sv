@@ -284,8 +284,11 @@ module gx_init_wseq
     end
   end
 
+  // The sequencer registers take the queue front whenever they are free or
+  // about to be, whether or not it is popped, so the ID lookup behind the pop
+  // reaches only the control bits
   always_ff @(posedge clk) begin
-    if (aw_pop) begin
+    if (!busy_q || finish) begin
       seq_q <= '{
         local_id: id_local,
         crit: aw_front.crit,

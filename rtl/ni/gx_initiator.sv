@@ -5,8 +5,8 @@
 // hands the packets to the two injection streams. Reads reserve their response
 // room in the reorder buffer before their head leaves, writes are staged whole
 // per piece, and critical packets wait for the regulator's tokens on the way.
-// R and B come back from the reorder buffer with the local ID, which is mapped
-// back to the AXI ID here.
+// R and B come back from the reorder buffer's output registers with both IDs,
+// the AXI ID looked up there in the ID tables of this unit.
 module gx_initiator
   import gx_pkg::*;
 #(
@@ -17,59 +17,64 @@ module gx_initiator
   parameter type axi_rsp_t = gx_axi_pkg::gx_axi_rsp128_t,
   localparam int unsigned PayloadWidth = gx_payload_width(Cfg)
 ) (
-  input  logic                                                clk,
-  input  logic                                                rst_n,
+  input  logic                                                  clk,
+  input  logic                                                  rst_n,
   // AXI slave at the flit width
-  input  axi_req_t                                            axi_req,
-  output axi_rsp_t                                            axi_rsp,
-  input  logic                                                ep_in_reset,
-  output logic                                                ep_hold,
+  input  axi_req_t                                              axi_req,
+  output axi_rsp_t                                              axi_rsp,
+  input  logic                                                  ep_in_reset,
+  output logic                                                  ep_hold,
   // configuration
-  input  gx_region_t   [Cfg.NumRegions-1:0]                   regions,
-  input  logic         [               3:0]                   qos_thresh,
-  input  logic         [              10:0]                   qos_rate,
-  input  logic         [               9:0]                   qos_depth,
-  input  logic         [TimestampWidth-1:0]                   timestamp,
+  input  gx_region_t   [Cfg.NumRegions-1:0]                     regions,
+  input  logic         [               3:0]                     qos_thresh,
+  input  logic         [              10:0]                     qos_rate,
+  input  logic         [               9:0]                     qos_depth,
+  input  logic         [TimestampWidth-1:0]                     timestamp,
   // reorder buffer reservations
-  output logic                                                rd_req_valid,
-  input  logic                                                rd_req_ready,
-  output logic         [  LocalIdWidth-1:0]                   rd_req_id,
-  output logic                                                rd_req_crit,
-  output logic                                                rd_req_first,
-  output logic                                                rd_req_last,
-  output logic                                                rd_req_decerr,
-  output logic         [               9:0]                   rd_req_beats_m1,
-  input  logic         [      TagWidth-1:0]                   rd_req_tag,
-  input  logic                                                rd_room,
-  output logic                                                rd_fast_valid,
-  output logic         [  LocalIdWidth-1:0]                   rd_fast_id,
-  output logic                                                rd_fast_last,
-  output logic         [               9:0]                   rd_fast_beats_m1,
-  output logic                                                rd_grant_possible,
-  output logic                                                wr_req_valid,
-  input  logic                                                wr_req_ready,
-  output logic         [  LocalIdWidth-1:0]                   wr_req_id,
-  output logic                                                wr_req_crit,
-  output logic                                                wr_req_decerr,
-  input  logic         [      TagWidth-1:0]                   wr_req_tag,
+  output logic                                                  rd_req_valid,
+  input  logic                                                  rd_req_ready,
+  output logic         [  LocalIdWidth-1:0]                     rd_req_id,
+  output logic                                                  rd_req_crit,
+  output logic                                                  rd_req_first,
+  output logic                                                  rd_req_last,
+  output logic                                                  rd_req_decerr,
+  output logic         [               9:0]                     rd_req_beats_m1,
+  input  logic         [      TagWidth-1:0]                     rd_req_tag,
+  input  logic                                                  rd_room,
+  output logic                                                  rd_fast_valid,
+  output logic         [  LocalIdWidth-1:0]                     rd_fast_id,
+  output logic                                                  rd_fast_last,
+  output logic         [               9:0]                     rd_fast_beats_m1,
+  output logic                                                  rd_grant_possible,
+  output logic                                                  wr_req_valid,
+  input  logic                                                  wr_req_ready,
+  output logic         [  LocalIdWidth-1:0]                     wr_req_id,
+  output logic                                                  wr_req_crit,
+  output logic                                                  wr_req_decerr,
+  input  logic         [      TagWidth-1:0]                     wr_req_tag,
+  // AXI ID of every local ID, per direction
+  output logic         [    Cfg.NumIds-1:0][Cfg.AxiIdWidth-1:0] r_id_table,
+  output logic         [    Cfg.NumIds-1:0][Cfg.AxiIdWidth-1:0] b_id_table,
   // reorder buffer R and B
-  input  logic                                                r_valid,
-  output logic                                                r_ready,
-  input  logic         [  LocalIdWidth-1:0]                   r_id,
-  input  logic         [ Cfg.FlitWidth-1:0]                   r_data,
-  input  logic         [               1:0]                   r_resp,
-  input  logic                                                r_last,
-  input  logic                                                b_valid,
-  output logic                                                b_ready,
-  input  logic         [  LocalIdWidth-1:0]                   b_id,
-  input  logic         [               1:0]                   b_resp,
+  input  logic                                                  r_valid,
+  output logic                                                  r_ready,
+  input  logic         [  LocalIdWidth-1:0]                     r_id,
+  input  logic         [Cfg.AxiIdWidth-1:0]                     r_axi_id,
+  input  logic         [ Cfg.FlitWidth-1:0]                     r_data,
+  input  logic         [               1:0]                     r_resp,
+  input  logic                                                  r_last,
+  input  logic                                                  b_valid,
+  output logic                                                  b_ready,
+  input  logic         [  LocalIdWidth-1:0]                     b_id,
+  input  logic         [Cfg.AxiIdWidth-1:0]                     b_axi_id,
+  input  logic         [               1:0]                     b_resp,
   // packet streams, VC 0 and 1
-  output logic         [               1:0]                   inj_valid,
-  output gx_flit_ctl_t [               1:0]                   inj_ctl,
-  output logic         [               1:0][PayloadWidth-1:0] inj_payload,
-  input  logic         [               1:0]                   inj_ready,
+  output logic         [               1:0]                     inj_valid,
+  output gx_flit_ctl_t [               1:0]                     inj_ctl,
+  output logic         [               1:0][  PayloadWidth-1:0] inj_payload,
+  input  logic         [               1:0]                     inj_ready,
   // unmapped burst events
-  output gx_err_t                                             err
+  output gx_err_t                                               err
 );
 
   localparam int unsigned NumSlots = Cfg.InitWrStageSlots;
@@ -142,13 +147,11 @@ module gx_initiator
   logic     [             1:0]                   rd_id_ok;
   logic     [             1:0][LocalIdWidth-1:0] rd_id_local;
   logic     [             1:0]                   rd_id_accept;
-  logic     [  Cfg.NumIds-1:0][     IdWidth-1:0] rd_id_table;
   logic     [     IdWidth-1:0]                   wr_id_lookup;
   logic                                          wr_id_lookup_crit;
   logic                                          wr_id_ok;
   logic     [LocalIdWidth-1:0]                   wr_id_local;
   logic                                          wr_id_accept;
-  logic     [  Cfg.NumIds-1:0][     IdWidth-1:0] wr_id_table;
   logic                                          unused_wr_second_ok;
   logic     [LocalIdWidth-1:0]                   unused_wr_second_local;
 
@@ -165,7 +168,7 @@ module gx_initiator
     .accept       (rd_id_accept),
     .release_valid(r_valid && r_ready && r_last),
     .release_local(r_id),
-    .id_table     (rd_id_table),
+    .id_table     (r_id_table),
     .any_busy     (rd_any_busy)
   );
 
@@ -182,7 +185,7 @@ module gx_initiator
     .accept       ({1'b0, wr_id_accept}),
     .release_valid(b_valid && b_ready),
     .release_local(b_id),
-    .id_table     (wr_id_table),
+    .id_table     (b_id_table),
     .any_busy     (wr_any_busy)
   );
 
@@ -191,8 +194,8 @@ module gx_initiator
   logic     [1:0] stream_ok;
   logic           issue_valid;
   logic           issue_crit;
-  gx_head_t       issue_head;
-  logic     [1:0] issue_may;
+  gx_head_t [1:0] issue_head;
+  logic     [1:0] issue_want;
   logic     [1:0] err_ready;
   logic     [1:0] err_new;
   event_t   [1:0] err_event;
@@ -233,7 +236,7 @@ module gx_initiator
     .issue_valid      (issue_valid),
     .issue_crit       (issue_crit),
     .issue_head       (issue_head),
-    .issue_may        (issue_may),
+    .issue_want       (issue_want),
     .rd_req_valid     (rd_req_valid),
     .rd_req_ready     (rd_req_ready),
     .rd_req_id        (rd_req_id),
@@ -257,7 +260,7 @@ module gx_initiator
 
   // Both classes of read head go straight to their stream
   assign read_valid = {issue_valid && !issue_crit, issue_valid && issue_crit};
-  assign read_head  = {issue_head, issue_head};
+  assign read_head  = issue_head;
 
   // Write path
   logic                                       aw_ready;
@@ -378,7 +381,7 @@ module gx_initiator
     .rst_n       (rst_n),
     .timestamp   (timestamp),
     .read_valid  (read_valid),
-    .read_may    (issue_may),
+    .read_want   (issue_want),
     .read_head   (read_head),
     .read_taken  (read_taken),
     .stream_ok   (stream_ok),
@@ -396,7 +399,8 @@ module gx_initiator
     .inj_ready   (inj_ready)
   );
 
-  // AXI responses from the reorder buffer
+  // AXI responses from the reorder buffer. While a port reset is flushed they
+  // are dropped here, which puts one gate of the flush behind its registers.
   assign r_ready = axi_req.r_ready || flush;
   assign b_ready = axi_req.b_ready || flush;
 
@@ -405,17 +409,19 @@ module gx_initiator
     axi_rsp.aw_ready = aw_ready;
     axi_rsp.w_ready  = w_ready;
     axi_rsp.b_valid  = b_valid && !flush;
-    axi_rsp.b.id     = wr_id_table[b_id];
+    axi_rsp.b.id     = b_axi_id;
     axi_rsp.b.resp   = b_resp;
     axi_rsp.ar_ready = ar_ready;
     axi_rsp.r_valid  = r_valid && !flush;
-    axi_rsp.r.id     = rd_id_table[r_id];
+    axi_rsp.r.id     = r_axi_id;
     axi_rsp.r.data   = r_data;
     axi_rsp.r.resp   = r_resp;
     axi_rsp.r.last   = r_last;
   end
 
-  // Unmapped burst events, one per cycle, reads and writes taking turns
+  // Unmapped burst events, one per cycle, reads and writes taking turns. A free
+  // event register follows the event on offer, so the late decision of the
+  // request paths sets only the pending bit.
   logic    [1:0] pending_q;
   event_t  [1:0] pending_event_q;
   logic          turn_q;
@@ -428,18 +434,13 @@ module gx_initiator
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q       <= '0;
-      pending_event_q <= '0;
-      turn_q          <= 1'b0;
-      err_q           <= '0;
+      pending_q <= '0;
+      turn_q    <= 1'b0;
+      err_q     <= '0;
     end else begin
       for (int d = 0; d < 2; d++) begin
-        if (err_new[d]) begin
-          pending_q[d]       <= 1'b1;
-          pending_event_q[d] <= err_event[d];
-        end else if (drain[d]) begin
-          pending_q[d] <= 1'b0;
-        end
+        if (err_new[d]) pending_q[d] <= 1'b1;
+        else if (drain[d]) pending_q[d] <= 1'b0;
       end
       if (|drain) turn_q <= drain[0];
       err_q       <= '0;
@@ -449,6 +450,12 @@ module gx_initiator
       err_q.write <= drain[1];
       err_q.crit  <= drain[1] ? pending_event_q[1].crit : pending_event_q[0].crit;
       err_q.addr  <= drain[1] ? pending_event_q[1].addr : pending_event_q[0].addr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int d = 0; d < 2; d++) begin
+      if (err_ready[d]) pending_event_q[d] <= err_event[d];
     end
   end
 
@@ -484,6 +491,11 @@ module gx_initiator
 
   write_event_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) err_new[1] |-> err_ready[1]);
+
+  dropped_event_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_q[0] && !drain[0] |=> $stable(
+    pending_event_q[0]
+  ));
 
   bulk_read_head_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -13,50 +13,56 @@ module gx_rob
 #(
   parameter gx_cfg_t Cfg = GxCfgSmall,
   localparam int unsigned PayloadWidth = gx_payload_width(Cfg),
-  localparam int unsigned BeatsWidth = 10
+  localparam int unsigned BeatsWidth = 10,
+  localparam int unsigned AxiIdWidth = Cfg.AxiIdWidth
 ) (
-  input  logic                             clk,
-  input  logic                             rst_n,
+  input  logic                                             clk,
+  input  logic                                             rst_n,
+  // AXI ID of every local ID, per direction
+  input  logic         [   Cfg.NumIds-1:0][AxiIdWidth-1:0] r_id_table,
+  input  logic         [   Cfg.NumIds-1:0][AxiIdWidth-1:0] b_id_table,
   // read reservations
-  input  logic                             rd_req_valid,
-  output logic                             rd_req_ready,
-  input  logic         [ LocalIdWidth-1:0] rd_req_id,
-  input  logic                             rd_req_crit,
-  input  logic                             rd_req_first,
-  input  logic                             rd_req_last,
-  input  logic                             rd_req_decerr,
-  input  logic         [   BeatsWidth-1:0] rd_req_beats_m1,
-  output logic         [     TagWidth-1:0] rd_req_tag,
+  input  logic                                             rd_req_valid,
+  output logic                                             rd_req_ready,
+  input  logic         [ LocalIdWidth-1:0]                 rd_req_id,
+  input  logic                                             rd_req_crit,
+  input  logic                                             rd_req_first,
+  input  logic                                             rd_req_last,
+  input  logic                                             rd_req_decerr,
+  input  logic         [   BeatsWidth-1:0]                 rd_req_beats_m1,
+  output logic         [     TagWidth-1:0]                 rd_req_tag,
   // bulk first packets that the initiator grants itself on rd_room
-  output logic                             rd_room,
-  input  logic                             rd_fast_valid,
-  input  logic         [ LocalIdWidth-1:0] rd_fast_id,
-  input  logic                             rd_fast_last,
-  input  logic         [   BeatsWidth-1:0] rd_fast_beats_m1,
-  input  logic                             rd_grant_possible,
+  output logic                                             rd_room,
+  input  logic                                             rd_fast_valid,
+  input  logic         [ LocalIdWidth-1:0]                 rd_fast_id,
+  input  logic                                             rd_fast_last,
+  input  logic         [   BeatsWidth-1:0]                 rd_fast_beats_m1,
+  input  logic                                             rd_grant_possible,
   // write tags
-  input  logic                             wr_req_valid,
-  output logic                             wr_req_ready,
-  input  logic         [ LocalIdWidth-1:0] wr_req_id,
-  input  logic                             wr_req_crit,
-  input  logic                             wr_req_decerr,
-  output logic         [     TagWidth-1:0] wr_req_tag,
+  input  logic                                             wr_req_valid,
+  output logic                                             wr_req_ready,
+  input  logic         [ LocalIdWidth-1:0]                 wr_req_id,
+  input  logic                                             wr_req_crit,
+  input  logic                                             wr_req_decerr,
+  output logic         [     TagWidth-1:0]                 wr_req_tag,
   // response flits from the ejection port
-  input  gx_flit_ctl_t                     rsp_ctl,
-  input  logic         [ PayloadWidth-1:0] rsp_payload,
-  output logic         [       NumVcs-1:0] rsp_credit,
+  input  gx_flit_ctl_t                                     rsp_ctl,
+  input  logic         [ PayloadWidth-1:0]                 rsp_payload,
+  output logic         [       NumVcs-1:0]                 rsp_credit,
   // AXI R
-  output logic                             r_valid,
-  input  logic                             r_ready,
-  output logic         [ LocalIdWidth-1:0] r_id,
-  output logic         [Cfg.FlitWidth-1:0] r_data,
-  output logic         [              1:0] r_resp,
-  output logic                             r_last,
+  output logic                                             r_valid,
+  input  logic                                             r_ready,
+  output logic         [ LocalIdWidth-1:0]                 r_id,
+  output logic         [   AxiIdWidth-1:0]                 r_axi_id,
+  output logic         [Cfg.FlitWidth-1:0]                 r_data,
+  output logic         [              1:0]                 r_resp,
+  output logic                                             r_last,
   // AXI B
-  output logic                             b_valid,
-  input  logic                             b_ready,
-  output logic         [ LocalIdWidth-1:0] b_id,
-  output logic         [              1:0] b_resp
+  output logic                                             b_valid,
+  input  logic                                             b_ready,
+  output logic         [ LocalIdWidth-1:0]                 b_id,
+  output logic         [   AxiIdWidth-1:0]                 b_axi_id,
+  output logic         [              1:0]                 b_resp
 );
 
   localparam int unsigned NumSlots = Cfg.RobSlots;
@@ -132,15 +138,12 @@ module gx_rob
   logic                                               tag_ok;
   logic                                               req_class;
   logic                                               issue_open;
-  logic         [  NumClasses-1:0]                    class_grant;
-  logic         [  NumClasses-1:0]                    class_close;
   logic         [  NumClasses-1:0]                    grant_close;
   logic                                               pend_q;
   logic                                               pend_class_q;
   logic                                               pend_multi_q;
   logic                                               pend_last_q;
   logic                                               pend_decerr_q;
-  acc_t                                               pend_beats_q;
   logic         [LocalIdWidth-1:0]                    pend_id_q;
   logic         [  BeatsWidth-1:0]                    pend_beats_m1_q;
   tag_t                                               pend_tag_q;
@@ -161,8 +164,7 @@ module gx_rob
   acc_t         [  NumClasses-1:0]                    open_tags_now;
   acc_t         [  NumClasses-1:0]                    beats_after;
   acc_t         [  NumClasses-1:0]                    tags_after;
-  acc_t         [  NumClasses-1:0]                    slot_hold_change;
-  acc_t         [  NumClasses-1:0]                    tag_hold_change;
+  logic         [  NumClasses-1:0]                    open_next;
   acc_t                                               slots_free_next;
   acc_t                                               tags_free_next;
 
@@ -273,6 +275,8 @@ module gx_rob
     .alloc_tag    (rd_alloc_tag),
     .next_tag     (next_alloc_tag),
     .free_count   (rd_tags_free),
+    .unlink_valid (finish_valid),
+    .unlink_tag   (issue_tag),
     .release_valid(finish_valid),
     .release_tag  (issue_tag),
     .tag_busy     (tag_busy),
@@ -284,13 +288,24 @@ module gx_rob
 
   // Slot and tag accounting. An open burst holds max(16, beats) slots and
   // max(1, tags) tags, and a closing one keeps exactly what it still needs.
-  // A grant enters the registers one cycle late, together with that cycle's
-  // issue, which keeps the late request fields away from the counters. The
-  // state that decides the next grant adds the pending grant without an issue.
-  assign issue_open = tag_open_q[issue_tag];
+  // The counters take each grant at the end of its own cycle, after that
+  // cycle's issue, so the room checks of the next request read registers
+  // only. The tag lists and attributes take the grant a cycle later, from
+  // the pending grant. A packet of a burst whose closing grant is pending
+  // already counts as closed here.
+  assign issue_open = tag_open_q[issue_tag] && !grant_close[tag_crit_q[issue_tag]];
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_live
     assign grant_close[c] = pend_q && pend_multi_q && pend_class_q == c[0] && pend_last_q;
+  end
+
+  assign slots_free = acc_t'(slots_free_q);
+  assign tags_free  = acc_t'(tags_free_q);
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_open
+    assign open_now[c]       = open_q[c];
+    assign open_beats_now[c] = acc_t'(open_beats_q[c]);
+    assign open_tags_now[c]  = acc_t'(open_tags_q[c]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -300,7 +315,6 @@ module gx_rob
       pend_multi_q    <= 1'b0;
       pend_last_q     <= 1'b0;
       pend_decerr_q   <= 1'b0;
-      pend_beats_q    <= '0;
       pend_id_q       <= '0;
       pend_beats_m1_q <= '0;
       pend_tag_q      <= '0;
@@ -310,98 +324,64 @@ module gx_rob
       pend_multi_q    <= grant_multi;
       pend_last_q     <= grant_last;
       pend_decerr_q   <= grant_decerr;
-      pend_beats_q    <= grant_beats;
       pend_id_q       <= grant_id;
       pend_beats_m1_q <= grant_beats_m1;
       pend_tag_q      <= tag_t'(rd_req_tag);
     end
   end
 
+  // Issue first, then the grant of this cycle
   always_comb begin
-    slots_free = acc_t'(slots_free_q) -
-        ((pend_q && !pend_decerr_q && !pend_multi_q) ? pend_beats_q : acc_t'(0));
-    tags_free = acc_t'(tags_free_q) - acc_t'(pend_q && !pend_multi_q);
-    for (int c = 0; c < NumClasses; c++) begin
-      logic grant;
-      logic close;
-      logic open_after;
-      acc_t beats;
-      acc_t tags;
-      acc_t slot_before;
-      acc_t slot_after;
-      acc_t tag_before;
-      acc_t tag_after;
-
-      grant = pend_q && pend_multi_q && pend_class_q == c[0];
-      close = grant && pend_last_q;
-      open_after = (open_q[c] || grant) && !close;
-      beats = acc_t'(open_beats_q[c]) + (grant ? pend_beats_q : acc_t'(0));
-      tags = acc_t'(open_tags_q[c]) + acc_t'(grant);
-      slot_before = open_q[c] ? floor_hold(acc_t'(open_beats_q[c])) : acc_t'(0);
-      tag_before = open_q[c] ? tag_hold(acc_t'(open_tags_q[c])) : acc_t'(0);
-      if (close) begin
-        slot_after = beats;
-        tag_after  = tags;
-      end else if (open_after) begin
-        slot_after = floor_hold(beats);
-        tag_after  = tag_hold(tags);
-      end else begin
-        slot_after = '0;
-        tag_after  = '0;
-      end
-      slots_free = slots_free + slot_before - slot_after;
-      tags_free = tags_free + tag_before - tag_after;
-      open_now[c] = open_after;
-      open_beats_now[c] = close ? acc_t'(0) : beats;
-      open_tags_now[c] = close ? acc_t'(0) : tags;
+    slots_free_next = acc_t'(slots_free_q) + acc_t'(issue_valid && !issue_decerr && !issue_open);
+    tags_free_next  = acc_t'(tags_free_q) + acc_t'(finish_valid && !issue_open);
+    if (rd_grant && !grant_multi) begin
+      slots_free_next = slots_free_next - (grant_decerr ? acc_t'(0) : grant_beats);
+      tags_free_next  = tags_free_next - acc_t'(1);
     end
-  end
 
-  always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
       logic drain;
       logic finish;
-      logic open_after;
-      acc_t slot_hold_before;
-      acc_t slot_hold_after;
-      acc_t tag_hold_before;
-      acc_t tag_hold_after;
+      logic grant;
+      logic close;
+      acc_t beats;
+      acc_t tags;
+      acc_t slots_held;
+      acc_t tags_held;
 
-      drain = issue_valid && !issue_decerr && issue_open && tag_crit_q[issue_tag] == c[0];
+      drain  = issue_valid && !issue_decerr && issue_open && tag_crit_q[issue_tag] == c[0];
       finish = finish_valid && issue_open && tag_crit_q[issue_tag] == c[0];
-      class_grant[c] = pend_q && pend_multi_q && pend_class_q == c[0];
-      class_close[c] = class_grant[c] && pend_last_q;
-      open_after = (open_q[c] || class_grant[c]) && !class_close[c];
+      grant  = rd_grant && grant_multi && grant_id_crit == c[0];
+      close  = grant && grant_last;
 
-      beats_after[c] = acc_t'(open_beats_q[c]) - acc_t'(drain) +
-          (class_grant[c] ? pend_beats_q : acc_t'(0));
-      tags_after[c] = acc_t'(open_tags_q[c]) - acc_t'(finish) + acc_t'(class_grant[c]);
-
-      slot_hold_before = open_q[c] ? floor_hold(acc_t'(open_beats_q[c])) : acc_t'(0);
-      tag_hold_before = open_q[c] ? tag_hold(acc_t'(open_tags_q[c])) : acc_t'(0);
-      if (class_close[c]) begin
-        slot_hold_after = beats_after[c];
-        tag_hold_after  = tags_after[c];
-      end else if (open_after) begin
-        slot_hold_after = floor_hold(beats_after[c]);
-        tag_hold_after  = tag_hold(tags_after[c]);
-      end else begin
-        slot_hold_after = '0;
-        tag_hold_after  = '0;
+      // Issue, while the burst stays open
+      beats  = acc_t'(open_beats_q[c]) - acc_t'(drain);
+      tags   = acc_t'(open_tags_q[c]) - acc_t'(finish);
+      if (open_q[c]) begin
+        slots_free_next = slots_free_next + floor_hold(acc_t'(open_beats_q[c])) - floor_hold(beats);
+        tags_free_next = tags_free_next + tag_hold(acc_t'(open_tags_q[c])) - tag_hold(tags);
       end
 
-      slot_hold_change[c] = slot_hold_before - slot_hold_after;
-      tag_hold_change[c]  = tag_hold_before - tag_hold_after;
+      // Grant of a packet of the open burst, or of the first one
+      slots_held = open_q[c] ? floor_hold(beats) : acc_t'(0);
+      tags_held  = open_q[c] ? tag_hold(tags) : acc_t'(0);
+      if (grant) begin
+        beats = beats + grant_beats;
+        tags  = tags + acc_t'(1);
+        if (close) begin
+          slots_free_next = slots_free_next + slots_held - beats;
+          tags_free_next  = tags_free_next + tags_held - tags;
+        end else begin
+          slots_free_next = slots_free_next + slots_held - floor_hold(beats);
+          tags_free_next  = tags_free_next + tags_held - tag_hold(tags);
+        end
+      end
+
+      open_next[c]   = (open_q[c] || grant) && !close;
+      beats_after[c] = close ? acc_t'(0) : beats;
+      tags_after[c]  = close ? acc_t'(0) : tags;
     end
   end
-
-  assign slots_free_next = acc_t'(slots_free_q) +
-      acc_t'(issue_valid && !issue_decerr && !issue_open) -
-      ((pend_q && !pend_decerr_q && !pend_multi_q) ? pend_beats_q : acc_t'(0)) +
-      slot_hold_change[0] + slot_hold_change[1];
-
-  assign tags_free_next = acc_t'(tags_free_q) + acc_t'(finish_valid && !issue_open) -
-      acc_t'(pend_q && !pend_multi_q) + tag_hold_change[0] + tag_hold_change[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -413,16 +393,10 @@ module gx_rob
     end else begin
       slots_free_q <= slot_count_t'(slots_free_next);
       tags_free_q  <= tag_count_t'(tags_free_next);
+      open_q       <= open_next;
       for (int c = 0; c < NumClasses; c++) begin
-        if (class_close[c]) begin
-          open_q[c]       <= 1'b0;
-          open_beats_q[c] <= '0;
-          open_tags_q[c]  <= '0;
-        end else begin
-          open_q[c]       <= open_q[c] || class_grant[c];
-          open_beats_q[c] <= slot_count_t'(beats_after[c]);
-          open_tags_q[c]  <= tag_count_t'(tags_after[c]);
-        end
+        open_beats_q[c] <= slot_count_t'(beats_after[c]);
+        open_tags_q[c]  <= tag_count_t'(tags_after[c]);
       end
     end
   end
@@ -504,6 +478,7 @@ module gx_rob
   ) u_rchan (
     .clk           (clk),
     .rst_n         (rst_n),
+    .id_table      (r_id_table),
     .tag_head      (tag_head),
     .tag_has_next  (tag_has_next),
     .tag_next      (tag_next),
@@ -525,6 +500,7 @@ module gx_rob
     .r_valid       (r_valid),
     .r_ready       (r_ready),
     .r_id          (r_id),
+    .r_axi_id      (r_axi_id),
     .r_data        (r_data),
     .r_resp        (r_resp),
     .r_last        (r_last)
@@ -537,6 +513,7 @@ module gx_rob
     .clk          (clk),
     .rst_n        (rst_n),
     .enable       (run_q),
+    .id_table     (b_id_table),
     .wr_req_valid (wr_req_valid),
     .wr_req_ready (wr_req_ready),
     .wr_req_id    (wr_req_id),
@@ -549,6 +526,7 @@ module gx_rob
     .b_valid      (b_valid),
     .b_ready      (b_ready),
     .b_id         (b_id),
+    .b_axi_id     (b_axi_id),
     .b_resp       (b_resp)
   );
 

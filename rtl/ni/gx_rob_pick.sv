@@ -13,49 +13,53 @@ module gx_rob_pick #(
 );
 
   typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [Width-1:0] vector_t;
 
-  logic   [Width-1:0] eligible;
-  logic   [Width-1:0] above_last;
-  logic   [Width-1:0] eligible_above;
-  index_t             first_any;
-  index_t             first_above;
-  index_t             last_q;
+  vector_t eligible;
+  vector_t above_last;
+  vector_t eligible_above;
+  vector_t lowest_any;
+  vector_t lowest_above;
+  vector_t chosen;
+  index_t  last_q;
 
   // Prioritised requests hide the rest
   assign eligible = ((req & prio) != '0) ? (req & prio) : req;
+  assign eligible_above = eligible & above_last;
 
+  // The lowest set bit is x & -x. The negation is an adder, which synthesis
+  // builds as a prefix tree, where a search loop became a ripple chain.
+  assign lowest_any = eligible & (~eligible + 1'b1);
+  assign lowest_above = eligible_above & (~eligible_above + 1'b1);
+  assign chosen = (eligible_above != '0) ? lowest_above : lowest_any;
+
+  always_comb begin
+    grant_index = '0;
+    for (int i = 0; i < Width; i++) begin
+      if (chosen[i]) grant_index = grant_index | index_t'(i);
+    end
+  end
+
+  assign grant_valid = (eligible != '0);
+
+  // Positions above the last grant
   always_comb begin
     for (int i = 0; i < Width; i++) begin
       above_last[i] = (index_t'(i) > last_q);
     end
   end
 
-  assign eligible_above = eligible & above_last;
-
-  // Lowest set bit, searched from the top so the lowest wins
-  always_comb begin
-    first_any   = '0;
-    first_above = '0;
-    for (int i = Width - 1; i >= 0; i--) begin
-      if (eligible[i]) first_any = index_t'(i);
-      if (eligible_above[i]) first_above = index_t'(i);
-    end
-  end
-
-  assign grant_valid = (eligible != '0);
-  assign grant_index = (eligible_above != '0) ? first_above : first_any;
-
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_q <= index_t'(Width - 1);
-    end else if (advance && grant_valid) begin
-      last_q <= grant_index;
-    end
+    if (!rst_n) last_q <= index_t'(Width - 1);
+    else if (advance && grant_valid) last_q <= grant_index;
   end
 
 `ifndef SYNTHESIS
   grant_is_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> eligible[grant_index]);
+
+  grant_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> $onehot(chosen));
 `endif
 
 endmodule

@@ -3,9 +3,11 @@
 // One tag is loaded at a time and its beats are read from the store in order,
 // one per cycle while beats are there and the output queue has room. A tag that
 // is not the last of its burst is followed by the next tag of the same ID, so R
-// never interleaves bursts. Between bursts we pick a list front whose first beat
-// is stored, critical first. The RAM's one-cycle read is hidden by a three-entry
-// output queue, which counts reads in flight against its free entries.
+// never interleaves bursts. Between bursts we start the candidate register, a
+// list front whose first beat is stored, picked a cycle ahead, critical first. The RAM's one-cycle read is hidden by a three-entry
+// output queue, which counts reads in flight against its free entries. The
+// queue shifts towards its head, so R leaves from a register, and each beat
+// takes its AXI ID on the way in.
 module gx_rob_rchan
   import gx_pkg::*;
 #(
@@ -13,10 +15,13 @@ module gx_rob_rchan
   localparam int unsigned NumTags = Cfg.ReadTags,
   localparam int unsigned TagIndexWidth = (NumTags > 1) ? $clog2(NumTags) : 1,
   localparam int unsigned DataWidth = Cfg.FlitWidth + 2,
-  localparam int unsigned BeatsWidth = 10
+  localparam int unsigned BeatsWidth = 10,
+  localparam int unsigned AxiIdWidth = Cfg.AxiIdWidth
 ) (
   input  logic                                        clk,
   input  logic                                        rst_n,
+  // AXI ID of every local ID
+  input  logic [   Cfg.NumIds-1:0][   AxiIdWidth-1:0] id_table,
   // read tag state
   input  logic [      NumTags-1:0]                    tag_head,
   input  logic [      NumTags-1:0]                    tag_has_next,
@@ -43,6 +48,7 @@ module gx_rob_rchan
   output logic                                        r_valid,
   input  logic                                        r_ready,
   output logic [ LocalIdWidth-1:0]                    r_id,
+  output logic [   AxiIdWidth-1:0]                    r_axi_id,
   output logic [Cfg.FlitWidth-1:0]                    r_data,
   output logic [              1:0]                    r_resp,
   output logic                                        r_last
@@ -53,9 +59,8 @@ module gx_rob_rchan
 
   typedef logic [TagIndexWidth-1:0] tag_t;
   typedef logic [LocalIdWidth-1:0] id_t;
-  typedef logic [1:0] queue_ptr_t;
-
   typedef struct packed {
+    logic [AxiIdWidth-1:0]    axi_id;
     id_t                      id;
     logic                     last;
     logic [1:0]               resp;
@@ -63,50 +68,53 @@ module gx_rob_rchan
   } beat_t;
 
   // Reader state
-  logic                        busy_q;
-  logic                        wait_q;
-  tag_t                        tag_q;
-  id_t                         id_q;
-  logic       [BeatsWidth-1:0] beat_q;
+  logic                   busy_q;
+  logic                   wait_q;
+  tag_t                   tag_q;
+  id_t                    id_q;
+  logic  [BeatsWidth-1:0] beat_q;
 
   // Read in flight and output queue
-  logic                        flight_valid_q;
-  logic                        flight_decerr_q;
-  logic                        flight_last_q;
-  id_t                         flight_id_q;
-  beat_t      [QueueDepth-1:0] queue_q;
-  queue_ptr_t                  queue_rd_q;
-  queue_ptr_t                  queue_wr_q;
-  logic       [           1:0] queue_count_q;
+  logic                   flight_valid_q;
+  logic                   flight_decerr_q;
+  logic                   flight_last_q;
+  id_t                    flight_id_q;
+  beat_t [QueueDepth-1:0] queue_q;
+  logic  [QueueDepth-1:0] queue_valid_q;
+  beat_t [QueueDepth-1:0] shifted;
+  logic  [QueueDepth-1:0] shifted_valid;
 
-  logic                        room;
-  logic                        cur_ready;
-  logic                        cur_final;
-  logic                        burst_end;
-  logic                        follow_next;
-  logic                        follow_alloc;
-  logic                        pick_needed;
-  logic       [   NumTags-1:0] tag_ready;
-  logic       [   NumTags-1:0] cur_onehot;
-  logic       [   NumTags-1:0] next_onehot;
-  logic                        next_offer;
-  logic       [   NumTags-1:0] pick_req;
-  logic                        pick_valid;
-  tag_t                        pick_tag;
-  logic                        load_valid;
-  tag_t                        load_tag;
-  id_t                         load_id;
-  logic                        queue_push;
-  logic                        queue_pop;
-  beat_t                       queue_in;
-  beat_t                       queue_out;
-
-  function automatic queue_ptr_t queue_inc(queue_ptr_t value);
-    return (value == queue_ptr_t'(QueueDepth - 1)) ? '0 : value + 1'b1;
-  endfunction
+  logic                   room;
+  logic                   cur_ready;
+  logic                   cur_final;
+  logic                   burst_end;
+  logic                   follow_next;
+  logic                   follow_alloc;
+  logic                   pick_needed;
+  logic  [   NumTags-1:0] tag_ready;
+  logic  [   NumTags-1:0] cur_onehot;
+  logic  [   NumTags-1:0] next_onehot;
+  logic                   next_offer;
+  logic  [   NumTags-1:0] pick_req;
+  logic                   pick_valid;
+  tag_t                   pick_tag;
+  logic                   pick_crit;
+  logic                   cand_valid_q;
+  logic                   cand_crit_q;
+  tag_t                   cand_tag_q;
+  id_t                    cand_id_q;
+  logic  [   NumTags-1:0] cand_onehot;
+  logic                   cand_take;
+  logic                   cand_load;
+  logic                   load_valid;
+  tag_t                   load_tag;
+  id_t                    load_id;
+  logic                   queue_push;
+  logic                   queue_pop;
+  beat_t                  queue_in;
 
   // Issue of the loaded tag's next beat
-  assign room = (32'(queue_count_q) + 32'(flight_valid_q)) < QueueDepth;
+  assign room = !queue_valid_q[QueueDepth-1] && !(queue_valid_q[QueueDepth-2] && flight_valid_q);
   assign cur_ready = tag_decerr[tag_q] || tag_has_beat[tag_q];
   assign cur_final = (beat_q == tag_beats_m1[tag_q]);
   assign issue_valid = busy_q && cur_ready && room;
@@ -131,10 +139,12 @@ module gx_rob_rchan
     assign tag_ready[tag]   = tag_decerr[tag] || tag_has_beat[tag];
     assign cur_onehot[tag]  = busy_q && tag_q == tag_t'(tag);
     assign next_onehot[tag] = next_offer && tag_next[tag_q] == tag_t'(tag);
+    assign cand_onehot[tag] = cand_valid_q && cand_tag_q == tag_t'(tag);
   end
 
   assign pick_needed = (!busy_q && !wait_q) || burst_end;
-  assign pick_req    = tag_ready & ((tag_head & ~cur_onehot) | next_onehot);
+  assign pick_req    = tag_ready & ((tag_head & ~cur_onehot) | next_onehot) & ~cand_onehot;
+  assign pick_crit   = (pick_req & tag_crit) != '0;
 
   gx_rob_pick #(
     .Width(NumTags)
@@ -143,16 +153,37 @@ module gx_rob_rchan
     .rst_n      (rst_n),
     .req        (pick_req),
     .prio       (tag_crit),
-    .advance    (pick_needed),
+    .advance    (cand_load),
     .grant_valid(pick_valid),
     .grant_index(pick_tag)
   );
 
+  // Candidate of the next burst. It stays until it is started, unless it is
+  // bulk and a critical burst is ready, so the pick is a cycle old at most in
+  // its priority. A tag stays ready and at its list front until it is started,
+  // so a candidate never goes stale.
+  assign cand_take = pick_needed && cand_valid_q;
+  assign cand_load = !cand_valid_q || cand_take || (pick_crit && !cand_crit_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q <= 1'b0;
+      cand_crit_q  <= 1'b0;
+      cand_tag_q   <= '0;
+      cand_id_q    <= '0;
+    end else if (cand_load) begin
+      cand_valid_q <= pick_valid;
+      cand_crit_q  <= pick_crit;
+      cand_tag_q   <= pick_tag;
+      cand_id_q    <= tag_id[pick_tag];
+    end
+  end
+
   // A tag taken in this cycle has no list entry yet, so its ID comes from the request
   always_comb begin
     load_valid = 1'b0;
-    load_tag   = pick_tag;
-    load_id    = tag_id[pick_tag];
+    load_tag   = cand_tag_q;
+    load_id    = cand_id_q;
     if (follow_next) begin
       load_valid = 1'b1;
       load_tag   = tag_next[tag_q];
@@ -161,7 +192,7 @@ module gx_rob_rchan
       load_valid = 1'b1;
       load_tag   = alloc_tag;
       load_id    = alloc_id;
-    end else if (pick_needed && pick_valid) begin
+    end else if (cand_take) begin
       load_valid = 1'b1;
     end
   end
@@ -207,44 +238,53 @@ module gx_rob_rchan
   end
 
   // Output queue
-  assign queue_push    = flight_valid_q;
-  assign queue_pop     = r_valid && r_ready;
-  assign queue_in.id   = flight_id_q;
-  assign queue_in.last = flight_last_q;
-  assign queue_in.resp = flight_decerr_q ? RespDecerr : store_rd_data[Cfg.FlitWidth+:2];
-  assign queue_in.data = flight_decerr_q ? '0 : store_rd_data[Cfg.FlitWidth-1:0];
+  assign queue_push      = flight_valid_q;
+  assign queue_pop       = r_valid && r_ready;
+  assign queue_in.axi_id = id_table[flight_id_q];
+  assign queue_in.id     = flight_id_q;
+  assign queue_in.last   = flight_last_q;
+  assign queue_in.resp   = flight_decerr_q ? RespDecerr : store_rd_data[Cfg.FlitWidth+:2];
+  assign queue_in.data   = flight_decerr_q ? '0 : store_rd_data[Cfg.FlitWidth-1:0];
 
-  always_ff @(posedge clk) begin
-    if (queue_push) queue_q[queue_wr_q] <= queue_in;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_rd_q    <= '0;
-      queue_wr_q    <= '0;
-      queue_count_q <= '0;
-    end else begin
-      if (queue_push) queue_wr_q <= queue_inc(queue_wr_q);
-      if (queue_pop) queue_rd_q <= queue_inc(queue_rd_q);
-      if (queue_push && !queue_pop) queue_count_q <= queue_count_q + 1'b1;
-      else if (!queue_push && queue_pop) queue_count_q <= queue_count_q - 1'b1;
+  always_comb begin
+    shifted       = queue_q;
+    shifted_valid = queue_valid_q;
+    if (queue_pop) begin
+      for (int i = 0; i < QueueDepth - 1; i++) begin
+        shifted[i]       = queue_q[i+1];
+        shifted_valid[i] = queue_valid_q[i+1];
+      end
+      shifted_valid[QueueDepth-1] = 1'b0;
     end
   end
 
-  // The read pointer never reaches 3, so that code reads entry 2
-  always_comb begin
-    case (queue_rd_q)
-      2'd0:    queue_out = queue_q[0];
-      2'd1:    queue_out = queue_q[1];
-      default: queue_out = queue_q[2];
-    endcase
+  // A push goes to the first place left free after the pop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_valid_q <= '0;
+    end else begin
+      queue_valid_q <= shifted_valid;
+      for (int i = 0; i < QueueDepth; i++) begin
+        if (queue_push && !shifted_valid[i] && (i == 0 || shifted_valid[i-1])) begin
+          queue_valid_q[i] <= 1'b1;
+        end
+      end
+    end
   end
 
-  assign r_valid = (queue_count_q != '0);
-  assign r_id    = queue_out.id;
-  assign r_data  = queue_out.data;
-  assign r_resp  = queue_out.resp;
-  assign r_last  = queue_out.last;
+  always_ff @(posedge clk) begin
+    queue_q <= shifted;
+    for (int i = 0; i < QueueDepth; i++) begin
+      if (queue_push && !shifted_valid[i] && (i == 0 || shifted_valid[i-1])) queue_q[i] <= queue_in;
+    end
+  end
+
+  assign r_valid  = queue_valid_q[0];
+  assign r_id     = queue_q[0].id;
+  assign r_axi_id = queue_q[0].axi_id;
+  assign r_data   = queue_q[0].data;
+  assign r_resp   = queue_q[0].resp;
+  assign r_last   = queue_q[0].last;
 
 `ifndef SYNTHESIS
   logic out_open_q;
@@ -266,15 +306,23 @@ module gx_rob_rchan
 
   r_payload_stable :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid && !r_ready |=> $stable(
-      {r_id, r_data, r_resp, r_last}
+    {r_id, r_axi_id, r_data, r_resp, r_last}
   ));
 
   r_no_interleave :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid && out_open_q |-> r_id == out_id_q);
 
   queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+    queue_valid_q
+  ) + 32'(flight_valid_q) <= QueueDepth);
+
+  queue_packed_at_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(queue_count_q) + 32'(flight_valid_q) <= QueueDepth);
+      (queue_valid_q[1] -> queue_valid_q[0]) && (queue_valid_q[2] -> queue_valid_q[1]));
+
+  push_has_place :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !shifted_valid[QueueDepth-1]);
 
   loaded_tag_is_front :
   assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> tag_head[tag_q]);
@@ -282,8 +330,17 @@ module gx_rob_rchan
   burst_stays_on_id :
   assert property (@(posedge clk) disable iff (!rst_n)
       busy_q && !tag_last[tag_q] ##1 busy_q |-> id_q == $past(
-      id_q
+    id_q
   ) && tag_id[tag_q] == id_q);
+
+  candidate_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_valid_q |-> tag_ready[cand_tag_q] && tag_id[cand_tag_q] == cand_id_q &&
+      (tag_head[cand_tag_q] || (next_offer && tag_next[tag_q] == cand_tag_q)) &&
+      !cur_onehot[cand_tag_q]);
+
+  candidate_not_followed :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_take |-> !follow_next && !follow_alloc);
 
   busy_or_wait :
   assert property (@(posedge clk) disable iff (!rst_n) !(busy_q && wait_q));

@@ -3,8 +3,9 @@
 // Free tags sit in a FIFO whose entries reset to 0, 1, 2 and so on. A taken tag
 // is appended to the list of its ID, and a list is kept as a next-tag table with
 // a tail per ID and a head bit per tag, so both ends are reached without a
-// search. Only the tag at the front of its list may be released, and it goes
-// back to the free FIFO in the same cycle.
+// search. Only the tag at the front of its list may leave it. A tag goes back
+// to the free FIFO when it is released, which may be later than when it
+// leaves its list, so that a response already queued keeps its tag busy.
 module gx_rob_tags #(
   parameter int unsigned NumTags = 64,
   parameter int unsigned NumIds = 16,
@@ -20,7 +21,10 @@ module gx_rob_tags #(
   output logic [TagIndexWidth-1:0]                    alloc_tag,
   output logic [TagIndexWidth-1:0]                    next_tag,
   output logic [   CountWidth-1:0]                    free_count,
-  // give back the front tag of a list
+  // take the front tag off its list
+  input  logic                                        unlink_valid,
+  input  logic [TagIndexWidth-1:0]                    unlink_tag,
+  // give back a tag that has left its list, at the latest in this cycle
   input  logic                                        release_valid,
   input  logic [TagIndexWidth-1:0]                    release_tag,
   // list state per tag
@@ -36,8 +40,8 @@ module gx_rob_tags #(
 
   tag_t [NumIds-1:0] tail_q;
   logic [NumIds-1:0] nonempty_q;
-  id_t               release_id;
-  logic              release_only;
+  id_t               unlink_id;
+  logic              unlink_only;
   logic              append_after_tail;
 
   // Free tags
@@ -54,10 +58,10 @@ module gx_rob_tags #(
     .count     (free_count)
   );
 
-  // A release that empties the list of the appending ID makes the new tag the head
-  assign release_id        = tag_id[release_tag];
-  assign release_only      = release_valid && !tag_has_next[release_tag];
-  assign append_after_tail = nonempty_q[alloc_id] && !(release_only && release_id == alloc_id);
+  // An unlink that empties the list of the appending ID makes the new tag the head
+  assign unlink_id         = tag_id[unlink_tag];
+  assign unlink_only       = unlink_valid && !tag_has_next[unlink_tag];
+  assign append_after_tail = nonempty_q[alloc_id] && !(unlink_only && unlink_id == alloc_id);
 
   // Lists
   always_ff @(posedge clk or negedge rst_n) begin
@@ -70,13 +74,14 @@ module gx_rob_tags #(
       tag_next     <= '0;
       tag_id       <= '0;
     end else begin
-      if (release_valid) begin
-        tag_busy[release_tag] <= 1'b0;
-        tag_head[release_tag] <= 1'b0;
-        if (tag_has_next[release_tag]) begin
-          tag_head[tag_next[release_tag]] <= 1'b1;
-        end else if (!(alloc_valid && alloc_id == release_id)) begin
-          nonempty_q[release_id] <= 1'b0;
+      if (release_valid) tag_busy[release_tag] <= 1'b0;
+
+      if (unlink_valid) begin
+        tag_head[unlink_tag] <= 1'b0;
+        if (tag_has_next[unlink_tag]) begin
+          tag_head[tag_next[unlink_tag]] <= 1'b1;
+        end else if (!(alloc_valid && alloc_id == unlink_id)) begin
+          nonempty_q[unlink_id] <= 1'b0;
         end
       end
 
@@ -100,9 +105,29 @@ module gx_rob_tags #(
   alloc_from_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !tag_busy[alloc_tag]);
 
-  release_front :
+  logic [NumTags-1:0] unlinked_q;
+
+  // Tags off their list and not yet released
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unlinked_q <= '0;
+    end else begin
+      if (unlink_valid) unlinked_q[unlink_tag] <= 1'b1;
+      if (release_valid) unlinked_q[release_tag] <= 1'b0;
+    end
+  end
+
+  unlink_front :
   assert property (@(posedge clk) disable iff (!rst_n)
-      release_valid |-> tag_busy[release_tag] && tag_head[release_tag]);
+      unlink_valid |-> tag_busy[unlink_tag] && tag_head[unlink_tag] && !unlinked_q[unlink_tag]);
+
+  release_unlinked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> tag_busy[release_tag] &&
+      (unlinked_q[release_tag] || (unlink_valid && unlink_tag == release_tag)));
+
+  unlinked_not_head :
+  assert property (@(posedge clk) disable iff (!rst_n) (unlinked_q & tag_head) == '0);
 
   count_matches_busy :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) + $countones(

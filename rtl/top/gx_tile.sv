@@ -107,44 +107,48 @@ module gx_tile
   );
 
   // Initiator and reorder buffer
-  logic                                               rd_req_valid;
-  logic                                               rd_req_ready;
-  logic         [ LocalIdWidth-1:0]                   rd_req_id;
-  logic                                               rd_req_crit;
-  logic                                               rd_req_first;
-  logic                                               rd_req_last;
-  logic                                               rd_req_decerr;
-  logic         [              9:0]                   rd_req_beats_m1;
-  logic         [     TagWidth-1:0]                   rd_req_tag;
-  logic                                               rd_room;
-  logic                                               rd_fast_valid;
-  logic         [ LocalIdWidth-1:0]                   rd_fast_id;
-  logic                                               rd_fast_last;
-  logic         [              9:0]                   rd_fast_beats_m1;
-  logic                                               rd_grant_possible;
-  logic                                               wr_req_valid;
-  logic                                               wr_req_ready;
-  logic         [ LocalIdWidth-1:0]                   wr_req_id;
-  logic                                               wr_req_crit;
-  logic                                               wr_req_decerr;
-  logic         [     TagWidth-1:0]                   wr_req_tag;
-  logic                                               r_valid;
-  logic                                               r_ready;
-  logic         [ LocalIdWidth-1:0]                   r_id;
-  logic         [Cfg.FlitWidth-1:0]                   r_data;
-  logic         [              1:0]                   r_resp;
-  logic                                               r_last;
-  logic                                               b_valid;
-  logic                                               b_ready;
-  logic         [ LocalIdWidth-1:0]                   b_id;
-  logic         [              1:0]                   b_resp;
-  logic         [              1:0]                   init_inj_valid;
-  gx_flit_ctl_t [              1:0]                   init_inj_ctl;
-  logic         [              1:0][PayloadWidth-1:0] init_inj_payload;
-  logic         [              1:0]                   init_inj_ready;
-  gx_flit_ctl_t                                       rob_rsp_ctl;
-  logic         [ PayloadWidth-1:0]                   rob_rsp_payload;
-  logic         [       NumVcs-1:0]                   rob_rsp_credit;
+  logic                                                  rd_req_valid;
+  logic                                                  rd_req_ready;
+  logic         [  LocalIdWidth-1:0]                     rd_req_id;
+  logic                                                  rd_req_crit;
+  logic                                                  rd_req_first;
+  logic                                                  rd_req_last;
+  logic                                                  rd_req_decerr;
+  logic         [               9:0]                     rd_req_beats_m1;
+  logic         [      TagWidth-1:0]                     rd_req_tag;
+  logic                                                  rd_room;
+  logic                                                  rd_fast_valid;
+  logic         [  LocalIdWidth-1:0]                     rd_fast_id;
+  logic                                                  rd_fast_last;
+  logic         [               9:0]                     rd_fast_beats_m1;
+  logic                                                  rd_grant_possible;
+  logic                                                  wr_req_valid;
+  logic                                                  wr_req_ready;
+  logic         [  LocalIdWidth-1:0]                     wr_req_id;
+  logic                                                  wr_req_crit;
+  logic                                                  wr_req_decerr;
+  logic         [      TagWidth-1:0]                     wr_req_tag;
+  logic         [    Cfg.NumIds-1:0][Cfg.AxiIdWidth-1:0] r_id_table;
+  logic         [    Cfg.NumIds-1:0][Cfg.AxiIdWidth-1:0] b_id_table;
+  logic                                                  r_valid;
+  logic                                                  r_ready;
+  logic         [  LocalIdWidth-1:0]                     r_id;
+  logic         [Cfg.AxiIdWidth-1:0]                     r_axi_id;
+  logic         [ Cfg.FlitWidth-1:0]                     r_data;
+  logic         [               1:0]                     r_resp;
+  logic                                                  r_last;
+  logic                                                  b_valid;
+  logic                                                  b_ready;
+  logic         [  LocalIdWidth-1:0]                     b_id;
+  logic         [Cfg.AxiIdWidth-1:0]                     b_axi_id;
+  logic         [               1:0]                     b_resp;
+  logic         [               1:0]                     init_inj_valid;
+  gx_flit_ctl_t [               1:0]                     init_inj_ctl;
+  logic         [               1:0][  PayloadWidth-1:0] init_inj_payload;
+  logic         [               1:0]                     init_inj_ready;
+  gx_flit_ctl_t                                          rob_rsp_ctl;
+  logic         [  PayloadWidth-1:0]                     rob_rsp_payload;
+  logic         [        NumVcs-1:0]                     rob_rsp_credit;
 
   gx_initiator #(
     .Cfg      (Cfg),
@@ -185,15 +189,19 @@ module gx_tile
     .wr_req_crit      (wr_req_crit),
     .wr_req_decerr    (wr_req_decerr),
     .wr_req_tag       (wr_req_tag),
+    .r_id_table       (r_id_table),
+    .b_id_table       (b_id_table),
     .r_valid          (r_valid),
     .r_ready          (r_ready),
     .r_id             (r_id),
+    .r_axi_id         (r_axi_id),
     .r_data           (r_data),
     .r_resp           (r_resp),
     .r_last           (r_last),
     .b_valid          (b_valid),
     .b_ready          (b_ready),
     .b_id             (b_id),
+    .b_axi_id         (b_axi_id),
     .b_resp           (b_resp),
     .inj_valid        (init_inj_valid),
     .inj_ctl          (init_inj_ctl),
@@ -228,18 +236,22 @@ module gx_tile
     .wr_req_crit      (wr_req_crit),
     .wr_req_decerr    (wr_req_decerr),
     .wr_req_tag       (wr_req_tag),
+    .r_id_table       (r_id_table),
+    .b_id_table       (b_id_table),
     .rsp_ctl          (rob_rsp_ctl),
     .rsp_payload      (rob_rsp_payload),
     .rsp_credit       (rob_rsp_credit),
     .r_valid          (r_valid),
     .r_ready          (r_ready),
     .r_id             (r_id),
+    .r_axi_id         (r_axi_id),
     .r_data           (r_data),
     .r_resp           (r_resp),
     .r_last           (r_last),
     .b_valid          (b_valid),
     .b_ready          (b_ready),
     .b_id             (b_id),
+    .b_axi_id         (b_axi_id),
     .b_resp           (b_resp)
   );
 
