@@ -317,7 +317,7 @@ module gx_init_read
 
   // Later pieces of a bulk burst, after the same one-cycle step
   assign cont_want = cont_q && !cont_skip_q && stream_ok[1];
-  assign cont_grant = !held_go && cont_want && rd_req_ready;
+  assign cont_grant = !held_ready && cont_want && rd_req_ready;
 
   // The slot, checked exactly from its registers. A critical AR waits while a
   // held burst is there, to keep its ID in order.
@@ -325,26 +325,28 @@ module gx_init_read
   assign slot_ready = slot_q && run && !cont_q && id_ok[1] && !(slot_entry_q.crit && slot_entry_q.hit) &&
       !(slot_entry_q.crit && held_q);
   assign slot_want = slot_ready && (slot_decerr ? err_ready : stream_ok[1]);
-  assign slot_grant = !held_go && slot_want && rd_req_ready;
+  assign slot_grant = !held_ready && slot_want && rd_req_ready;
 
   // The port, on the registered room for the largest first piece
-  assign fast_go = port_take && run && !cont_q && !held_go && rd_room && stream_ok[1] &&
+  assign fast_go = port_take && run && !cont_q && !held_ready && rd_room && stream_ok[1] &&
       port_entry.hit && !port_entry.crit && id_ok[0];
 
   assign rd_grant_possible = held_q || cont_q || slot_q || ar_valid;
 
   assign id_accept = {slot_grant || held_take_slot, fast_go || held_take_port};
 
-  // Checked reservation
-  assign rd_req_valid = held_go || cont_want || slot_want;
-  assign rd_req_id = held_go ? held_burst_q.local_id : cont_q ? cont_burst_q.local_id : id_local[1];
-  assign rd_req_crit = held_go || (cont_q ? cont_burst_q.crit : slot_entry_q.crit);
-  assign rd_req_first = held_go ? held_piece_q.first : cont_q ? cont_piece.first :
+  // Checked reservation. The fields follow a paid held piece whether or not
+  // its stream can take the head, so that the streams' ready, which comes
+  // late, reaches only the valid and not the reorder buffer's room update.
+  assign rd_req_valid = held_ready ? held_go : (cont_want || slot_want);
+  assign rd_req_id = held_ready ? held_burst_q.local_id : cont_q ? cont_burst_q.local_id : id_local[1];
+  assign rd_req_crit = held_ready || (cont_q ? cont_burst_q.crit : slot_entry_q.crit);
+  assign rd_req_first = held_ready ? held_piece_q.first : cont_q ? cont_piece.first :
       slot_decerr || slot_entry_q.piece.first;
-  assign rd_req_last = held_go ? held_piece_q.last : cont_q ? cont_piece.last :
+  assign rd_req_last = held_ready ? held_piece_q.last : cont_q ? cont_piece.last :
       slot_decerr || slot_entry_q.piece.last;
-  assign rd_req_decerr = !held_go && !cont_q && slot_decerr;
-  assign rd_req_beats_m1 = held_go ? 10'(held_piece_q.beats_m1) :
+  assign rd_req_decerr = !held_ready && !cont_q && slot_decerr;
+  assign rd_req_beats_m1 = held_ready ? 10'(held_piece_q.beats_m1) :
       cont_q ? 10'(cont_piece.beats_m1) :
       slot_decerr ? slot_entry_q.total_beats_m1 : 10'(slot_entry_q.piece.beats_m1);
 
@@ -362,8 +364,12 @@ module gx_init_read
   assign issue_valid = held_grant || cont_grant || new_grant;
   assign issue_crit = held_grant;
   assign issue_head = {cont_q ? cont_head : new_head, held_head};
+  // The slot's want leaves out its ID lookup, which comes late. A slot AR
+  // whose ID cannot be mapped then costs a waiting write one boundary.
   assign issue_want = {
-    port_take || (cont_q && !cont_skip_q) || (slot_ready && !slot_decerr), held_ready
+    port_take || (cont_q && !cont_skip_q) || (slot_q && run && !cont_q && !slot_decerr &&
+                                              !(slot_entry_q.crit && slot_entry_q.hit)),
+    held_ready
   };
 
   function automatic gx_head_t head_of(piece_t piece, burst_t owner, logic [TagWidth-1:0] tag,
@@ -425,10 +431,10 @@ module gx_init_read
     end
   end
 
-  // Turn of the reservation port after a refused held piece
+  // Turn of the reservation port after a held piece that was not granted
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) held_yield_q <= 1'b0;
-    else held_yield_q <= held_go && !rd_req_ready && (cont_want || slot_want);
+    else held_yield_q <= held_ready && !held_grant && ((cont_q && !cont_skip_q) || slot_ready);
   end
 
   // An empty held register follows the AR on offer, so that taking it depends
@@ -500,6 +506,11 @@ module gx_init_read
   held_grant_paid :
   assert property (@(posedge clk) disable iff (!rst_n) held_grant |-> held_q && held_paid);
 
+  checked_valid_matches_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid && rd_req_ready |-> $onehot(
+    {held_grant, cont_grant, slot_grant}
+  ));
+
   one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
     {held_grant, cont_grant, slot_grant, fast_go}
@@ -515,11 +526,11 @@ module gx_init_read
   // within a cycle of a refused held piece
   later_piece_not_held_back :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cont_want && held_go && !rd_req_ready |=> !cont_want || !held_go);
+      cont_q && !cont_skip_q && held_ready && !held_grant |=> !held_ready);
 
   slot_not_held_back :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_want && held_go && !rd_req_ready |=> !slot_want || !held_go);
+      slot_ready && held_ready && !held_grant |=> !held_ready);
 
   cont_only_bulk :
   assert property (@(posedge clk) disable iff (!rst_n) cont_q |-> !cont_burst_q.crit);

@@ -83,6 +83,16 @@ module gx_rob
   typedef logic [TagCountWidth-1:0] tag_count_t;
   typedef logic signed [AccWidth-1:0] acc_t;
 
+  // Room state, with every grant up to the last edge counted
+  typedef struct packed {
+    acc_t                  slots;
+    acc_t                  tags;
+    logic [NumClasses-1:0] open;
+    acc_t [NumClasses-1:0] beats;
+    acc_t [NumClasses-1:0] tags_open;
+  } room_t;
+
+
   // Build checks
   if (Cfg.NumIds != (1 << LocalIdWidth)) begin : g_ids_check
     $error("NumIds %0d must equal 2**LocalIdWidth", Cfg.NumIds);
@@ -124,11 +134,11 @@ module gx_rob
   logic         [   DataWidth-1:0]                    store_rd_data;
 
   // Accounting
-  slot_count_t                                        slots_free_q;
-  tag_count_t                                         tags_free_q;
-  logic         [  NumClasses-1:0]                    open_q;
-  slot_count_t  [  NumClasses-1:0]                    open_beats_q;
-  tag_count_t   [  NumClasses-1:0]                    open_tags_q;
+
+
+
+
+
   logic         [             4:0]                    req_count;
   logic         [  NumClasses-1:0][ MaxPacketBeats:0] new_fits;
   logic         [  NumClasses-1:0][ MaxPacketBeats:1] more_fits;
@@ -156,6 +166,8 @@ module gx_rob
   logic                                               grant_decerr;
   logic         [  BeatsWidth-1:0]                    grant_beats_m1;
   acc_t                                               grant_beats;
+  acc_t                                               req_beats;
+  acc_t                                               fast_beats;
   logic                                               grant_multi;
   acc_t                                               slots_free;
   acc_t                                               tags_free;
@@ -164,9 +176,16 @@ module gx_rob
   acc_t         [  NumClasses-1:0]                    open_tags_now;
   acc_t         [  NumClasses-1:0]                    beats_after;
   acc_t         [  NumClasses-1:0]                    tags_after;
-  logic         [  NumClasses-1:0]                    open_next;
   acc_t                                               slots_free_next;
   acc_t                                               tags_free_next;
+
+  // Room state and its three candidates for the next cycle
+  room_t                                              room_now;
+  room_t                                              room_state_q;
+  room_t                                              room_issued;
+  room_t                                              room_checked;
+  room_t                                              room_fast;
+  room_t                                              room_next;
 
   // Response intake
   gx_flit_ctl_t                                       in_ctl_q;
@@ -242,6 +261,8 @@ module gx_rob
   assign grant_decerr = rd_req_valid && rd_req_decerr;
   assign grant_beats_m1 = rd_req_valid ? rd_req_beats_m1 : rd_fast_beats_m1;
   assign grant_beats = acc_t'(grant_beats_m1[PacketBeatsWidth-1:0]) + acc_t'(1);
+  assign req_beats = acc_t'(rd_req_beats_m1[PacketBeatsWidth-1:0]) + acc_t'(1);
+  assign fast_beats = acc_t'(rd_fast_beats_m1[PacketBeatsWidth-1:0]) + acc_t'(1);
   assign grant_multi = !grant_decerr && !(grant_first && grant_last);
 
   // The registered grant takes the front of the free tag FIFO, so a grant in
@@ -299,13 +320,13 @@ module gx_rob
     assign grant_close[c] = pend_q && pend_multi_q && pend_class_q == c[0] && pend_last_q;
   end
 
-  assign slots_free = acc_t'(slots_free_q);
-  assign tags_free  = acc_t'(tags_free_q);
+  assign slots_free = room_now.slots;
+  assign tags_free  = room_now.tags;
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_open
-    assign open_now[c]       = open_q[c];
-    assign open_beats_now[c] = acc_t'(open_beats_q[c]);
-    assign open_tags_now[c]  = acc_t'(open_tags_q[c]);
+    assign open_now[c]       = room_now.open[c];
+    assign open_beats_now[c] = room_now.beats[c];
+    assign open_tags_now[c]  = room_now.tags_open[c];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -330,76 +351,95 @@ module gx_rob
     end
   end
 
-  // Issue first, then the grant of this cycle
-  always_comb begin
-    slots_free_next = acc_t'(slots_free_q) + acc_t'(issue_valid && !issue_decerr && !issue_open);
-    tags_free_next  = acc_t'(tags_free_q) + acc_t'(finish_valid && !issue_open);
-    if (rd_grant && !grant_multi) begin
-      slots_free_next = slots_free_next - (grant_decerr ? acc_t'(0) : grant_beats);
-      tags_free_next  = tags_free_next - acc_t'(1);
+  // Issue first, then the grant of this cycle. The state after the issue is
+  // carried on for a checked grant and for a fast one side by side, and the
+  // grant, which comes late with the streams' ready, only picks the result.
+  function automatic room_t room_after_grant(room_t state, logic crit, logic first, logic last,
+                                             logic decerr, acc_t beats);
+    room_t result;
+    acc_t  slots_held;
+    acc_t  tags_held;
+    acc_t  open_beats;
+    acc_t  open_tags;
+    result = state;
+    if (decerr || (first && last)) begin
+      result.slots = state.slots - (decerr ? acc_t'(0) : beats);
+      result.tags  = state.tags - acc_t'(1);
+    end else begin
+      slots_held = state.open[crit] ? floor_hold(state.beats[crit]) : acc_t'(0);
+      tags_held  = state.open[crit] ? tag_hold(state.tags_open[crit]) : acc_t'(0);
+      open_beats = state.beats[crit] + beats;
+      open_tags  = state.tags_open[crit] + acc_t'(1);
+      if (last) begin
+        result.slots           = state.slots + slots_held - open_beats;
+        result.tags            = state.tags + tags_held - open_tags;
+        result.open[crit]      = 1'b0;
+        result.beats[crit]     = '0;
+        result.tags_open[crit] = '0;
+      end else begin
+        result.slots           = state.slots + slots_held - floor_hold(open_beats);
+        result.tags            = state.tags + tags_held - tag_hold(open_tags);
+        result.open[crit]      = 1'b1;
+        result.beats[crit]     = open_beats;
+        result.tags_open[crit] = open_tags;
+      end
     end
+    return result;
+  endfunction
 
+
+  always_comb begin
+    room_issued.slots = room_now.slots + acc_t'(issue_valid && !issue_decerr && !issue_open);
+    room_issued.tags  = room_now.tags + acc_t'(finish_valid && !issue_open);
+    room_issued.open  = room_now.open;
     for (int c = 0; c < NumClasses; c++) begin
       logic drain;
       logic finish;
-      logic grant;
-      logic close;
-      acc_t beats;
-      acc_t tags;
-      acc_t slots_held;
-      acc_t tags_held;
-
-      drain  = issue_valid && !issue_decerr && issue_open && tag_crit_q[issue_tag] == c[0];
+      drain = issue_valid && !issue_decerr && issue_open && tag_crit_q[issue_tag] == c[0];
       finish = finish_valid && issue_open && tag_crit_q[issue_tag] == c[0];
-      grant  = rd_grant && grant_multi && grant_id_crit == c[0];
-      close  = grant && grant_last;
-
-      // Issue, while the burst stays open
-      beats  = acc_t'(open_beats_q[c]) - acc_t'(drain);
-      tags   = acc_t'(open_tags_q[c]) - acc_t'(finish);
-      if (open_q[c]) begin
-        slots_free_next = slots_free_next + floor_hold(acc_t'(open_beats_q[c])) - floor_hold(beats);
-        tags_free_next = tags_free_next + tag_hold(acc_t'(open_tags_q[c])) - tag_hold(tags);
+      room_issued.beats[c] = room_now.beats[c] - acc_t'(drain);
+      room_issued.tags_open[c] = room_now.tags_open[c] - acc_t'(finish);
+      if (room_now.open[c]) begin
+        room_issued.slots = room_issued.slots + floor_hold(room_now.beats[c]) -
+          floor_hold(room_issued.beats[c]);
+        room_issued.tags = room_issued.tags + tag_hold(room_now.tags_open[c]) -
+          tag_hold(room_issued.tags_open[c]);
       end
-
-      // Grant of a packet of the open burst, or of the first one
-      slots_held = open_q[c] ? floor_hold(beats) : acc_t'(0);
-      tags_held  = open_q[c] ? tag_hold(tags) : acc_t'(0);
-      if (grant) begin
-        beats = beats + grant_beats;
-        tags  = tags + acc_t'(1);
-        if (close) begin
-          slots_free_next = slots_free_next + slots_held - beats;
-          tags_free_next  = tags_free_next + tags_held - tags;
-        end else begin
-          slots_free_next = slots_free_next + slots_held - floor_hold(beats);
-          tags_free_next  = tags_free_next + tags_held - tag_hold(tags);
-        end
-      end
-
-      open_next[c]   = (open_q[c] || grant) && !close;
-      beats_after[c] = close ? acc_t'(0) : beats;
-      tags_after[c]  = close ? acc_t'(0) : tags;
     end
+  end
+
+  assign room_checked = room_after_grant(
+    room_issued, rd_req_crit, rd_req_first, rd_req_last, rd_req_decerr, req_beats
+  );
+  assign room_fast = room_after_grant(room_issued, 1'b0, 1'b1, rd_fast_last, 1'b0, fast_beats);
+
+  // Next state, the grant picking one of the results
+  always_comb begin
+    if (rd_req_valid && rd_req_ready) room_next = room_checked;
+    else if (rd_fast_valid) room_next = room_fast;
+    else room_next = room_issued;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slots_free_q <= slot_count_t'(NumSlots);
-      tags_free_q  <= tag_count_t'(NumTags);
-      open_q       <= '0;
-      open_beats_q <= '0;
-      open_tags_q  <= '0;
+      room_state_q <= '{
+        slots: acc_t'(NumSlots),
+        tags: acc_t'(NumTags),
+        open: '0,
+        beats: '0,
+        tags_open: '0
+      };
     end else begin
-      slots_free_q <= slot_count_t'(slots_free_next);
-      tags_free_q  <= tag_count_t'(tags_free_next);
-      open_q       <= open_next;
-      for (int c = 0; c < NumClasses; c++) begin
-        open_beats_q[c] <= slot_count_t'(beats_after[c]);
-        open_tags_q[c]  <= tag_count_t'(tags_after[c]);
-      end
+      room_state_q <= room_next;
     end
   end
+
+  assign room_now        = room_state_q;
+
+  assign slots_free_next = room_next.slots;
+  assign tags_free_next  = room_next.tags;
+  assign beats_after     = room_next.beats;
+  assign tags_after      = room_next.tags_open;
 
   // Tag attributes. Closing a burst clears the open bit of its earlier packets.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -665,6 +705,10 @@ module gx_rob
   tags_free_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       tags_free_next >= 0 && tags_free_next <= acc_t'(NumTags));
+
+  closing_grant_closes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_grant && grant_multi && grant_last |-> !room_next.open[grant_id_crit]);
 
   open_counts_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -66,6 +66,7 @@ module gx_rob_bchan
   tag_t                                     resp_index;
   logic [   NumTags-1:0]                    sel_onehot;
   logic [   NumTags-1:0]                    next_onehot;
+  logic [   NumTags-1:0]                    next_offer_q;
   logic [   NumTags-1:0]                    pick_req;
   logic                                     pick_valid;
   tag_t                                     pick_tag;
@@ -139,7 +140,15 @@ module gx_rob_bchan
         tag_next[sel_tag_q] == tag_t'(tag);
   end
 
-  assign pick_req = done_q & ((tag_head & ~sel_onehot) | next_onehot);
+  assign pick_req = done_q & (tag_head | next_offer_q) & ~sel_onehot;
+
+  // The follower is offered from a register. In the cycle after a new
+  // selection it still names the follower of the tag before, which has
+  // become its list front by then, or is the selected tag itself.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) next_offer_q <= '0;
+    else next_offer_q <= next_onehot;
+  end
   assign sel_load = !sel_valid_q || push;
 
   gx_rob_pick #(

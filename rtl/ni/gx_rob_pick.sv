@@ -27,10 +27,19 @@ module gx_rob_pick #(
   assign eligible = ((req & prio) != '0) ? (req & prio) : req;
   assign eligible_above = eligible & above_last;
 
-  // The lowest set bit is x & -x. The negation is an adder, which synthesis
-  // builds as a prefix tree, where a search loop became a ripple chain.
-  assign lowest_any = eligible & (~eligible + 1'b1);
-  assign lowest_above = eligible_above & (~eligible_above + 1'b1);
+  // Lowest set bit, through a prefix OR of log2(Width) levels. Written as a
+  // search loop or as x & -x, synthesis built a ripple chain.
+  function automatic vector_t lowest_set(vector_t value);
+    vector_t below;
+    below = value << 1;
+    for (int step = 1; step < Width; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return value & ~below;
+  endfunction
+
+  assign lowest_any = lowest_set(eligible);
+  assign lowest_above = lowest_set(eligible_above);
   assign chosen = (eligible_above != '0) ? lowest_above : lowest_any;
 
   always_comb begin

@@ -94,6 +94,7 @@ module gx_rob_rchan
   logic  [   NumTags-1:0] tag_ready;
   logic  [   NumTags-1:0] cur_onehot;
   logic  [   NumTags-1:0] next_onehot;
+  logic  [   NumTags-1:0] next_offer_q;
   logic                   next_offer;
   logic  [   NumTags-1:0] pick_req;
   logic                   pick_valid;
@@ -102,7 +103,6 @@ module gx_rob_rchan
   logic                   cand_valid_q;
   logic                   cand_crit_q;
   tag_t                   cand_tag_q;
-  id_t                    cand_id_q;
   logic  [   NumTags-1:0] cand_onehot;
   logic                   cand_take;
   logic                   cand_load;
@@ -143,7 +143,7 @@ module gx_rob_rchan
   end
 
   assign pick_needed = (!busy_q && !wait_q) || burst_end;
-  assign pick_req    = tag_ready & ((tag_head & ~cur_onehot) | next_onehot) & ~cand_onehot;
+  assign pick_req    = tag_ready & (tag_head | next_offer_q) & ~cur_onehot & ~cand_onehot;
   assign pick_crit   = (pick_req & tag_crit) != '0;
 
   gx_rob_pick #(
@@ -158,6 +158,14 @@ module gx_rob_rchan
     .grant_index(pick_tag)
   );
 
+  // The next burst of the loaded ID is offered from a register, a cycle after
+  // its tag is loaded. In the first cycle it still names the follower of the
+  // tag before, which is a list front by then or the loaded tag itself.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) next_offer_q <= '0;
+    else next_offer_q <= next_onehot;
+  end
+
   // Candidate of the next burst. It stays until it is started, unless it is
   // bulk and a critical burst is ready, so the pick is a cycle old at most in
   // its priority. A tag stays ready and at its list front until it is started,
@@ -170,12 +178,10 @@ module gx_rob_rchan
       cand_valid_q <= 1'b0;
       cand_crit_q  <= 1'b0;
       cand_tag_q   <= '0;
-      cand_id_q    <= '0;
     end else if (cand_load) begin
       cand_valid_q <= pick_valid;
       cand_crit_q  <= pick_crit;
       cand_tag_q   <= pick_tag;
-      cand_id_q    <= tag_id[pick_tag];
     end
   end
 
@@ -183,7 +189,7 @@ module gx_rob_rchan
   always_comb begin
     load_valid = 1'b0;
     load_tag   = cand_tag_q;
-    load_id    = cand_id_q;
+    load_id    = tag_id[cand_tag_q];
     if (follow_next) begin
       load_valid = 1'b1;
       load_tag   = tag_next[tag_q];
@@ -335,8 +341,8 @@ module gx_rob_rchan
 
   candidate_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cand_valid_q |-> tag_ready[cand_tag_q] && tag_id[cand_tag_q] == cand_id_q &&
-      (tag_head[cand_tag_q] || (next_offer && tag_next[tag_q] == cand_tag_q)) &&
+      cand_valid_q |-> tag_ready[cand_tag_q] &&
+      (tag_head[cand_tag_q] || next_offer_q[cand_tag_q]) &&
       !cur_onehot[cand_tag_q]);
 
   candidate_not_followed :
