@@ -181,35 +181,38 @@ IDs and limits
 A manager may use any ``Cfg.AxiIdWidth``-bit ID (8 bits). At most
 ``NumIds`` (16) distinct IDs can be in flight per direction at one port. An
 ID is in flight from the cycle in which its first outstanding AR proceeds
-into the read path (or its AW leaves the AW queue, both described below) to
-the handshake of the last response of its last outstanding transaction. A
-request that would bring a seventeenth distinct ID into flight is held
-until an ID leaves, and the requests behind it on that channel wait with
-it. Responses carry the ID of their request.
+into the read path (or its AW leaves the AW queue, both described below)
+until the last response of its last outstanding transaction has left the
+reorder buffer for the port's response register. A request that would
+bring a seventeenth distinct ID into flight is held until an ID leaves, and
+the requests behind it on that channel wait with it. Responses carry the ID
+of their request.
 
-ARREADY and AWREADY depend on no AR or AW payload and on no other input of
-the port. Each is driven from registered state of the initiator, so a
-request is always accepted into a holding place first and its decode, ID
-and room are looked at afterwards.
+Because an ID leaves flight when its last response reaches the port's
+response register rather than at the port handshake, the R and B registers
+of a port can still hold responses of two IDs that have left flight. A
+manager can therefore have responses of up to 18 distinct IDs per
+direction outstanding at once, of which at most 16 are inside the network.
 
-========  ==============================================================
-signal    high when
-========  ==============================================================
-ARREADY   the port is out of reset, no port reset is being flushed, and
-          the one-entry AR slot is empty
-AWREADY   the port is out of reset, no port reset is being flushed, and
-          the two-entry AW queue has a free entry
-========  ==============================================================
+Each of ARREADY, AWREADY and WREADY is a register. It is high when the
+port's two-entry input buffer of that channel will have a free entry, the
+port and the mesh are out of reset, and no port reset is being flushed. It
+depends on no AR, AW or W payload and on no other input of the port, so a
+request is always accepted into the buffer first and its decode, ID and
+room are looked at afterwards.
 
-An AR handshaken at the port proceeds in its handshake cycle, without
-entering the slot, when all of these hold in that cycle:
+The initiator takes an AR from the buffer when its one-entry AR slot is
+empty, and an AW when its two-entry AW queue has a free entry. The class
+and the region decode of a request are decided in the cycle the initiator
+takes it, and stored with it. An AR taken from the buffer proceeds into the
+read path in that cycle, without entering the slot, when all of these hold:
 
 * no later piece of an earlier burst is still to be cut (the earlier burst
   was one piece, or its last piece has gone);
 * its ID is in flight in the same class, or a local ID is free (fewer
   than 16 distinct IDs in flight, the AR that proceeded in the cycle before
   included);
-* for a mapped bulk AR, no paid critical piece takes the reorder buffer
+* for a mapped bulk AR, no paid critical piece wants the reorder buffer
   reservation in that cycle, the bulk request stream of the port is free
   (the previous bulk read head has been taken by the local link), and the
   reorder buffer's registered room for a bulk first piece of 16 beats is
@@ -220,57 +223,63 @@ An unmapped AR always enters the slot. An AR in the slot proceeds in the
 first cycle in which no later piece of an earlier burst is still to be cut,
 its ID can be mapped as above, and:
 
-* for a mapped bulk AR, no paid critical piece takes the reservation, the
+* for a mapped bulk AR, no paid critical piece wants the reservation, the
   bulk request stream is free, and the reorder buffer has room for its
   first piece, checked exactly as the reorder buffer specification states;
 * for a mapped critical AR, the held register is empty;
-* for an unmapped AR, no paid critical piece takes the reservation, a read
+* for an unmapped AR, no paid critical piece wants the reservation, a read
   tag of its class is free, and the previous unmapped event has been
   logged. A critical unmapped AR also waits while the held register is
   full.
 
-ARREADY is low while an AR waits in the slot, so one AR more than the
-limits below allow can be handshaken, and it then waits inside. A burst of
-several pieces has its second piece requested two cycles after the first,
-and each later piece one cycle after the one before, as room allows.
+While an AR waits in the slot, the ARs behind it wait in the input buffer,
+so three ARs more than the limits below allow can be handshaken, and they
+then wait inside. A burst of several pieces has its second piece requested
+two cycles after the first, and each later piece one cycle after the one
+before, as room allows.
 
 For example, take bulk ARs of one piece each (at most 16 network beats, no
 4 KB boundary crossed, up to 16 distinct IDs), offered in consecutive cycles
-to an idle port with the network idle. The read head of the second cannot
-enter the network until the local link has its VC credits back, which takes
-a few cycles, and at most one bulk read head per VC credit round trip can
-leave a port.
+to an idle same-clock port with the network idle. The table gives the
+number of ARs handshaken in consecutive cycles. The read head of the
+second cannot enter the network until the local link has its VC credits
+back, which takes a few cycles, and at most one bulk read head per VC
+credit round trip can leave a port.
 
 =====  ==========================================================  ===========
 build  what happens                                                handshakes
-                                                                   in a row
 =====  ==========================================================  ===========
-large  The first two proceed at once. The third waits in the slot      3
-       for the bulk stream, so ARREADY is low in the fourth cycle.
-small  The first proceeds at once. The registered room of the          2
-       32-slot reorder buffer cannot cover a second first piece
-       behind a possible grant, so the second waits in the slot for
-       one cycle, with ARREADY low in the third cycle, and proceeds
-       from the slot.
+large  The first two proceed in the cycle after their                  5
+       handshakes. The third enters the slot, because the bulk
+       stream still holds the second head. The fourth and fifth
+       fill the input buffer, so ARREADY is low in the sixth
+       cycle.
+small  The first proceeds in the cycle after its handshake. The        4
+       registered room of the 32-slot reorder buffer cannot
+       cover a second first piece behind a possible grant, so
+       the second enters the slot, and proceeds from it in the
+       next cycle. The third then waits in the buffer for one
+       cycle, and with the fourth the buffer is full, so
+       ARREADY is low in the fifth cycle.
 =====  ==========================================================  ===========
 
-An AW is taken into the AW queue whenever AWREADY is high. The queue
-front is decoded for its ID and written to the write sequencer once its ID
-is in flight in the same class or a local ID is free, and, for an unmapped
-AW, once the previous unmapped event has been logged. The sequencer takes
-one burst per cycle while write tags are free and the W intake's queue of
-two pieces has room. At an idle port of either build, five AWs of one
-piece each with up to 16 IDs are handshaken in five consecutive cycles even
-when no W beat has been offered yet (two in the queue, one in the
-sequencer, two pieces at the W intake). With W beats offered for each
-burst, AWs are accepted one per cycle as long as the write staging keeps
-up.
+The write sequencer takes the AW queue front once its ID is in flight in
+the same class or a local ID is free, and, for an unmapped AW, once the
+previous unmapped event has been logged. It takes one burst per cycle while
+write tags are free and the W intake's queue of two pieces has room. At an
+idle same-clock port of either build, seven AWs of one piece each with up
+to 16 IDs are handshaken in seven consecutive cycles even when no W beat
+has been offered yet (two pieces at the W intake, one burst in the
+sequencer, two in the AW queue and two in the input buffer), and AWREADY
+is low in the eighth cycle. With W beats offered for each burst, AWs are
+accepted one per cycle as long as the write staging keeps up.
 
 The other limits of one port are the read tags (``ReadTags``, 64 read
 packets in flight), the write tags (``WriteTags``, 64 write bursts in
 flight), the reorder buffer (``RobSlots`` flit-width beats) and the write
 staging (``InitWrStageSlots`` flit-width beats). When any of them is used
-up, the port holds AWREADY or WREADY low, or holds an AR in its slot. It
+up, the port holds AWREADY or WREADY low, or holds an AR in its slot and
+then in its input buffer. It
 never refuses a request and never loses one. Their critical reserves are given in the
 reorder buffer specification.
 
@@ -313,9 +322,11 @@ describes.
 Write data
 ~~~~~~~~~~
 
-The port raises WREADY for a beat only once the AW of that beat's burst has
-been accepted. A manager that drives W ahead of AW is legal and is simply
-held. W beats are taken in AW order, as AXI4 requires.
+The initiator takes a W beat from the port's input buffer only once the AW
+of that beat's burst has left the AW queue for the write sequencer. A
+manager that drives W ahead of AW is legal, and its beats wait in the
+buffer or are held at the port. W beats are taken in AW order, as AXI4
+requires.
 
 Responses
 ~~~~~~~~~
@@ -975,10 +986,12 @@ Configuration changes
 
 A register write is in effect in every tile from the cycle after its APB
 access phase ends. The initiator decodes and classifies a request when it
-takes it from the port on the mesh side. At a mesh-clock port that is the
-cycle of the AR or AW handshake. At an asynchronous port it is a few cycles
-later, so a request handshaken shortly before the write may be decoded with
-either value. Software that needs a clean switch quiesces the managers
+takes it from the port's input buffer or crossing FIFO on the mesh side,
+and a write affects the requests taken after it is in effect. At an idle
+mesh-clock port that is the cycle after the AR or AW handshake, and later
+when requests wait in the buffer. At an asynchronous port it is a few
+cycles later, so a request handshaken shortly before the write may be
+decoded with either value. Software that needs a clean switch quiesces the managers
 concerned first.
 
 ==========================  ====================================================

@@ -49,55 +49,68 @@ Ports
 Every port is on the mesh clock. Widths use ``TagWidth`` (6) and
 ``LocalIdWidth`` (4) from ``gx_pkg``.
 
-====================  =====  ========================  =====================================
-port                  dir    width                     meaning
-====================  =====  ========================  =====================================
-``clk``               in     1                         mesh clock
-``rst_n``             in     1                         asynchronous reset, active low
-``rd_req_valid``      in     1                         read reservation request
-``rd_req_ready``      out    1                         read reservation granted if valid
-``rd_req_id``         in     ``LocalIdWidth``          local AXI ID
-``rd_req_crit``       in     1                         critical class
-``rd_req_first``      in     1                         first packet of its burst
-``rd_req_last``       in     1                         last packet of its burst
-``rd_req_decerr``     in     1                         unmapped burst, no packet is issued
-``rd_req_beats_m1``   in     10                        beats minus one (0 to 15 for a
-                                                       packet, up to 1023 for a DECERR
-                                                       entry)
-``rd_req_tag``        out    ``TagWidth``              read tag given to a grant on either
-                                                       read port in this cycle
-``rd_room``           out    1                         registered room for a bulk first
-                                                       packet of 16 beats
-``rd_fast_valid``     in     1                         bulk first packet granted on
-                                                       ``rd_room``, no check here
-``rd_fast_id``        in     ``LocalIdWidth``          its local AXI ID
-``rd_fast_last``      in     1                         it is also the last packet
-``rd_fast_beats_m1``  in     10                        its beats minus one (0 to 15)
-``rd_grant_possible`` in     1                         a read grant may happen in this
-                                                       cycle (conservative)
-``wr_req_valid``      in     1                         write tag request
-``wr_req_ready``      out    1                         write tag granted if valid
-``wr_req_id``         in     ``LocalIdWidth``          local AXI ID
-``wr_req_crit``       in     1                         critical class
-``wr_req_decerr``     in     1                         unmapped burst, complete at once
-``wr_req_tag``        out    ``TagWidth``              write tag given to the request
-``rsp_ctl``           in     ``gx_flit_ctl_t``         response flit control from ejection
-``rsp_payload``       in     ``FlitWidth*9/8``         response flit payload
-``rsp_credit``        out    ``NumVcs``                credit pulse per VC (bits 2 and 3)
-``r_valid``           out    1                         AXI RVALID
-``r_ready``           in     1                         AXI RREADY
-``r_id``              out    ``LocalIdWidth``          local ID of the beat
-``r_data``            out    ``FlitWidth``             AXI RDATA
-``r_resp``            out    2                         AXI RRESP
-``r_last``            out    1                         AXI RLAST
-``b_valid``           out    1                         AXI BVALID
-``b_ready``           in     1                         AXI BREADY
-``b_id``              out    ``LocalIdWidth``          local ID of the response
-``b_resp``            out    2                         AXI BRESP
-====================  =====  ========================  =====================================
+======================  =====  ========================  =====================================
+port                    dir    width                     meaning
+======================  =====  ========================  =====================================
+``clk``                 in     1                         mesh clock
+``rst_n``               in     1                         asynchronous reset, active low
+``r_id_table``          in     ``NumIds`` x 8            AXI ID of each local read ID, from
+                                                         the initiator's ID map registers
+``b_id_table``          in     ``NumIds`` x 8            the same for write IDs
+``rd_req_valid``        in     1                         read reservation request
+``rd_req_ready``        out    1                         read reservation granted if valid
+``rd_req_id``           in     ``LocalIdWidth``          local AXI ID
+``rd_req_crit``         in     1                         critical class
+``rd_req_first``        in     1                         first packet of its burst
+``rd_req_last``         in     1                         last packet of its burst
+``rd_req_decerr``       in     1                         unmapped burst, no packet is issued
+``rd_req_beats_m1``     in     10                        beats minus one (0 to 15 for a
+                                                         packet, up to 1023 for a DECERR
+                                                         entry)
+``rd_req_tag``          out    ``TagWidth``              read tag given to a grant on either
+                                                         read port in this cycle
+``rd_room``             out    1                         registered room for a bulk first
+                                                         packet of 16 beats
+``rd_fast_valid``       in     1                         bulk first packet granted on
+                                                         ``rd_room``, no check here
+``rd_fast_id``          in     ``LocalIdWidth``          its local AXI ID
+``rd_fast_last``        in     1                         it is also the last packet
+``rd_fast_beats_m1``    in     10                        its beats minus one (0 to 15)
+``rd_grant_possible``   in     1                         a read grant may happen in this
+                                                         cycle (conservative)
+``wr_req_valid``        in     1                         write tag request
+``wr_req_ready``        out    1                         write tag granted if valid
+``wr_req_id``           in     ``LocalIdWidth``          local AXI ID
+``wr_req_crit``         in     1                         critical class
+``wr_req_decerr``       in     1                         unmapped burst, complete at once
+``wr_req_tag``          out    ``TagWidth``              write tag given to the request
+``rsp_ctl``             in     ``gx_flit_ctl_t``         response flit control from ejection
+``rsp_payload``         in     ``FlitWidth*9/8``         response flit payload
+``rsp_credit``          out    ``NumVcs``                credit pulse per VC (bits 2 and 3)
+``r_valid``             out    1                         AXI RVALID
+``r_ready``             in     1                         AXI RREADY
+``r_id``                out    ``LocalIdWidth``          local ID of the beat
+``r_axi_id``            out    8                         AXI RID of the beat
+``r_data``              out    ``FlitWidth``             AXI RDATA
+``r_resp``              out    2                         AXI RRESP
+``r_last``              out    1                         AXI RLAST
+``b_valid``             out    1                         AXI BVALID
+``b_ready``             in     1                         AXI BREADY
+``b_id``                out    ``LocalIdWidth``          local ID of the response
+``b_axi_id``            out    8                         AXI BID of the response
+``b_resp``              out    2                         AXI BRESP
+======================  =====  ========================  =====================================
 
-R and B carry the local ID. The initiator maps it back to the AXI ID and
-watches the R and B handshakes to count what is outstanding per ID.
+R and B carry both IDs. The AXI ID is looked up in the initiator's ID
+table when a beat or response enters the ROB's output queue, and the
+initiator passes it to the port unchanged. The initiator watches the local
+ID of the R and B handshakes to count what is outstanding per ID. A table
+entry cannot change while a response of its ID waits in the queue, because
+the initiator frees a local ID only at the handshake of its last response.
+
+Every output of the ROB comes from a register, except ``rd_req_ready``
+(see `Reservations`_). R and B leave from the heads of their output queues,
+and ``r_ready`` and ``b_ready`` only pop them.
 
 Reservations
 ------------
@@ -111,14 +124,28 @@ the tag that a grant in this cycle would take. The initiator writes that tag
 into the head of the packet it issues in the same cycle. Both ready outputs
 are low while ``rst_n`` is low and in the first cycle after it rises.
 
-A read grant is registered, and the registered grant is what takes its tag
-from the free FIFO, appends it to the list of its ID, writes the tag's
-attributes and enters the slot and tag counts, all in the next cycle. So no
-request field reaches the tag lists or the counters in the cycle of the
-grant. The room checks of the next request already count the registered
-grant. Because that grant has not yet taken the front of the free FIFO,
-``rd_req_tag`` is the entry behind the front while a registered grant is
-pending, and the front otherwise.
+``rd_req_ready`` is the one output that is not a register. The initiator
+needs the answer in the cycle it asks, or a later piece of an open burst
+could not follow the one before in the next cycle, and a registered answer
+would see a grant a cycle late and could give one tag to two reads. The
+request fields come from registers of the initiator through its request
+multiplexer, and the grant goes back into the initiator's registers and
+into the counts here. This round trip is timed as an exception with these
+shares of the period: the initiator's registers to the request fields 25%,
+the fields and the ROB's registers to ``rd_req_ready`` 35%, and
+``rd_req_ready`` to the registers of either unit 35%. The fields of both
+read ports also reach the counts directly (initiator 30%, ROB 65%). The
+remaining 5% covers the clock uncertainty.
+
+The slot and tag counts take a read grant at the end of its own cycle, so
+the room checks of the next request read registers only. For each of the
+two read ports the counts after a grant are computed beside the counts
+without one, and the grant only picks between them. The grant is also
+registered, and the registered grant takes its tag from the free FIFO,
+appends it to the list of its ID and writes the tag's attributes in the
+next cycle. Because that grant has not yet taken the front of the free
+FIFO, ``rd_req_tag`` is the entry behind the front while a registered grant
+is pending, and the front otherwise.
 
 The second read port takes a bulk first packet that the initiator grants in
 the AR handshake cycle, without any check here. The initiator may raise
@@ -223,13 +250,15 @@ The R channel returns bursts whole and never interleaves the beats of two
 bursts. A burst is ready to start when its first tag is at the front of its
 ID's list and its first beat is in the ROB (a DECERR entry is always ready).
 When no burst is in progress, the ROB starts a ready burst, a critical one
-before a bulk one and round robin by tag otherwise. It then returns the
+before a bulk one and round robin by tag otherwise, as the choice stood one
+cycle earlier. It then returns the
 beats of that burst's tags in order, one per cycle as long as each beat is
 there and the output queue has room, and moves to the next packet of the
 burst without a gap if that packet's first beat is there. RLAST is set on
 the last beat of the last packet. RRESP is the stored per-beat value. A beat
 leaves the ROB, and its slot returns to the free list, when it enters the
-output queue, and a tag is freed when its last beat does.
+output queue, and a tag is freed when its last beat does. The queue shifts
+towards its head, so RVALID and the R payload come straight from registers.
 
 Because a beat counts as returned when it enters the output queue, the
 reservation rules see the R handshakes so far plus the next ``k`` beats
@@ -249,19 +278,32 @@ entries hides, so R streams one beat per cycle for as long as RREADY is
 high and the beats are there. RVALID stays high until RREADY, and R's
 payload does not change meanwhile. With nothing else in the way, a burst's
 first data flit on the ejection port in cycle ``t`` gives RVALID in cycle
-``t + 5``, and a beat of a burst that R is already returning, arriving in
-cycle ``t``, gives RVALID in cycle ``t + 4``.
+``t + 6``, and a beat of a burst that R is already returning, arriving in
+cycle ``t``, gives RVALID in cycle ``t + 4``. The first beat takes the
+extra cycle in a candidate register. The next burst is picked into it a
+cycle ahead of need, so the pick never waits behind the end of the burst
+before it. A candidate stays there until it starts, unless it is bulk and
+a critical burst has become ready, which then takes its place.
 
 B channel
 ---------
 
 A write tag's response is ready when its response flit has arrived (or at
-once for a DECERR entry) and the tag is at the front of its ID's list. B is
-a register loaded from the ready responses, a critical one first and round
-robin by tag otherwise. It is loaded when empty or in the cycle of a B
-handshake. The tag is freed at its handshake. A write response flit in cycle
-``t`` gives BVALID in cycle ``t + 3`` with nothing else in the way, and a
-DECERR write granted in cycle ``t`` gives BVALID in cycle ``t + 2``.
+once for a DECERR entry) and the tag is at the front of its ID's list. A
+select register takes one ready response at a time, a critical one first and
+round robin by tag otherwise. From there the response moves into a
+two-entry output queue whenever the queue had a free entry at the start of
+the cycle, so ``b_ready`` only pops the queue. The tag leaves its ID's list
+when it enters the queue, which lets the next response of the same ID be
+selected in the same cycle, and it is freed at its B handshake. Write tag
+grants therefore see the same free count as before the queue was added.
+
+Priority applies when a response is selected. With BREADY low, two
+responses wait in the queue and a third in the select register in the
+order they became ready, and a critical response that is ready later goes
+out after them. A write response flit in cycle ``t`` gives BVALID in cycle
+``t + 4`` with nothing else in the way, and a DECERR write granted in cycle
+``t`` gives BVALID in cycle ``t + 3``.
 
 DECERR entries
 --------------
@@ -278,7 +320,7 @@ data with RRESP DECERR, RLAST on the last.
 A DECERR write entry is complete as soon as it is granted and returns BRESP
 DECERR. The initiator must accept and drop every W beat of the burst first.
 It may request the entry in the cycle of the WLAST handshake at the
-earliest, because BVALID rises two cycles after the grant at the soonest.
+earliest, because BVALID rises three cycles after the grant at the soonest.
 
 Reset
 -----

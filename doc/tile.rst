@@ -41,9 +41,9 @@ may depend on ``inj_valid`` in the same cycle. The presented flit comes from
 a register of the interface, because the local link passes it to the
 router's local input in the same cycle.
 
-The head of a bulk read request is presented in the cycle after the AR
-handshake when the AR passes the slot in its handshake cycle (the fast path
-described under `Initiator ports`_). That is the NI stage of the zero-load
+The head of a bulk read request is presented in the cycle after the
+initiator takes its AR from the converter, when the AR can proceed at once
+(described under `Initiator ports`_). That is the NI stage of the zero-load
 budget. Otherwise the AR waits in the initiator's AR slot. A critical read
 head passes through the read path's held register first, so with tokens in
 the bucket it is presented one cycle later.
@@ -88,7 +88,7 @@ ports besides ``clk`` and ``rst_n``:
 group                           signals
 ==============================  ==============================================
 AXI slave at the flit width     ``axi_req`` (in, ``axi_req_t``) and ``axi_rsp``
-                                (out, ``axi_rsp_t``)
+                                (out, ``axi_rsp_t``), facing the converter
 region table                    ``regions`` (in, ``gx_region_t [NumRegions]``)
 QoS settings                    ``qos_thresh`` (in, 4 bits), ``qos_rate`` (in,
                                 11 bits), ``qos_depth`` (in, 10 bits), the
@@ -96,44 +96,70 @@ QoS settings                    ``qos_thresh`` (in, 4 bits), ``qos_rate`` (in,
 timestamp                       ``timestamp`` (in, 16 bits)
 reorder buffer                  the ROB's ``rd_req_*``, ``rd_fast_*``,
                                 ``rd_grant_possible`` and ``wr_req_*``
-                                (driven), ``rd_room`` (taken), and its ``r_*``
-                                and ``b_*`` channels (taken and mapped back to
-                                the AXI ID)
+                                (driven), ``rd_room`` (taken), the ID tables
+                                ``r_id_table`` and ``b_id_table`` (driven), and
+                                its ``r_*`` and ``b_*`` channels (taken)
 packet streams                  ``inj_*[2]`` as above, VC 0 and 1
-error events                    ``err`` (out, ``gx_err_t``), a one-cycle
-                                event per unmapped burst (kind 1)
+error events                    ``err`` (out, ``gx_err_t``, from a register),
+                                a one-cycle event per unmapped burst (kind 1)
 port reset                      ``ep_in_reset`` (in, mesh clock), from the
-                                converter, and ``ep_hold`` (out, mesh clock),
-                                high while the initiator still flushes the
-                                transactions of an earlier port reset
+                                converter, and ``ep_hold`` (out, mesh clock,
+                                a register), high while the initiator still
+                                flushes the transactions of an earlier port
+                                reset
 ==============================  ==============================================
 
 While ``ep_in_reset`` is high, and afterwards until nothing is outstanding,
 the initiator takes no AR or AW, fills the W beats it is still owed with
-zero strobes, and drops R and B responses.
+zero strobes, and drops R and B responses. Its ready outputs to the
+converter are computed from registers alone and include ``ep_in_reset`` and
+the flush, so a port reset can never leave a grant registered in the
+initiator or the ROB without the request that it was for. R and B pass one
+gate of the flush on their way from the ROB's output registers to the
+converter.
 
-ARREADY and AWREADY come from registers: ARREADY is high while the AR slot
-is empty and AWREADY while the AW queue has room. In the AR handshake cycle
-the read path computes only the region decode, the ID lookup, the 4 KB cut
-of the first piece and the head fields from the port. The AR passes the
-slot (the fast path) when it is a mapped bulk AR, its ID can be mapped, no
-earlier burst is still being cut, the bulk stream register is free and the
-ROB's registered ``rd_room`` is high. Its head is then loaded into the
-stream register and its reservation goes to the ROB on ``rd_fast_*``. A
-mapped critical AR goes to the held register in the same way when it is
-empty. Any other AR is written into the slot with its decode and first
-piece, and proceeds from there on the checked ``rd_req_*`` port, with its
-exact need compared against the ROB's counts. A burst of several pieces
-gets its later pieces from a splitter register that takes the burst's
-initial state and steps past the first piece in the next cycle, so the
-second piece is requested two cycles after the first.
+The converter holds a two-entry input buffer per request channel at the
+port, and ``axi_req.ar`` and ``axi_req.aw`` show the buffer heads. The
+initiator's ``ar_ready`` and ``aw_ready`` pop the buffer head. ``ar_ready``
+is high while the AR slot is empty and ``aw_ready`` while the AW queue has
+room, both from registers. In the cycle after the port handshake, the read
+path takes the AR from the buffer and does the region decode, the ID lookup,
+the 4 KB cut of the first piece and the room check. The AR proceeds at once
+when it is a mapped bulk AR, its ID can be mapped, no earlier burst is still
+being cut, the bulk stream register is free and the ROB's registered
+``rd_room`` is high. Its head is then loaded into the stream register and
+its reservation goes to the ROB on ``rd_fast_*``. A mapped critical AR goes
+to the held register in the same way when it is empty. Any other AR is
+written into the slot with its decode and first piece, and proceeds from
+there on the checked ``rd_req_*`` port, with its exact need compared against
+the ROB's counts. A burst of several pieces gets its later pieces from a
+splitter register that takes the burst's initial state and steps past the
+first piece in the next cycle, so the second piece is requested two cycles
+after the first.
+
+The slot keeps a decoded AR because the checked port must be driven from
+registers. The class and the decode of a burst are taken in the cycle it
+leaves the converter's buffer and never change afterwards. The AW queue
+holds the decode of each AW and its AXI ID in the same way. The ID of the
+queue front is looked up when the write sequencer takes it, and an
+unmapped AW is logged at that point.
+
+The ROB's ``rd_req_ready`` reaches only a few registers here: the valid and
+framing bits of the stream registers, the slot, the splitter and held
+registers' step and the ID map's accept. Each stream register takes the
+head that it is offered at every packet boundary, and a write packet yields
+the boundary to any read that wants it, granted or not. A read that is
+refused gives a waiting write the next boundary, so a write loses at most
+one cycle to it. The splitter, held and sequencer registers likewise follow
+the request on offer while they are free.
 
 The ID maps and the ROB take a grant into their tables one cycle later,
 from registers. The ID map compares a lookup against the registered grant
 as well as its table, so an ID granted in one cycle is found in the next.
-The AW queue holds the decode of each AW and its AXI ID. The ID of the
-queue front is looked up when the write sequencer takes it, and an
-unmapped AW is logged at that point.
+The map's AXI ID tables go to the ROB, which looks up the AXI ID of each R
+beat and B response when it enters its output queue. A local ID is freed
+when the last response of its last outstanding transaction is handshaken
+between the ROB and the converter.
 
 The five cycles of the zero-load figure in the interface specification are
 spent as follows, for a bulk read at a same-clock port with ``R`` routers on
@@ -142,38 +168,47 @@ its route.
 ==========================  ================  ==============================================
 cycle, ending at edge       unit              work
 ==========================  ================  ==============================================
-handshake cycle, edge 0     initiator         decode, ID lookup, first piece, head into the
-                                              bulk stream register, reservation registered
-1                           local link        head into the router's local input buffer,
+handshake cycle, edge 0     converter         AR into the port buffer
+1                           initiator         decode, ID lookup, first piece, room check,
+                                              head into the bulk stream register,
+                                              reservation registered
+2                           local link        head into the router's local input buffer,
                                               while the ROB and ID map take the reservation
-2 to 2R + 1                 routers           two cycles per router
-2R + 2                      target            head from the ejection buffer to the AR
-                                              register
+3 to 2R + 2                 routers           two cycles per router; the last router's
+                                              second cycle carries the head over the
+                                              ejection link into the target's AR register
 2R + 3                      target port       ARVALID high, first sampled at this edge
 ==========================  ================  ==============================================
 
-With ``R = H + 1`` the routers take ``2H + 2`` cycles, so we count the local
-link and the first router's two cycles as the three cycles of injection and
-the target's two as the two of ejection. The handshake cycle ends at edge 0
-and is not part of the figure.
+With ``R = H + 1`` the routers take ``2H + 2`` cycles. Of the five cycles
+beyond ``2H``, we count the initiator, the local link and the first router's
+first cycle as the three of injection, and the first router's second cycle
+and the target's cycle as the two of ejection. The handshake cycle ends at
+edge 0 and is not part of the figure. The table needs the target's ejection
+bypass. Without it the head spends a cycle in the target's ejection buffer
+and ARVALID is first sampled at edge ``2R + 4``.
 
 QoS regulator
 -------------
 
 ``gx_init_qos`` sits inside the initiator beside the request paths. It
-compares AxQOS of the AR and AW now presented with the threshold and gives
-the class that the ID maps, the reorder buffer and the write sequencer use.
+compares AxQOS of the AR and AW at the heads of the converter's buffers with
+the threshold, and the class it gives is stored with the request in the
+cycle the initiator takes it. The ID maps, the reorder buffer and the write
+sequencer use that stored class.
 The read path takes a mapped critical AR into a held register with its
 first piece already cut, and cuts each next piece into that register as the
 one before leaves. A critical write piece stays at the front of the
 critical staged queue of the W intake. The regulator pays one waiting piece
 per cycle from the bucket and marks it. A paid read piece has the reorder
-buffer's reservation port ahead of the AR channel, and its head goes into
-the critical stream register on its grant. The write stream loads only a
+buffer's reservation port ahead of the AR channel, also in a cycle in which
+the critical stream cannot take its head, and its head goes into the
+critical stream register on its grant. The write stream loads only a
 paid front. A piece keeps its mark until it leaves, so it never pays twice.
 
-A paid read piece that the reorder buffer refuses keeps its mark and waits,
-but it does not keep the reservation port. When a later piece of the open
+A paid read piece that is not granted, because the reorder buffer refuses
+it or its stream is busy, keeps its mark and waits, but it does not keep
+the reservation port. When a later piece of the open
 bulk burst or the AR in the slot also wants the port in that cycle, the port
 goes to that request in the next cycle, and back to the critical piece in the
 cycle after. We do this because the refused piece may need slots that only
