@@ -133,9 +133,11 @@ multiplexer, and the grant goes back into the initiator's registers and
 into the counts here. This round trip is timed as an exception with these
 shares of the period: the initiator's registers to the request fields 25%,
 the fields and the ROB's registers to ``rd_req_ready`` 35%, and
-``rd_req_ready`` to the registers of either unit 35%. The fields of both
-read ports also reach the counts directly (initiator 30%, ROB 65%). The
-remaining 5% covers the clock uncertainty.
+``rd_req_ready`` to the registers of either unit 35%. The fields of the
+checked port also reach the counts directly (initiator 30%, ROB 65%), and
+so do those of the fast port, which the initiator decodes from the head of
+the converter's port buffer (initiator 50%, ROB 45%). The remaining 5%
+covers the clock uncertainty.
 
 The slot and tag counts take a read grant at the end of its own cycle, so
 the room checks of the next request read registers only. For each of the
