@@ -1,36 +1,36 @@
 // Width and clock converter of an initiator port
 //
-// The manager's channels cross to the mesh clock through one asynchronous FIFO
-// each (wires on a mesh-clock port), and the width is converted on the mesh
-// side: W beats are placed on or cut into the flit width by the AW address, and
-// R beats are picked out of or gathered from flit-width beats by the address
-// of their burst. AR and AW pass without a register. A modifiable burst from a
-// port narrower than the flit is packed into flit-width beats, so AR and AW
-// then carry the packed fields, and otherwise the manager's, since the
-// initiator splits wide beats itself. On the port side a tracker of
-// everything handed over completes it with SLVERR when the mesh is reset.
+// A mesh-clock port takes AR, AW and W into two-entry input buffers from
+// registered readies, and an asynchronous port writes them straight into its
+// crossing FIFOs. On the mesh side a port narrower than the flit packs a
+// modifiable burst into flit-width beats (from the buffer head, or into a
+// register after the crossing), W beats are merged or cut to the flit width by
+// the AW address, and R flits are unpacked back into the manager's beats by the
+// address of their burst. R and B leave the port from two-entry output
+// registers, and the port side completes every transaction handed over with
+// SLVERR when the mesh is reset.
 module gx_conv_init
   import gx_pkg::*;
   import gx_conv_pkg::*;
 #(
-  parameter gx_cfg_t Cfg = GxCfgSmall,
-  parameter gx_ep_width_e Width = EpWidth128,
-  parameter bit Async = 1'b0,
-  parameter type port_req_t = gx_axi_pkg::gx_axi_req512_t,
-  parameter type port_rsp_t = gx_axi_pkg::gx_axi_rsp512_t,
-  parameter type axi_req_t = gx_axi_pkg::gx_axi_req128_t,
-  parameter type axi_rsp_t = gx_axi_pkg::gx_axi_rsp128_t
+    parameter gx_cfg_t Cfg = GxCfgSmall,
+    parameter gx_ep_width_e Width = EpWidth128,
+    parameter bit Async = 1'b0,
+    parameter type port_req_t = gx_axi_pkg::gx_axi_req512_t,
+    parameter type port_rsp_t = gx_axi_pkg::gx_axi_rsp512_t,
+    parameter type axi_req_t = gx_axi_pkg::gx_axi_req128_t,
+    parameter type axi_rsp_t = gx_axi_pkg::gx_axi_rsp128_t
 ) (
-  input  logic      ep_clk,
-  input  logic      ep_rst_n,
-  input  logic      clk,
-  input  logic      rst_n,
-  input  port_req_t port_req,
-  output port_rsp_t port_rsp,
-  output axi_req_t  axi_req,
-  input  axi_rsp_t  axi_rsp,
-  output logic      ep_in_reset,
-  input  logic      ep_hold
+    input  logic      ep_clk,
+    input  logic      ep_rst_n,
+    input  logic      clk,
+    input  logic      rst_n,
+    input  port_req_t port_req,
+    output port_rsp_t port_rsp,
+    output axi_req_t  axi_req,
+    input  axi_rsp_t  axi_rsp,
+    output logic      ep_in_reset,
+    input  logic      ep_hold
 );
 
   localparam int unsigned PortLog = port_bytes_log(Width);
@@ -40,6 +40,15 @@ module gx_conv_init
   localparam int unsigned AxWidth = $bits(port_req.aw);
   localparam int unsigned BWidth = $bits(port_rsp.b);
   localparam int unsigned TrackDepth = Cfg.ReadTags;
+  localparam int unsigned BurstCountWidth = $clog2(TrackDepth + 1);
+
+  // The port side tracks IDs from the handshake to the last response at the
+  // port, which spans the initiator's own limit plus the buffers on both
+  // sides of it, so it gets twice the initiator's ID slots. The read
+  // converter tracks from the initiator's AR handshake to the last R flit,
+  // a few more than the initiator's limit.
+  localparam int unsigned PortSlots = 2 * Cfg.NumIds;
+  localparam int unsigned TrackSlots = Cfg.NumIds + 4;
 
   typedef struct packed {
     logic [PortBits-1:0]   data;
@@ -69,15 +78,37 @@ module gx_conv_init
     $error("bundle widths do not match the build");
   end
 
+  typedef type (port_req.aw) port_ax_t;
+  typedef type (port_rsp.b) port_b_t;
+  typedef type (axi_req.aw) ax_t;
+
   // Port side, on the port clock
-  w_t                ep_w;
-  logic              ep_aw_ready;
-  logic              ep_w_ready;
-  logic              ep_ar_ready;
-  logic              ep_r_valid;
-  r_t                ep_r;
-  logic              ep_b_valid;
-  logic [BWidth-1:0] ep_b;
+  w_t                     ep_w;
+  port_ax_t               ar_fields;
+  port_ax_t               aw_fields;
+  logic                   port_clk;
+  logic                   ep_rst;
+  logic                   mesh_down;
+  logic                   ar_fire;
+  logic                   aw_fire;
+  logic                   w_fire;
+  logic                   port_ar_ready;
+  logic                   port_aw_ready;
+  logic                   port_w_ready;
+  logic                   ar_ok;
+  logic                   aw_ok;
+  logic                   w_ok;
+  logic                   completing;
+  logic                   ar_room;
+  logic                   aw_room;
+  logic                   w_room;
+  logic                   port_hold;
+  logic                   ep_r_valid;
+  r_t                     ep_r;
+  logic                   ep_b_valid;
+  logic     [IdWidth-1:0] b_id;
+  logic     [        1:0] b_resp;
+  port_b_t                ep_b;
 
   assign ep_w = '{
           data: port_req.w.data[PortBits-1:0],
@@ -85,13 +116,29 @@ module gx_conv_init
           last: port_req.w.last
       };
 
+  assign ar_fields = port_ax_t'(port_req.ar);
+  assign aw_fields = port_ax_t'(port_req.aw);
+
+  // Only the ID and length of a request reach the port side's trackers
+  logic unused_fields;
+  assign unused_fields = ^{ar_fields, aw_fields};
+  assign ar_fire = port_req.ar_valid && port_rsp.ar_ready;
+  assign aw_fire = port_req.aw_valid && port_rsp.aw_ready;
+  assign w_fire = port_req.w_valid && port_rsp.w_ready;
+
+  always_comb begin
+    ep_b      = '0;
+    ep_b.id   = b_id;
+    ep_b.resp = b_resp;
+  end
+
   // The raw port reset also gates the handshake outputs, so they are low from
   // the moment the reset is asserted whatever state the registers are in
   always_comb begin
     port_rsp                      = '0;
-    port_rsp.aw_ready             = ep_aw_ready && ep_rst_n;
-    port_rsp.w_ready              = ep_w_ready && ep_rst_n;
-    port_rsp.ar_ready             = ep_ar_ready && ep_rst_n;
+    port_rsp.aw_ready             = port_aw_ready && ep_rst_n;
+    port_rsp.w_ready              = port_w_ready && ep_rst_n;
+    port_rsp.ar_ready             = port_ar_ready && ep_rst_n;
     port_rsp.b_valid              = ep_b_valid && ep_rst_n;
     port_rsp.b                    = ep_b;
     port_rsp.r_valid              = ep_r_valid && ep_rst_n;
@@ -102,55 +149,55 @@ module gx_conv_init
   end
 
   // Mesh side at the port width
-  logic               mesh_open;
-  logic               m_aw_valid;
-  logic               m_aw_ready;
-  logic [AxWidth-1:0] m_aw;
-  logic               m_w_valid;
-  logic               m_w_ready;
-  w_t                 m_w;
-  logic               m_ar_valid;
-  logic               m_ar_ready;
-  logic [AxWidth-1:0] m_ar;
-  logic               m_r_valid;
-  logic               m_r_ready;
-  r_t                 m_r;
-  logic               m_b_valid;
-  logic               m_b_ready;
-  logic [ BWidth-1:0] m_b;
-  logic               r_sink_ready;
-  logic               b_sink_ready;
-  logic               req_drop;
+  logic                 mesh_open;
+  logic                 req_drop;
+  logic                 m_aw_valid;
+  logic                 m_aw_pop;
+  ax_t                  m_aw;
+  logic                 m_w_valid;
+  logic                 m_w_pop;
+  w_t                   m_w;
+  logic                 m_ar_valid;
+  logic                 m_ar_pop;
+  ax_t                  m_ar;
+  logic                 m_r_valid;
+  logic                 m_r_ready;
+  r_t                   m_r;
+  logic                 m_b_valid;
+  logic                 m_b_ready;
+  logic    [BWidth-1:0] m_b;
 
-  // Port side before the mesh-reset handling, on the port clock
-  logic               port_clk;
-  logic               ep_rst;
-  logic               mesh_down;
-  logic               u_aw_valid;
-  logic               u_aw_ready;
-  logic               u_w_valid;
-  logic               u_w_ready;
-  logic               u_ar_valid;
-  logic               u_ar_ready;
-  logic               u_r_valid;
-  logic               u_r_ready;
-  r_t                 u_r;
-  logic               u_b_valid;
-  logic               u_b_ready;
-  logic [ BWidth-1:0] u_b;
-  logic [IdWidth-1:0] b_id;
-  logic [        1:0] b_resp;
+  // Responses between the mesh side and the port side
+  logic                 up_r_valid;
+  logic                 up_r_ready;
+  r_t                   up_r;
+  logic                 up_b_valid;
+  logic                 up_b_ready;
+  port_b_t              up_b;
+  logic                 r_sink_ready;
+  logic                 b_sink_ready;
+
+  assign ep_in_reset = !mesh_open;
+  assign req_drop    = !mesh_open;
 
   // Responses for a port that is in reset are taken and dropped
   assign m_r_ready   = r_sink_ready || !mesh_open;
   assign m_b_ready   = b_sink_ready || !mesh_open;
-  assign ep_in_reset = !mesh_open;
 
   if (Async) begin : g_async
-    logic       ep_live;
-    logic       ep_open;
-    logic [4:0] w_level;
-    logic       unused_w_level;
+    logic               ep_live;
+    logic               ep_open;
+    logic               cross_aw_ready;
+    logic               cross_w_ready;
+    logic               cross_ar_ready;
+    logic [        4:0] w_level;
+    logic               unused_w_level;
+    logic               m_aw_ready;
+    logic               m_w_ready;
+    logic               m_ar_ready;
+    logic [AxWidth-1:0] cross_aw;
+    logic [AxWidth-1:0] cross_ar;
+    logic [ BWidth-1:0] cross_b;
 
     assign unused_w_level = ^w_level;
 
@@ -158,22 +205,23 @@ module gx_conv_init
     // reset have finished, and the crossing must not take new requests at the
     // port before that either. The hold is up before the gate can reopen,
     // because it rises one cycle after the mesh side sees the port go down.
-    logic port_hold;
-    logic cross_aw_ready;
-    logic cross_ar_ready;
-
     gx_sync #(
-      .Stages(2),
-      .Width (1)
+        .Stages(2),
+        .Width (1)
     ) u_hold_sync (
-      .clk  (ep_clk),
-      .rst_n(ep_live),
-      .d    (ep_hold),
-      .q    (port_hold)
+        .clk  (ep_clk),
+        .rst_n(ep_live),
+        .d    (ep_hold),
+        .q    (port_hold)
     );
 
-    assign u_aw_ready = cross_aw_ready && !port_hold;
-    assign u_ar_ready = cross_ar_ready && !port_hold;
+    // The FIFO ends are written from the port with the handshake alone
+    assign port_ar_ready = ar_ok && !port_hold && cross_ar_ready;
+    assign port_aw_ready = aw_ok && !port_hold && cross_aw_ready;
+    assign port_w_ready  = w_ok && (completing || cross_w_ready);
+    assign ar_room       = 1'b1;
+    assign aw_room       = 1'b1;
+    assign w_room        = 1'b1;
 
     // The port's own reset state is only needed at a target port
     logic port_up;
@@ -182,216 +230,243 @@ module gx_conv_init
     assign unused_port_state = ^{port_up, rsp_clear};
 
     gx_conv_cross #(
-      .ReqToMesh(1'b1),
-      .AxWidth  (AxWidth),
-      .WWidth   (WWidth),
-      .RWidth   (RWidth),
-      .BWidth   (BWidth)
+        .ReqToMesh(1'b1),
+        .AxWidth  (AxWidth),
+        .WWidth   (WWidth),
+        .RWidth   (RWidth),
+        .BWidth   (BWidth)
     ) u_cross (
-      .ep_clk      (ep_clk),
-      .ep_rst_n    (ep_rst_n),
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ep_live     (ep_live),
-      .ep_open     (ep_open),
-      .mesh_open   (mesh_open),
-      .port_up     (port_up),
-      .rsp_clear   (rsp_clear),
-      .in_aw_valid (u_aw_valid && !port_hold),
-      .in_aw_ready (cross_aw_ready),
-      .in_aw       (port_req.aw),
-      .in_w_valid  (u_w_valid),
-      .in_w_ready  (u_w_ready),
-      .in_w        (ep_w),
-      .in_ar_valid (u_ar_valid && !port_hold),
-      .in_ar_ready (cross_ar_ready),
-      .in_ar       (port_req.ar),
-      .out_aw_valid(m_aw_valid),
-      .out_aw_ready(m_aw_ready),
-      .out_aw      (m_aw),
-      .out_w_valid (m_w_valid),
-      .out_w_ready (m_w_ready),
-      .out_w       (m_w),
-      .out_w_level (w_level),
-      .out_ar_valid(m_ar_valid),
-      .out_ar_ready(m_ar_ready),
-      .out_ar      (m_ar),
-      .in_r_valid  (m_r_valid),
-      .in_r_ready  (r_sink_ready),
-      .in_r        (m_r),
-      .in_b_valid  (m_b_valid),
-      .in_b_ready  (b_sink_ready),
-      .in_b        (m_b),
-      .out_r_valid (u_r_valid),
-      .out_r_ready (u_r_ready),
-      .out_r       (u_r),
-      .out_b_valid (u_b_valid),
-      .out_b_ready (u_b_ready),
-      .out_b       (u_b)
+        .ep_clk      (ep_clk),
+        .ep_rst_n    (ep_rst_n),
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .ep_live     (ep_live),
+        .ep_open     (ep_open),
+        .mesh_open   (mesh_open),
+        .port_up     (port_up),
+        .rsp_clear   (rsp_clear),
+        .in_aw_valid (port_req.aw_valid && aw_ok && !port_hold),
+        .in_aw_ready (cross_aw_ready),
+        .in_aw       (port_req.aw),
+        .in_w_valid  (port_req.w_valid && w_ok && !completing),
+        .in_w_ready  (cross_w_ready),
+        .in_w        (ep_w),
+        .in_ar_valid (port_req.ar_valid && ar_ok && !port_hold),
+        .in_ar_ready (cross_ar_ready),
+        .in_ar       (port_req.ar),
+        .out_aw_valid(m_aw_valid),
+        .out_aw_ready(m_aw_ready),
+        .out_aw      (cross_aw),
+        .out_w_valid (m_w_valid),
+        .out_w_ready (m_w_ready),
+        .out_w       (m_w),
+        .out_w_level (w_level),
+        .out_ar_valid(m_ar_valid),
+        .out_ar_ready(m_ar_ready),
+        .out_ar      (cross_ar),
+        .in_r_valid  (m_r_valid),
+        .in_r_ready  (r_sink_ready),
+        .in_r        (m_r),
+        .in_b_valid  (m_b_valid),
+        .in_b_ready  (b_sink_ready),
+        .in_b        (m_b),
+        .out_r_valid (up_r_valid),
+        .out_r_ready (up_r_ready),
+        .out_r       (up_r),
+        .out_b_valid (up_b_valid),
+        .out_b_ready (up_b_ready),
+        .out_b       (cross_b)
     );
 
-    assign req_drop   = !mesh_open;
-    assign port_clk  = ep_clk;
-    assign ep_rst    = ep_live;
-    assign mesh_down = !ep_open;
+    // The crossing's read registers are the mesh-side heads
+    assign m_aw       = ax_t'(cross_aw);
+    assign m_ar       = ax_t'(cross_ar);
+    assign up_b       = port_b_t'(cross_b);
+    assign m_aw_ready = m_aw_pop;
+    assign m_w_ready  = m_w_pop;
+    assign m_ar_ready = m_ar_pop;
+    assign port_clk   = ep_clk;
+    assign ep_rst     = ep_live;
+    assign mesh_down  = !ep_open;
   end else begin : g_same_clock
     logic ep_live;
+    logic buf_rst_n;
+    logic unused_ep_clk;
 
     gx_rst_sync #(
-      .Stages(2)
+        .Stages(2)
     ) u_ep_rst (
-      .clk       (clk),
-      .rst_n     (ep_rst_n),
-      .sync_rst_n(ep_live)
+        .clk       (clk),
+        .rst_n     (ep_rst_n),
+        .sync_rst_n(ep_live)
     );
 
-    // The initiator's own hold reaches the port through its ready outputs
-    logic unused_ep_clk;
-    logic unused_hold;
     assign unused_ep_clk = ep_clk;
-    assign unused_hold   = ep_hold;
-
-    // The port side below keeps the outputs low in reset
     assign port_clk      = clk;
     assign ep_rst        = ep_live;
     assign mesh_down     = !rst_n;
     assign mesh_open     = ep_live;
-    assign req_drop      = !ep_live;
-    assign m_aw_valid    = u_aw_valid && ep_live;
-    assign m_aw          = port_req.aw;
-    assign u_aw_ready    = m_aw_ready && ep_live;
-    assign m_w_valid     = u_w_valid && ep_live;
-    assign m_w           = ep_w;
-    assign u_w_ready     = m_w_ready && ep_live;
-    assign m_ar_valid    = u_ar_valid && ep_live;
-    assign m_ar          = port_req.ar;
-    assign u_ar_ready    = m_ar_ready && ep_live;
-    assign u_r_valid     = m_r_valid;
-    assign u_r           = m_r;
-    assign r_sink_ready  = u_r_ready;
-    assign u_b_valid     = m_b_valid;
-    assign u_b           = m_b;
-    assign b_sink_ready  = u_b_ready;
+    assign port_hold     = ep_hold;
+
+    // The mesh reset takes the readies low at once, as the raw port reset does
+    assign port_ar_ready = ar_ok && rst_n;
+    assign port_aw_ready = aw_ok && rst_n;
+    assign port_w_ready  = w_ok && rst_n;
+
+    // Input buffers, cleared by the mesh reset and by a port reset
+    assign buf_rst_n     = rst_n && ep_live;
+
+    logic [1:0] ar_count;
+    logic [1:0] aw_count;
+    logic [1:0] w_count;
+    logic       ar_full;
+    logic       aw_full;
+    logic       w_full;
+    logic       unused_full;
+
+    assign unused_full = ^{ar_full, aw_full, w_full};
+
+    gx_fifo #(
+        .Depth(2),
+        .Width(AxWidth)
+    ) u_ar_buf (
+        .clk      (clk),
+        .rst_n    (buf_rst_n),
+        .push     (ar_fire),
+        .push_data(port_req.ar),
+        .pop      (m_ar_pop),
+        .valid    (m_ar_valid),
+        .front    (m_ar),
+        .full     (ar_full),
+        .count    (ar_count)
+    );
+
+    gx_fifo #(
+        .Depth(2),
+        .Width(AxWidth)
+    ) u_aw_buf (
+        .clk      (clk),
+        .rst_n    (buf_rst_n),
+        .push     (aw_fire),
+        .push_data(port_req.aw),
+        .pop      (m_aw_pop),
+        .valid    (m_aw_valid),
+        .front    (m_aw),
+        .full     (aw_full),
+        .count    (aw_count)
+    );
+
+    gx_fifo #(
+        .Depth(2),
+        .Width(WWidth)
+    ) u_w_buf (
+        .clk      (clk),
+        .rst_n    (buf_rst_n),
+        .push     (w_fire && !completing),
+        .push_data(ep_w),
+        .pop      (m_w_pop),
+        .valid    (m_w_valid),
+        .front    (m_w),
+        .full     (w_full),
+        .count    (w_count)
+    );
+
+    // Room for one more in the next cycle, with a handshake assumed in this
+    // one whenever READY is high
+    assign ar_room      = 32'(ar_count) - 32'(m_ar_pop) + 32'(ar_ok) <= 1;
+    assign aw_room      = 32'(aw_count) - 32'(m_aw_pop) + 32'(aw_ok) <= 1;
+    assign w_room       = 32'(w_count) - 32'(m_w_pop) + 32'(w_ok) <= 1;
+
+    // Responses go straight to the port side's output registers
+    assign up_r_valid   = m_r_valid;
+    assign up_r         = m_r;
+    assign r_sink_ready = up_r_ready;
+    assign up_b_valid   = m_b_valid;
+    assign up_b         = port_b_t'(m_b);
+    assign b_sink_ready = up_b_ready;
   end
 
-  // Port side through a mesh reset
-  typedef type (port_req.aw) port_ax_t;
-  typedef type (port_rsp.b) port_b_t;
-
-  port_ax_t aw_fields;
-  port_ax_t ar_fields;
-  port_b_t  up_b_fields;
-  port_b_t  b_fields;
-  logic     unused_fields;
-
-  assign aw_fields     = port_ax_t'(port_req.aw);
-  assign ar_fields     = port_ax_t'(port_req.ar);
-  assign up_b_fields   = port_b_t'(u_b);
-  assign unused_fields = ^{aw_fields, ar_fields};
-
-  always_comb begin
-    b_fields      = '0;
-    b_fields.id   = b_id;
-    b_fields.resp = b_resp;
-  end
-
-  assign ep_b = b_fields;
-
+  // Port side
   gx_conv_init_owe #(
-    .IdWidth   (IdWidth),
-    .DataWidth (PortBits),
-    .NumIds    (Cfg.NumIds),
-    .ReadDepth (Cfg.ReadTags),
-    .WriteDepth(Cfg.WriteTags),
-    .Capture   (!Async)
+      .IdWidth   (IdWidth),
+      .DataWidth (PortBits),
+      .NumSlots  (PortSlots),
+      .ReadDepth (Cfg.ReadTags),
+      .WriteDepth(Cfg.WriteTags)
   ) u_owe (
-    .clk        (port_clk),
-    .rst_n      (ep_rst),
-    .mesh_down  (mesh_down),
-    .aw_valid   (port_req.aw_valid),
-    .aw_ready   (ep_aw_ready),
-    .aw_id      (aw_fields.id),
-    .aw_len     (aw_fields.len),
-    .w_valid    (port_req.w_valid),
-    .w_ready    (ep_w_ready),
-    .ar_valid   (port_req.ar_valid),
-    .ar_ready   (ep_ar_ready),
-    .ar_id      (ar_fields.id),
-    .ar_len     (ar_fields.len),
-    .r_valid    (ep_r_valid),
-    .r_ready    (port_req.r_ready),
-    .r_id       (ep_r.id),
-    .r_data     (ep_r.data),
-    .r_resp     (ep_r.resp),
-    .r_last     (ep_r.last),
-    .b_valid    (ep_b_valid),
-    .b_ready    (port_req.b_ready),
-    .b_id       (b_id),
-    .b_resp     (b_resp),
-    .up_aw_valid(u_aw_valid),
-    .up_aw_ready(u_aw_ready),
-    .up_w_valid (u_w_valid),
-    .up_w_ready (u_w_ready),
-    .up_ar_valid(u_ar_valid),
-    .up_ar_ready(u_ar_ready),
-    .up_r_valid (u_r_valid),
-    .up_r_ready (u_r_ready),
-    .up_r_id    (u_r.id),
-    .up_r_data  (u_r.data),
-    .up_r_resp  (u_r.resp),
-    .up_r_last  (u_r.last),
-    .up_b_valid (u_b_valid),
-    .up_b_ready (u_b_ready),
-    .up_b_id    (up_b_fields.id),
-    .up_b_resp  (up_b_fields.resp)
+      .clk       (port_clk),
+      .rst_n     (ep_rst),
+      .mesh_down (mesh_down),
+      .ar_room   (ar_room),
+      .aw_room   (aw_room),
+      .w_room    (w_room),
+      .hold      (Async ? 1'b0 : port_hold),
+      .ar_ok     (ar_ok),
+      .aw_ok     (aw_ok),
+      .w_ok      (w_ok),
+      .completing(completing),
+      .ar_fire   (ar_fire),
+      .ar_id     (ar_fields.id),
+      .ar_len    (ar_fields.len),
+      .aw_fire   (aw_fire),
+      .aw_id     (aw_fields.id),
+      .aw_len    (aw_fields.len),
+      .w_fire    (w_fire),
+      .r_valid   (ep_r_valid),
+      .r_ready   (port_req.r_ready),
+      .r_id      (ep_r.id),
+      .r_data    (ep_r.data),
+      .r_resp    (ep_r.resp),
+      .r_last    (ep_r.last),
+      .b_valid   (ep_b_valid),
+      .b_ready   (port_req.b_ready),
+      .b_id      (b_id),
+      .b_resp    (b_resp),
+      .up_r_valid(up_r_valid),
+      .up_r_ready(up_r_ready),
+      .up_r_id   (up_r.id),
+      .up_r_data (up_r.data),
+      .up_r_resp (up_r.resp),
+      .up_r_last (up_r.last),
+      .up_b_valid(up_b_valid),
+      .up_b_ready(up_b_ready),
+      .up_b_id   (up_b.id),
+      .up_b_resp (up_b.resp)
   );
 
   // Width conversion on the mesh clock
   assign m_b_valid = axi_rsp.b_valid;
   assign m_b       = axi_rsp.b;
 
-  typedef type (axi_req.aw) ax_t;
-
   ax_t                        nif_aw;
   ax_t                        nif_ar;
   logic                       nif_aw_valid;
+  logic                       nif_ar_valid;
   logic                       nif_w_valid;
-  logic                       nif_w_ready;
   logic [  Cfg.FlitWidth-1:0] nif_w_data;
   logic [Cfg.FlitWidth/8-1:0] nif_w_strb;
   logic                       nif_w_last;
-  logic                       w_valid;
-  logic [  Cfg.FlitWidth-1:0] w_data;
-  logic [Cfg.FlitWidth/8-1:0] w_strb;
-  logic                       w_last;
-  logic                       nif_ar_valid;
   logic                       nif_r_ready;
 
   always_comb begin
     axi_req          = '0;
     axi_req.aw       = nif_aw;
     axi_req.aw_valid = nif_aw_valid;
-    axi_req.w.data   = w_data;
-    axi_req.w.strb   = w_strb;
-    axi_req.w.last   = w_last;
-    axi_req.w_valid  = w_valid;
+    axi_req.w.data   = nif_w_data;
+    axi_req.w.strb   = nif_w_strb;
+    axi_req.w.last   = nif_w_last;
+    axi_req.w_valid  = nif_w_valid;
     axi_req.b_ready  = m_b_ready;
     axi_req.ar       = nif_ar;
     axi_req.ar_valid = nif_ar_valid;
     axi_req.r_ready  = nif_r_ready;
   end
 
-  assign w_valid     = nif_w_valid;
-  assign w_data      = nif_w_data;
-  assign w_strb      = nif_w_strb;
-  assign w_last      = nif_w_last;
-  assign nif_w_ready = axi_rsp.w_ready;
-
   // Requests of a port that goes into reset are dropped if the initiator has
   // not taken them yet, as it takes nothing while ep_in_reset is high
   if (PortLog == FlitLog) begin : g_flit_width
-    assign nif_aw = ax_t'(m_aw);
-    assign nif_ar = ax_t'(m_ar);
+    assign nif_aw = m_aw;
+    assign nif_ar = m_ar;
     assign nif_aw_valid = m_aw_valid && !req_drop;
     assign nif_w_valid = m_w_valid && !req_drop;
     assign nif_w_data = m_w.data;
@@ -400,9 +475,9 @@ module gx_conv_init
     assign nif_ar_valid = m_ar_valid && !req_drop;
     assign nif_r_ready = m_r_ready;
 
-    assign m_aw_ready = axi_rsp.aw_ready || req_drop;
-    assign m_w_ready = nif_w_ready || req_drop;
-    assign m_ar_ready = axi_rsp.ar_ready || req_drop;
+    assign m_aw_pop = m_aw_valid && (axi_rsp.aw_ready || req_drop);
+    assign m_w_pop = m_w_valid && (axi_rsp.w_ready || req_drop);
+    assign m_ar_pop = m_ar_valid && (axi_rsp.ar_ready || req_drop);
     assign m_r_valid = axi_rsp.r_valid;
     assign m_r = '{
             id: axi_rsp.r.id,
@@ -411,108 +486,255 @@ module gx_conv_init
             last: axi_rsp.r.last
         };
   end else begin : g_convert
-    logic           info_ready;
-    logic           track_ready;
-    logic           unused_w_last;
-    ax_t            aw;
-    ax_t            ar;
-    gx_conv_shape_t aw_shape;
-    gx_conv_shape_t ar_shape;
+    typedef struct packed {
+      ax_t            ax;
+      gx_conv_shape_t shape;
+    } packed_ax_t;
+
+    logic       info_ready;
+    logic       ar_src_valid;
+    logic       ar_src_pop;
+    packed_ax_t ar_src;
+    logic       aw_src_valid;
+    logic       aw_src_pop;
+    packed_ax_t aw_src;
+    packed_ax_t ar_here;
+    packed_ax_t aw_here;
+    logic       burst_push;
+    logic       burst_ready;
+    logic       burst_room_q;
+    logic       unused_w_last;
 
     // Packing, only from a port narrower than the flit
-    assign aw = ax_t'(m_aw);
-    assign ar = ax_t'(m_ar);
-    assign aw_shape = pack_shape(
-        aw.addr[11:0], aw.len, aw.size, aw.burst, PortLog < FlitLog && aw.cache[1], FlitLog
+    assign ar_here.ax = m_ar;
+    assign ar_here.shape = pack_shape(
+        m_ar.addr[11:0],
+        m_ar.len,
+        m_ar.size,
+        m_ar.burst,
+        PortLog < FlitLog && m_ar.cache[1],
+        FlitLog
     );
-    assign ar_shape = pack_shape(
-        ar.addr[11:0], ar.len, ar.size, ar.burst, PortLog < FlitLog && ar.cache[1], FlitLog
+    assign aw_here.ax = m_aw;
+    assign aw_here.shape = pack_shape(
+        m_aw.addr[11:0],
+        m_aw.len,
+        m_aw.size,
+        m_aw.burst,
+        PortLog < FlitLog && m_aw.cache[1],
+        FlitLog
     );
 
-    always_comb begin
-      nif_aw            = aw;
-      nif_aw.addr[11:0] = aw_shape.addr;
-      nif_aw.len        = aw_shape.len;
-      nif_aw.size       = aw_shape.size;
-      nif_aw.burst      = aw_shape.burst;
-      nif_ar            = ar;
-      nif_ar.addr[11:0] = ar_shape.addr;
-      nif_ar.len        = ar_shape.len;
-      nif_ar.size       = ar_shape.size;
-      nif_ar.burst      = ar_shape.burst;
+    if (Async && PortLog < FlitLog) begin : g_pack_reg
+      // The packed burst is registered after the crossing, so the initiator
+      // decodes from a register
+      logic [1:0] ar_count;
+      logic [1:0] aw_count;
+      logic       ar_full;
+      logic       aw_full;
+      logic       unused_count;
+
+      assign unused_count = ^{ar_count, aw_count};
+      assign m_ar_pop     = m_ar_valid && (!ar_full || req_drop);
+      assign m_aw_pop     = m_aw_valid && (!aw_full || req_drop);
+
+      gx_fifo #(
+          .Depth(2),
+          .Width($bits(packed_ax_t))
+      ) u_ar_pack (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (m_ar_valid && !ar_full && !req_drop),
+          .push_data(ar_here),
+          .pop      (ar_src_pop),
+          .valid    (ar_src_valid),
+          .front    (ar_src),
+          .full     (ar_full),
+          .count    (ar_count)
+      );
+
+      gx_fifo #(
+          .Depth(2),
+          .Width($bits(packed_ax_t))
+      ) u_aw_pack (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (m_aw_valid && !aw_full && !req_drop),
+          .push_data(aw_here),
+          .pop      (aw_src_pop),
+          .valid    (aw_src_valid),
+          .front    (aw_src),
+          .full     (aw_full),
+          .count    (aw_count)
+      );
+    end else begin : g_pack_here
+      assign ar_src       = ar_here;
+      assign ar_src_valid = m_ar_valid;
+      assign m_ar_pop     = ar_src_pop;
+      assign aw_src       = aw_here;
+      assign aw_src_valid = m_aw_valid;
+      assign m_aw_pop     = aw_src_pop;
     end
 
-    // AW and AR wait only for room in the converter's own queues
-    assign nif_aw_valid = m_aw_valid && info_ready && !req_drop;
-    assign nif_ar_valid = m_ar_valid && track_ready && !req_drop;
+    always_comb begin
+      nif_aw            = aw_src.ax;
+      nif_aw.addr[11:0] = aw_src.shape.addr;
+      nif_aw.len        = aw_src.shape.len;
+      nif_aw.size       = aw_src.shape.size;
+      nif_aw.burst      = aw_src.shape.burst;
+      nif_ar            = ar_src.ax;
+      nif_ar.addr[11:0] = ar_src.shape.addr;
+      nif_ar.len        = ar_src.shape.len;
+      nif_ar.size       = ar_src.shape.size;
+      nif_ar.burst      = ar_src.shape.burst;
+    end
 
-    assign m_aw_ready    = (axi_rsp.aw_ready && info_ready) || req_drop;
-    assign m_ar_ready    = (axi_rsp.ar_ready && track_ready) || req_drop;
+    // AW and AR wait only for room in the converter's own queues, both
+    // known from registers
+    assign nif_aw_valid  = aw_src_valid && info_ready && !req_drop;
+    assign nif_ar_valid  = ar_src_valid && burst_room_q && !req_drop;
+    assign aw_src_pop    = aw_src_valid && ((axi_rsp.aw_ready && info_ready) || req_drop);
+    assign ar_src_pop    = ar_src_valid && ((axi_rsp.ar_ready && burst_room_q) || req_drop);
+    assign burst_push    = nif_ar_valid && axi_rsp.ar_ready;
+    assign m_w_pop       = m_w_valid && w_take;
     assign unused_w_last = m_w.last;
 
+    // Bursts held by the read converter, counted down when their last beat
+    // leaves it, which is no earlier than its queue lets the burst go
+    logic [BurstCountWidth-1:0] bursts_q;
+    logic                       burst_done;
+
+    assign burst_done = m_r_valid && m_r_ready && m_r.last;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bursts_q     <= '0;
+        burst_room_q <= 1'b0;
+      end else if (req_drop) begin
+        bursts_q     <= '0;
+        burst_room_q <= 1'b0;
+      end else begin
+        bursts_q     <= bursts_q + BurstCountWidth'(burst_push) - BurstCountWidth'(burst_done);
+        burst_room_q <= 32'(bursts_q) + 32'(burst_room_q) + 1 <= TrackDepth;
+      end
+    end
+
     // A wide beat at a mesh-clock port is taken whole before its pieces go
-    // out, so a port reset never leaves part of an untaken beat written.
-    // Eight bursts cover the five AWs the initiator takes before any W
-    // beat, so a converter port takes as many AWs as a port without one.
+    // out, because it comes from the W input buffer. Eight bursts cover the
+    // seven AWs the port and the initiator take before any W beat, so a
+    // converter port takes as many AWs as a port without one.
     gx_conv_wconv #(
-      .InBytesLog (PortLog),
-      .OutBytesLog(FlitLog),
-      .Depth      (8),
-      .InReg      (!Async && PortLog > FlitLog)
+        .InBytesLog (PortLog),
+        .OutBytesLog(FlitLog),
+        .Depth      (8),
+        .InReg      (1'b0),
+        .OutReg     (1'b1)
     ) u_wconv (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (req_drop),
-      .info_valid(m_aw_valid && axi_rsp.aw_ready),
-      .info_ready(info_ready),
-      .info_addr (aw.addr[11:0]),
-      .info_len  (aw.len),
-      .info_size (aw.size),
-      .info_burst(aw.burst),
-      .info_pack (aw_shape.pack),
-      .in_valid  (m_w_valid),
-      .in_ready  (m_w_ready),
-      .in_data   (m_w.data),
-      .in_strb   (m_w.strb),
-      .out_valid (nif_w_valid),
-      .out_ready (nif_w_ready),
-      .out_data  (nif_w_data),
-      .out_strb  (nif_w_strb),
-      .out_last  (nif_w_last)
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .flush     (req_drop),
+        .info_valid(nif_aw_valid && axi_rsp.aw_ready),
+        .info_ready(info_ready),
+        .info_addr (aw_src.ax.addr[11:0]),
+        .info_len  (aw_src.ax.len),
+        .info_size (aw_src.ax.size),
+        .info_burst(aw_src.ax.burst),
+        .info_pack (aw_src.shape.pack),
+        .in_valid  (m_w_valid),
+        .in_ready  (w_take),
+        .in_data   (m_w.data),
+        .in_strb   (m_w.strb),
+        .out_valid (nif_w_valid),
+        .out_ready (axi_rsp.w_ready),
+        .out_data  (nif_w_data),
+        .out_strb  (nif_w_strb),
+        .out_last  (nif_w_last)
     );
 
+    // R flits enter a two-entry register from registered room, so the
+    // reorder buffer's ready is a register and the burst lookup starts from
+    // one
+    typedef struct packed {
+      logic [IdWidth-1:0]       id;
+      logic [Cfg.FlitWidth-1:0] data;
+      logic [1:0]               resp;
+      logic                     last;
+    } flit_r_t;
+
+    flit_r_t       in_r;
+    flit_r_t       in_front;
+    logic          in_valid;
+    logic          in_pop;
+    logic          in_ready;
+    logic          in_full;
+    logic    [1:0] in_count;
+    logic          in_room_q;
+    logic          unused_in_full;
+
+    assign unused_in_full = in_full;
+    assign in_r = '{
+            id: axi_rsp.r.id,
+            data: axi_rsp.r.data,
+            resp: axi_rsp.r.resp,
+            last: axi_rsp.r.last
+        };
+    assign nif_r_ready = in_room_q;
+    assign in_pop = in_valid && in_ready;
+
+    gx_fifo #(
+        .Depth(2),
+        .Width($bits(flit_r_t))
+    ) u_r_in (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (axi_rsp.r_valid && in_room_q),
+        .push_data(in_r),
+        .pop      (in_pop),
+        .valid    (in_valid),
+        .front    (in_front),
+        .full     (in_full),
+        .count    (in_count)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) in_room_q <= 1'b0;
+      else in_room_q <= 32'(in_count) - 32'(in_pop) + 32'(in_room_q) <= 1;
+    end
+
     gx_conv_rconv #(
-      .InBytesLog (FlitLog),
-      .OutBytesLog(PortLog),
-      .KeyWidth   (IdWidth),
-      .NumSlots   (Cfg.NumIds),
-      .Cam        (1'b1),
-      .Depth      (TrackDepth),
-      .PerSlot    (1'b0)
+        .InBytesLog (FlitLog),
+        .OutBytesLog(PortLog),
+        .KeyWidth   (IdWidth),
+        .NumSlots   (TrackSlots),
+        .Cam        (1'b1),
+        .Depth      (TrackDepth),
+        .PerSlot    (1'b0)
     ) u_rconv (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (!mesh_open),
-      .burst_valid(m_ar_valid && axi_rsp.ar_ready),
-      .burst_ready(track_ready),
-      .burst_key  (ar.id),
-      .burst_addr (ar.addr[11:0]),
-      .burst_len  (ar.len),
-      .burst_size (ar.size),
-      .burst_type (ar.burst),
-      .burst_pack (ar_shape.pack),
-      .in_valid   (axi_rsp.r_valid),
-      .in_ready   (nif_r_ready),
-      .in_id      (axi_rsp.r.id),
-      .in_data    (axi_rsp.r.data),
-      .in_resp    (axi_rsp.r.resp),
-      .in_last    (axi_rsp.r.last),
-      .out_valid  (m_r_valid),
-      .out_ready  (m_r_ready),
-      .out_id     (m_r.id),
-      .out_data   (m_r.data),
-      .out_resp   (m_r.resp),
-      .out_last   (m_r.last)
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .flush      (req_drop),
+        .burst_valid(burst_push),
+        .burst_ready(burst_ready),
+        .burst_key  (ar_src.ax.id),
+        .burst_addr (ar_src.ax.addr[11:0]),
+        .burst_len  (ar_src.ax.len),
+        .burst_size (ar_src.ax.size),
+        .burst_type (ar_src.ax.burst),
+        .burst_pack (ar_src.shape.pack),
+        .in_valid   (in_valid),
+        .in_ready   (in_ready),
+        .in_id      (in_front.id),
+        .in_data    (in_front.data),
+        .in_resp    (in_front.resp),
+        .in_last    (in_front.last),
+        .out_valid  (m_r_valid),
+        .out_ready  (m_r_ready),
+        .out_id     (m_r.id),
+        .out_data   (m_r.data),
+        .out_resp   (m_r.resp),
+        .out_last   (m_r.last),
+        .cut_key    ('0),
+        .cut_take   (1'b0)
     );
   end
 
@@ -545,6 +767,39 @@ module gx_conv_init
       !ep_rst ##1 !ep_rst |-> !port_rsp.aw_ready && !port_rsp.w_ready && !port_rsp.ar_ready &&
                     !port_rsp.r_valid && !port_rsp.b_valid);
   // verilog_format: on
+
+  // A mesh-clock port's buffers and readies
+  if (!Async) begin : g_same_clock_checks
+    // verilog_format: off
+    ar_buffer_room : assert property (@(posedge clk) disable iff (!rst_n || !ep_rst)
+        ar_fire |-> !g_same_clock.ar_full || m_ar_pop);
+
+    aw_buffer_room : assert property (@(posedge clk) disable iff (!rst_n || !ep_rst)
+        aw_fire |-> !g_same_clock.aw_full || m_aw_pop);
+
+    w_buffer_room : assert property (@(posedge clk) disable iff (!rst_n || !ep_rst)
+        w_fire && !completing |-> !g_same_clock.w_full || m_w_pop);
+
+    // A request taken at the port reaches the initiator in the next cycle at
+    // the earliest, and never from the port in its own cycle
+    ar_not_through : assert property (@(posedge clk) disable iff (!rst_n || !ep_rst)
+        axi_req.ar_valid |-> g_same_clock.ar_count != '0);
+    // verilog_format: on
+  end
+
+  // The read converter never refuses a burst, because its room is counted
+  if (PortLog != FlitLog) begin : g_convert_checks
+    // verilog_format: off
+    burst_taken : assert property (@(posedge clk) disable iff (!rst_n || req_drop)
+        g_convert.burst_push |-> g_convert.burst_ready);
+
+    burst_count_kept : assert property (@(posedge clk) disable iff (!rst_n || req_drop)
+        g_convert.burst_done |-> g_convert.bursts_q != '0);
+
+    r_in_room : assert property (@(posedge clk) disable iff (!rst_n)
+        axi_rsp.r_valid && axi_req.r_ready |-> !g_convert.in_full || g_convert.in_pop);
+    // verilog_format: on
+  end
 `endif
 
 endmodule

@@ -1,20 +1,20 @@
 // W beats owed to each write burst, oldest burst first
 module gx_conv_owed #(
-  parameter int unsigned Depth = 4,
-  parameter int unsigned CountWidth = 9,
-  localparam int unsigned PtrWidth = $clog2(Depth)
+    parameter int unsigned Depth = 4,
+    parameter int unsigned CountWidth = 9,
+    localparam int unsigned PtrWidth = $clog2(Depth)
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  // a new burst and its beat count
-  input  logic                  push,
-  input  logic [           7:0] push_len,
-  // a beat of the oldest burst is taken
-  input  logic                  beat,
-  output logic                  empty,
-  output logic                  full,
-  output logic [CountWidth-1:0] head,
-  output logic                  head_last
+    input  logic                  clk,
+    input  logic                  rst_n,
+    // a new burst and its AxLEN
+    input  logic                  push,
+    input  logic [           7:0] push_len,
+    // a beat of the oldest burst is taken
+    input  logic                  beat,
+    output logic                  empty,
+    output logic                  full,
+    output logic [CountWidth-1:0] head,
+    output logic                  head_last
 );
 
   typedef logic [CountWidth-1:0] count_t;
@@ -23,16 +23,21 @@ module gx_conv_owed #(
     $error("Depth %0d must be a power of two", Depth);
   end
 
-  count_t [   Depth-1:0] owed_q;
-  logic   [PtrWidth-1:0] wr_q;
-  logic   [PtrWidth-1:0] rd_q;
-  logic   [  PtrWidth:0] count_q;
-  logic                  pop;
+  // AxLEN is stored as it arrives and the head burst counts its beats, so a
+  // push is a plain register write
+  logic [   Depth-1:0][7:0] len_q;
+  logic [PtrWidth-1:0]      wr_q;
+  logic [PtrWidth-1:0]      rd_q;
+  logic [  PtrWidth:0]      count_q;
+  logic [         7:0]      taken_q;
+  logic [         7:0]      head_len;
+  logic                     pop;
 
+  assign head_len  = len_q[rd_q];
   assign empty     = count_q == '0;
   assign full      = count_q == (PtrWidth + 1)'(Depth);
-  assign head      = owed_q[rd_q];
-  assign head_last = head == count_t'(1);
+  assign head      = count_t'(head_len) + 1'b1 - count_t'(taken_q);
+  assign head_last = taken_q == head_len;
   assign pop       = beat && head_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -40,16 +45,18 @@ module gx_conv_owed #(
       wr_q    <= '0;
       rd_q    <= '0;
       count_q <= '0;
+      taken_q <= '0;
     end else begin
       if (push) wr_q <= wr_q + 1'b1;
       if (pop) rd_q <= rd_q + 1'b1;
       count_q <= count_q + (PtrWidth + 1)'(push) - (PtrWidth + 1)'(pop);
+      if (pop) taken_q <= '0;
+      else if (beat) taken_q <= taken_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (push) owed_q[wr_q] <= count_t'(push_len) + 1'b1;
-    if (beat && !pop) owed_q[rd_q] <= head - 1'b1;
+    if (push) len_q[wr_q] <= push_len;
   end
 
 `ifndef SYNTHESIS
@@ -62,6 +69,9 @@ module gx_conv_owed #(
 
   count_within_depth : assert property (@(posedge clk) disable iff (!rst_n)
       count_q <= (PtrWidth + 1)'(Depth));
+
+  head_within_burst : assert property (@(posedge clk) disable iff (!rst_n)
+      !empty |-> taken_q <= head_len);
   // verilog_format: on
 `endif
 
