@@ -45,6 +45,7 @@ rtl/conv/gx_conv_rconv.sv
 rtl/conv/gx_async_fifo.sv
 rtl/conv/gx_conv_cross.sv
 rtl/conv/gx_conv_gate.sv
+rtl/conv/gx_conv_buf.sv
 rtl/conv/gx_conv_owed.sv
 rtl/conv/gx_conv_tgt_owe.sv
 rtl/conv/gx_conv_init_owe.sv

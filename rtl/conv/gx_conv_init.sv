@@ -13,24 +13,24 @@ module gx_conv_init
   import gx_pkg::*;
   import gx_conv_pkg::*;
 #(
-    parameter gx_cfg_t Cfg = GxCfgSmall,
-    parameter gx_ep_width_e Width = EpWidth128,
-    parameter bit Async = 1'b0,
-    parameter type port_req_t = gx_axi_pkg::gx_axi_req512_t,
-    parameter type port_rsp_t = gx_axi_pkg::gx_axi_rsp512_t,
-    parameter type axi_req_t = gx_axi_pkg::gx_axi_req128_t,
-    parameter type axi_rsp_t = gx_axi_pkg::gx_axi_rsp128_t
+  parameter gx_cfg_t Cfg = GxCfgSmall,
+  parameter gx_ep_width_e Width = EpWidth128,
+  parameter bit Async = 1'b0,
+  parameter type port_req_t = gx_axi_pkg::gx_axi_req512_t,
+  parameter type port_rsp_t = gx_axi_pkg::gx_axi_rsp512_t,
+  parameter type axi_req_t = gx_axi_pkg::gx_axi_req128_t,
+  parameter type axi_rsp_t = gx_axi_pkg::gx_axi_rsp128_t
 ) (
-    input  logic      ep_clk,
-    input  logic      ep_rst_n,
-    input  logic      clk,
-    input  logic      rst_n,
-    input  port_req_t port_req,
-    output port_rsp_t port_rsp,
-    output axi_req_t  axi_req,
-    input  axi_rsp_t  axi_rsp,
-    output logic      ep_in_reset,
-    input  logic      ep_hold
+  input  logic      ep_clk,
+  input  logic      ep_rst_n,
+  input  logic      clk,
+  input  logic      rst_n,
+  input  port_req_t port_req,
+  output port_rsp_t port_rsp,
+  output axi_req_t  axi_req,
+  input  axi_rsp_t  axi_rsp,
+  output logic      ep_in_reset,
+  input  logic      ep_hold
 );
 
   localparam int unsigned PortLog = port_bytes_log(Width);
@@ -42,13 +42,14 @@ module gx_conv_init
   localparam int unsigned TrackDepth = Cfg.ReadTags;
   localparam int unsigned BurstCountWidth = $clog2(TrackDepth + 1);
 
-  // The port side tracks IDs from the handshake to the last response at the
-  // port, which spans the initiator's own limit plus the buffers on both
+  // The port side holds an ID from the AR or AW handshake to the last
+  // response at the port, the initiator's own limit plus the buffers on both
   // sides of it, so it gets twice the initiator's ID slots. The read
-  // converter tracks from the initiator's AR handshake to the last R flit,
-  // a few more than the initiator's limit.
+  // converter holds one from the initiator's AR handshake to the last R flit,
+  // which adds the initiator's slot and the R flit register to that limit.
+  // Its lookup is on the R flit path, so it gets only as many as it needs.
   localparam int unsigned PortSlots = 2 * Cfg.NumIds;
-  localparam int unsigned TrackSlots = Cfg.NumIds + 4;
+  localparam int unsigned TrackSlots = Cfg.NumIds + 8;
 
   typedef struct packed {
     logic [PortBits-1:0]   data;
@@ -92,9 +93,9 @@ module gx_conv_init
   logic                   ar_fire;
   logic                   aw_fire;
   logic                   w_fire;
-  logic                   port_ar_ready;
-  logic                   port_aw_ready;
-  logic                   port_w_ready;
+  logic                   ep_ar_ready;
+  logic                   ep_aw_ready;
+  logic                   ep_w_ready;
   logic                   ar_ok;
   logic                   aw_ok;
   logic                   w_ok;
@@ -136,9 +137,9 @@ module gx_conv_init
   // the moment the reset is asserted whatever state the registers are in
   always_comb begin
     port_rsp                      = '0;
-    port_rsp.aw_ready             = port_aw_ready && ep_rst_n;
-    port_rsp.w_ready              = port_w_ready && ep_rst_n;
-    port_rsp.ar_ready             = port_ar_ready && ep_rst_n;
+    port_rsp.aw_ready             = ep_aw_ready && ep_rst_n;
+    port_rsp.w_ready              = ep_w_ready && ep_rst_n;
+    port_rsp.ar_ready             = ep_ar_ready && ep_rst_n;
     port_rsp.b_valid              = ep_b_valid && ep_rst_n;
     port_rsp.b                    = ep_b;
     port_rsp.r_valid              = ep_r_valid && ep_rst_n;
@@ -206,22 +207,22 @@ module gx_conv_init
     // port before that either. The hold is up before the gate can reopen,
     // because it rises one cycle after the mesh side sees the port go down.
     gx_sync #(
-        .Stages(2),
-        .Width (1)
+      .Stages(2),
+      .Width (1)
     ) u_hold_sync (
-        .clk  (ep_clk),
-        .rst_n(ep_live),
-        .d    (ep_hold),
-        .q    (port_hold)
+      .clk  (ep_clk),
+      .rst_n(ep_live),
+      .d    (ep_hold),
+      .q    (port_hold)
     );
 
     // The FIFO ends are written from the port with the handshake alone
-    assign port_ar_ready = ar_ok && !port_hold && cross_ar_ready;
-    assign port_aw_ready = aw_ok && !port_hold && cross_aw_ready;
-    assign port_w_ready  = w_ok && (completing || cross_w_ready);
-    assign ar_room       = 1'b1;
-    assign aw_room       = 1'b1;
-    assign w_room        = 1'b1;
+    assign ep_ar_ready = ar_ok && !port_hold && cross_ar_ready;
+    assign ep_aw_ready = aw_ok && !port_hold && cross_aw_ready;
+    assign ep_w_ready  = w_ok && (completing || cross_w_ready);
+    assign ar_room     = 1'b1;
+    assign aw_room     = 1'b1;
+    assign w_room      = 1'b1;
 
     // The port's own reset state is only needed at a target port
     logic port_up;
@@ -230,52 +231,52 @@ module gx_conv_init
     assign unused_port_state = ^{port_up, rsp_clear};
 
     gx_conv_cross #(
-        .ReqToMesh(1'b1),
-        .AxWidth  (AxWidth),
-        .WWidth   (WWidth),
-        .RWidth   (RWidth),
-        .BWidth   (BWidth)
+      .ReqToMesh(1'b1),
+      .AxWidth  (AxWidth),
+      .WWidth   (WWidth),
+      .RWidth   (RWidth),
+      .BWidth   (BWidth)
     ) u_cross (
-        .ep_clk      (ep_clk),
-        .ep_rst_n    (ep_rst_n),
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .ep_live     (ep_live),
-        .ep_open     (ep_open),
-        .mesh_open   (mesh_open),
-        .port_up     (port_up),
-        .rsp_clear   (rsp_clear),
-        .in_aw_valid (port_req.aw_valid && aw_ok && !port_hold),
-        .in_aw_ready (cross_aw_ready),
-        .in_aw       (port_req.aw),
-        .in_w_valid  (port_req.w_valid && w_ok && !completing),
-        .in_w_ready  (cross_w_ready),
-        .in_w        (ep_w),
-        .in_ar_valid (port_req.ar_valid && ar_ok && !port_hold),
-        .in_ar_ready (cross_ar_ready),
-        .in_ar       (port_req.ar),
-        .out_aw_valid(m_aw_valid),
-        .out_aw_ready(m_aw_ready),
-        .out_aw      (cross_aw),
-        .out_w_valid (m_w_valid),
-        .out_w_ready (m_w_ready),
-        .out_w       (m_w),
-        .out_w_level (w_level),
-        .out_ar_valid(m_ar_valid),
-        .out_ar_ready(m_ar_ready),
-        .out_ar      (cross_ar),
-        .in_r_valid  (m_r_valid),
-        .in_r_ready  (r_sink_ready),
-        .in_r        (m_r),
-        .in_b_valid  (m_b_valid),
-        .in_b_ready  (b_sink_ready),
-        .in_b        (m_b),
-        .out_r_valid (up_r_valid),
-        .out_r_ready (up_r_ready),
-        .out_r       (up_r),
-        .out_b_valid (up_b_valid),
-        .out_b_ready (up_b_ready),
-        .out_b       (cross_b)
+      .ep_clk      (ep_clk),
+      .ep_rst_n    (ep_rst_n),
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ep_live     (ep_live),
+      .ep_open     (ep_open),
+      .mesh_open   (mesh_open),
+      .port_up     (port_up),
+      .rsp_clear   (rsp_clear),
+      .in_aw_valid (port_req.aw_valid && aw_ok && !port_hold),
+      .in_aw_ready (cross_aw_ready),
+      .in_aw       (port_req.aw),
+      .in_w_valid  (port_req.w_valid && w_ok && !completing),
+      .in_w_ready  (cross_w_ready),
+      .in_w        (ep_w),
+      .in_ar_valid (port_req.ar_valid && ar_ok && !port_hold),
+      .in_ar_ready (cross_ar_ready),
+      .in_ar       (port_req.ar),
+      .out_aw_valid(m_aw_valid),
+      .out_aw_ready(m_aw_ready),
+      .out_aw      (cross_aw),
+      .out_w_valid (m_w_valid),
+      .out_w_ready (m_w_ready),
+      .out_w       (m_w),
+      .out_w_level (w_level),
+      .out_ar_valid(m_ar_valid),
+      .out_ar_ready(m_ar_ready),
+      .out_ar      (cross_ar),
+      .in_r_valid  (m_r_valid),
+      .in_r_ready  (r_sink_ready),
+      .in_r        (m_r),
+      .in_b_valid  (m_b_valid),
+      .in_b_ready  (b_sink_ready),
+      .in_b        (m_b),
+      .out_r_valid (up_r_valid),
+      .out_r_ready (up_r_ready),
+      .out_r       (up_r),
+      .out_b_valid (up_b_valid),
+      .out_b_ready (up_b_ready),
+      .out_b       (cross_b)
     );
 
     // The crossing's read registers are the mesh-side heads
@@ -294,11 +295,11 @@ module gx_conv_init
     logic unused_ep_clk;
 
     gx_rst_sync #(
-        .Stages(2)
+      .Stages(2)
     ) u_ep_rst (
-        .clk       (clk),
-        .rst_n     (ep_rst_n),
-        .sync_rst_n(ep_live)
+      .clk       (clk),
+      .rst_n     (ep_rst_n),
+      .sync_rst_n(ep_live)
     );
 
     assign unused_ep_clk = ep_clk;
@@ -309,9 +310,9 @@ module gx_conv_init
     assign port_hold     = ep_hold;
 
     // The mesh reset takes the readies low at once, as the raw port reset does
-    assign port_ar_ready = ar_ok && rst_n;
-    assign port_aw_ready = aw_ok && rst_n;
-    assign port_w_ready  = w_ok && rst_n;
+    assign ep_ar_ready   = ar_ok && rst_n;
+    assign ep_aw_ready   = aw_ok && rst_n;
+    assign ep_w_ready    = w_ok && rst_n;
 
     // Input buffers, cleared by the mesh reset and by a port reset
     assign buf_rst_n     = rst_n && ep_live;
@@ -326,49 +327,46 @@ module gx_conv_init
 
     assign unused_full = ^{ar_full, aw_full, w_full};
 
-    gx_fifo #(
-        .Depth(2),
-        .Width(AxWidth)
+    gx_conv_buf #(
+      .Width(AxWidth)
     ) u_ar_buf (
-        .clk      (clk),
-        .rst_n    (buf_rst_n),
-        .push     (ar_fire),
-        .push_data(port_req.ar),
-        .pop      (m_ar_pop),
-        .valid    (m_ar_valid),
-        .front    (m_ar),
-        .full     (ar_full),
-        .count    (ar_count)
+      .clk      (clk),
+      .rst_n    (buf_rst_n),
+      .push     (ar_fire),
+      .push_data(port_req.ar),
+      .pop      (m_ar_pop),
+      .valid    (m_ar_valid),
+      .head     (m_ar),
+      .full     (ar_full),
+      .count    (ar_count)
     );
 
-    gx_fifo #(
-        .Depth(2),
-        .Width(AxWidth)
+    gx_conv_buf #(
+      .Width(AxWidth)
     ) u_aw_buf (
-        .clk      (clk),
-        .rst_n    (buf_rst_n),
-        .push     (aw_fire),
-        .push_data(port_req.aw),
-        .pop      (m_aw_pop),
-        .valid    (m_aw_valid),
-        .front    (m_aw),
-        .full     (aw_full),
-        .count    (aw_count)
+      .clk      (clk),
+      .rst_n    (buf_rst_n),
+      .push     (aw_fire),
+      .push_data(port_req.aw),
+      .pop      (m_aw_pop),
+      .valid    (m_aw_valid),
+      .head     (m_aw),
+      .full     (aw_full),
+      .count    (aw_count)
     );
 
-    gx_fifo #(
-        .Depth(2),
-        .Width(WWidth)
+    gx_conv_buf #(
+      .Width(WWidth)
     ) u_w_buf (
-        .clk      (clk),
-        .rst_n    (buf_rst_n),
-        .push     (w_fire && !completing),
-        .push_data(ep_w),
-        .pop      (m_w_pop),
-        .valid    (m_w_valid),
-        .front    (m_w),
-        .full     (w_full),
-        .count    (w_count)
+      .clk      (clk),
+      .rst_n    (buf_rst_n),
+      .push     (w_fire && !completing),
+      .push_data(ep_w),
+      .pop      (m_w_pop),
+      .valid    (m_w_valid),
+      .head     (m_w),
+      .full     (w_full),
+      .count    (w_count)
     );
 
     // Room for one more in the next cycle, with a handshake assumed in this
@@ -388,50 +386,50 @@ module gx_conv_init
 
   // Port side
   gx_conv_init_owe #(
-      .IdWidth   (IdWidth),
-      .DataWidth (PortBits),
-      .NumSlots  (PortSlots),
-      .ReadDepth (Cfg.ReadTags),
-      .WriteDepth(Cfg.WriteTags)
+    .IdWidth   (IdWidth),
+    .DataWidth (PortBits),
+    .NumSlots  (PortSlots),
+    .ReadDepth (Cfg.ReadTags),
+    .WriteDepth(Cfg.WriteTags)
   ) u_owe (
-      .clk       (port_clk),
-      .rst_n     (ep_rst),
-      .mesh_down (mesh_down),
-      .ar_room   (ar_room),
-      .aw_room   (aw_room),
-      .w_room    (w_room),
-      .hold      (Async ? 1'b0 : port_hold),
-      .ar_ok     (ar_ok),
-      .aw_ok     (aw_ok),
-      .w_ok      (w_ok),
-      .completing(completing),
-      .ar_fire   (ar_fire),
-      .ar_id     (ar_fields.id),
-      .ar_len    (ar_fields.len),
-      .aw_fire   (aw_fire),
-      .aw_id     (aw_fields.id),
-      .aw_len    (aw_fields.len),
-      .w_fire    (w_fire),
-      .r_valid   (ep_r_valid),
-      .r_ready   (port_req.r_ready),
-      .r_id      (ep_r.id),
-      .r_data    (ep_r.data),
-      .r_resp    (ep_r.resp),
-      .r_last    (ep_r.last),
-      .b_valid   (ep_b_valid),
-      .b_ready   (port_req.b_ready),
-      .b_id      (b_id),
-      .b_resp    (b_resp),
-      .up_r_valid(up_r_valid),
-      .up_r_ready(up_r_ready),
-      .up_r_id   (up_r.id),
-      .up_r_data (up_r.data),
-      .up_r_resp (up_r.resp),
-      .up_r_last (up_r.last),
-      .up_b_valid(up_b_valid),
-      .up_b_ready(up_b_ready),
-      .up_b_id   (up_b.id),
-      .up_b_resp (up_b.resp)
+    .clk       (port_clk),
+    .rst_n     (ep_rst),
+    .mesh_down (mesh_down),
+    .ar_room   (ar_room),
+    .aw_room   (aw_room),
+    .w_room    (w_room),
+    .hold      (Async ? 1'b0 : port_hold),
+    .ar_ok     (ar_ok),
+    .aw_ok     (aw_ok),
+    .w_ok      (w_ok),
+    .completing(completing),
+    .ar_fire   (ar_fire),
+    .ar_id     (ar_fields.id),
+    .ar_len    (ar_fields.len),
+    .aw_fire   (aw_fire),
+    .aw_id     (aw_fields.id),
+    .aw_len    (aw_fields.len),
+    .w_fire    (w_fire),
+    .r_valid   (ep_r_valid),
+    .r_ready   (port_req.r_ready),
+    .r_id      (ep_r.id),
+    .r_data    (ep_r.data),
+    .r_resp    (ep_r.resp),
+    .r_last    (ep_r.last),
+    .b_valid   (ep_b_valid),
+    .b_ready   (port_req.b_ready),
+    .b_id      (b_id),
+    .b_resp    (b_resp),
+    .up_r_valid(up_r_valid),
+    .up_r_ready(up_r_ready),
+    .up_r_id   (up_r.id),
+    .up_r_data (up_r.data),
+    .up_r_resp (up_r.resp),
+    .up_r_last (up_r.last),
+    .up_b_valid(up_b_valid),
+    .up_b_ready(up_b_ready),
+    .up_b_id   (up_b.id),
+    .up_b_resp (up_b.resp)
   );
 
   // Width conversion on the mesh clock
@@ -502,6 +500,7 @@ module gx_conv_init
     packed_ax_t aw_here;
     logic       burst_push;
     logic       burst_ready;
+    logic       w_take;
     logic       burst_room_q;
     logic       unused_w_last;
 
@@ -525,9 +524,9 @@ module gx_conv_init
         FlitLog
     );
 
-    if (Async && PortLog < FlitLog) begin : g_pack_reg
+    if (Async) begin : g_pack_reg
       // The packed burst is registered after the crossing, so the initiator
-      // decodes from a register
+      // and the read converter's queues start from a register
       logic [1:0] ar_count;
       logic [1:0] aw_count;
       logic       ar_full;
@@ -538,34 +537,32 @@ module gx_conv_init
       assign m_ar_pop     = m_ar_valid && (!ar_full || req_drop);
       assign m_aw_pop     = m_aw_valid && (!aw_full || req_drop);
 
-      gx_fifo #(
-          .Depth(2),
-          .Width($bits(packed_ax_t))
+      gx_conv_buf #(
+        .Width($bits(packed_ax_t))
       ) u_ar_pack (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .push     (m_ar_valid && !ar_full && !req_drop),
-          .push_data(ar_here),
-          .pop      (ar_src_pop),
-          .valid    (ar_src_valid),
-          .front    (ar_src),
-          .full     (ar_full),
-          .count    (ar_count)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (m_ar_valid && !ar_full && !req_drop),
+        .push_data(ar_here),
+        .pop      (ar_src_pop),
+        .valid    (ar_src_valid),
+        .head     (ar_src),
+        .full     (ar_full),
+        .count    (ar_count)
       );
 
-      gx_fifo #(
-          .Depth(2),
-          .Width($bits(packed_ax_t))
+      gx_conv_buf #(
+        .Width($bits(packed_ax_t))
       ) u_aw_pack (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .push     (m_aw_valid && !aw_full && !req_drop),
-          .push_data(aw_here),
-          .pop      (aw_src_pop),
-          .valid    (aw_src_valid),
-          .front    (aw_src),
-          .full     (aw_full),
-          .count    (aw_count)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (m_aw_valid && !aw_full && !req_drop),
+        .push_data(aw_here),
+        .pop      (aw_src_pop),
+        .valid    (aw_src_valid),
+        .head     (aw_src),
+        .full     (aw_full),
+        .count    (aw_count)
       );
     end else begin : g_pack_here
       assign ar_src       = ar_here;
@@ -619,37 +616,64 @@ module gx_conv_init
       end
     end
 
+    logic                       conv_w_valid;
+    logic                       conv_w_ready;
+    logic [  Cfg.FlitWidth-1:0] conv_w_data;
+    logic [Cfg.FlitWidth/8-1:0] conv_w_strb;
+    logic                       conv_w_last;
+    logic                       w_out_valid_q;
+
     // A wide beat at a mesh-clock port is taken whole before its pieces go
     // out, because it comes from the W input buffer. Eight bursts cover the
     // seven AWs the port and the initiator take before any W beat, so a
     // converter port takes as many AWs as a port without one.
     gx_conv_wconv #(
-        .InBytesLog (PortLog),
-        .OutBytesLog(FlitLog),
-        .Depth      (8),
-        .InReg      (1'b0),
-        .OutReg     (1'b1)
+      .InBytesLog (PortLog),
+      .OutBytesLog(FlitLog),
+      .Depth      (8),
+      .InReg      (1'b0)
     ) u_wconv (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .flush     (req_drop),
-        .info_valid(nif_aw_valid && axi_rsp.aw_ready),
-        .info_ready(info_ready),
-        .info_addr (aw_src.ax.addr[11:0]),
-        .info_len  (aw_src.ax.len),
-        .info_size (aw_src.ax.size),
-        .info_burst(aw_src.ax.burst),
-        .info_pack (aw_src.shape.pack),
-        .in_valid  (m_w_valid),
-        .in_ready  (w_take),
-        .in_data   (m_w.data),
-        .in_strb   (m_w.strb),
-        .out_valid (nif_w_valid),
-        .out_ready (axi_rsp.w_ready),
-        .out_data  (nif_w_data),
-        .out_strb  (nif_w_strb),
-        .out_last  (nif_w_last)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (req_drop),
+      .info_valid(nif_aw_valid && axi_rsp.aw_ready),
+      .info_ready(info_ready),
+      .info_addr (aw_src.ax.addr[11:0]),
+      .info_len  (aw_src.ax.len),
+      .info_size (aw_src.ax.size),
+      .info_burst(aw_src.ax.burst),
+      .info_pack (aw_src.shape.pack),
+      .in_valid  (m_w_valid),
+      .in_ready  (w_take),
+      .in_data   (m_w.data),
+      .in_strb   (m_w.strb),
+      .out_valid (conv_w_valid),
+      .out_ready (conv_w_ready),
+      .out_data  (conv_w_data),
+      .out_strb  (conv_w_strb),
+      .out_last  (conv_w_last)
     );
+
+    // Converted W beats leave through a register into the initiator's W
+    // intake. A port reset hides the registered beat at once, as the
+    // converter hides its own.
+    assign conv_w_ready = !w_out_valid_q || axi_rsp.w_ready;
+    assign nif_w_valid  = w_out_valid_q && !req_drop;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) w_out_valid_q <= 1'b0;
+      else if (req_drop) w_out_valid_q <= 1'b0;
+      else if (conv_w_valid && conv_w_ready) w_out_valid_q <= 1'b1;
+      else if (axi_rsp.w_ready) w_out_valid_q <= 1'b0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (conv_w_valid && conv_w_ready) begin
+        nif_w_data <= conv_w_data;
+        nif_w_strb <= conv_w_strb;
+        nif_w_last <= conv_w_last;
+      end
+    end
 
     // R flits enter a two-entry register from registered room, so the
     // reorder buffer's ready is a register and the burst lookup starts from
@@ -681,19 +705,18 @@ module gx_conv_init
     assign nif_r_ready = in_room_q;
     assign in_pop = in_valid && in_ready;
 
-    gx_fifo #(
-        .Depth(2),
-        .Width($bits(flit_r_t))
+    gx_conv_buf #(
+      .Width($bits(flit_r_t))
     ) u_r_in (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .push     (axi_rsp.r_valid && in_room_q),
-        .push_data(in_r),
-        .pop      (in_pop),
-        .valid    (in_valid),
-        .front    (in_front),
-        .full     (in_full),
-        .count    (in_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (axi_rsp.r_valid && in_room_q),
+      .push_data(in_r),
+      .pop      (in_pop),
+      .valid    (in_valid),
+      .head     (in_front),
+      .full     (in_full),
+      .count    (in_count)
     );
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -702,39 +725,40 @@ module gx_conv_init
     end
 
     gx_conv_rconv #(
-        .InBytesLog (FlitLog),
-        .OutBytesLog(PortLog),
-        .KeyWidth   (IdWidth),
-        .NumSlots   (TrackSlots),
-        .Cam        (1'b1),
-        .Depth      (TrackDepth),
-        .PerSlot    (1'b0)
+      .InBytesLog (FlitLog),
+      .OutBytesLog(PortLog),
+      .KeyWidth   (IdWidth),
+      .NumSlots   (TrackSlots),
+      .Cam        (1'b1),
+      .Depth      (TrackDepth),
+      .PerSlot    (1'b0),
+      .WalkEach   (1'b1)
     ) u_rconv (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .flush      (req_drop),
-        .burst_valid(burst_push),
-        .burst_ready(burst_ready),
-        .burst_key  (ar_src.ax.id),
-        .burst_addr (ar_src.ax.addr[11:0]),
-        .burst_len  (ar_src.ax.len),
-        .burst_size (ar_src.ax.size),
-        .burst_type (ar_src.ax.burst),
-        .burst_pack (ar_src.shape.pack),
-        .in_valid   (in_valid),
-        .in_ready   (in_ready),
-        .in_id      (in_front.id),
-        .in_data    (in_front.data),
-        .in_resp    (in_front.resp),
-        .in_last    (in_front.last),
-        .out_valid  (m_r_valid),
-        .out_ready  (m_r_ready),
-        .out_id     (m_r.id),
-        .out_data   (m_r.data),
-        .out_resp   (m_r.resp),
-        .out_last   (m_r.last),
-        .cut_key    ('0),
-        .cut_take   (1'b0)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (req_drop),
+      .burst_valid(burst_push),
+      .burst_ready(burst_ready),
+      .burst_key  (ar_src.ax.id),
+      .burst_addr (ar_src.ax.addr[11:0]),
+      .burst_len  (ar_src.ax.len),
+      .burst_size (ar_src.ax.size),
+      .burst_type (ar_src.ax.burst),
+      .burst_pack (ar_src.shape.pack),
+      .in_valid   (in_valid),
+      .in_ready   (in_ready),
+      .in_id      (in_front.id),
+      .in_data    (in_front.data),
+      .in_resp    (in_front.resp),
+      .in_last    (in_front.last),
+      .out_valid  (m_r_valid),
+      .out_ready  (m_r_ready),
+      .out_id     (m_r.id),
+      .out_data   (m_r.data),
+      .out_resp   (m_r.resp),
+      .out_last   (m_r.last),
+      .cut_key    ('0),
+      .cut_take   (1'b0)
     );
   end
 

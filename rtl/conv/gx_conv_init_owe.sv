@@ -9,56 +9,56 @@
 // here with SLVERR. The port takes new requests once the mesh is back and
 // nothing is owed.
 module gx_conv_init_owe #(
-    parameter int unsigned IdWidth = 8,
-    parameter int unsigned DataWidth = 64,
-    parameter int unsigned NumSlots = 32,
-    parameter int unsigned ReadDepth = 64,
-    parameter int unsigned WriteDepth = 64,
-    parameter int unsigned OwedDepth = 8
+  parameter int unsigned IdWidth = 8,
+  parameter int unsigned DataWidth = 64,
+  parameter int unsigned NumSlots = 32,
+  parameter int unsigned ReadDepth = 64,
+  parameter int unsigned WriteDepth = 64,
+  parameter int unsigned OwedDepth = 8
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 mesh_down,
-    // room behind the port in the next cycle, and the initiator's hold
-    input  logic                 ar_room,
-    input  logic                 aw_room,
-    input  logic                 w_room,
-    input  logic                 hold,
-    // registered leave to handshake in this cycle
-    output logic                 ar_ok,
-    output logic                 aw_ok,
-    output logic                 w_ok,
-    output logic                 completing,
-    // handshakes at the port
-    input  logic                 ar_fire,
-    input  logic [  IdWidth-1:0] ar_id,
-    input  logic [          7:0] ar_len,
-    input  logic                 aw_fire,
-    input  logic [  IdWidth-1:0] aw_id,
-    input  logic [          7:0] aw_len,
-    input  logic                 w_fire,
-    // responses at the port
-    output logic                 r_valid,
-    input  logic                 r_ready,
-    output logic [  IdWidth-1:0] r_id,
-    output logic [DataWidth-1:0] r_data,
-    output logic [          1:0] r_resp,
-    output logic                 r_last,
-    output logic                 b_valid,
-    input  logic                 b_ready,
-    output logic [  IdWidth-1:0] b_id,
-    output logic [          1:0] b_resp,
-    // responses from the mesh side
-    input  logic                 up_r_valid,
-    output logic                 up_r_ready,
-    input  logic [  IdWidth-1:0] up_r_id,
-    input  logic [DataWidth-1:0] up_r_data,
-    input  logic [          1:0] up_r_resp,
-    input  logic                 up_r_last,
-    input  logic                 up_b_valid,
-    output logic                 up_b_ready,
-    input  logic [  IdWidth-1:0] up_b_id,
-    input  logic [          1:0] up_b_resp
+  input  logic                 clk,
+  input  logic                 rst_n,
+  input  logic                 mesh_down,
+  // room behind the port in the next cycle, and the initiator's hold
+  input  logic                 ar_room,
+  input  logic                 aw_room,
+  input  logic                 w_room,
+  input  logic                 hold,
+  // registered leave to handshake in this cycle
+  output logic                 ar_ok,
+  output logic                 aw_ok,
+  output logic                 w_ok,
+  output logic                 completing,
+  // handshakes at the port
+  input  logic                 ar_fire,
+  input  logic [  IdWidth-1:0] ar_id,
+  input  logic [          7:0] ar_len,
+  input  logic                 aw_fire,
+  input  logic [  IdWidth-1:0] aw_id,
+  input  logic [          7:0] aw_len,
+  input  logic                 w_fire,
+  // responses at the port
+  output logic                 r_valid,
+  input  logic                 r_ready,
+  output logic [  IdWidth-1:0] r_id,
+  output logic [DataWidth-1:0] r_data,
+  output logic [          1:0] r_resp,
+  output logic                 r_last,
+  output logic                 b_valid,
+  input  logic                 b_ready,
+  output logic [  IdWidth-1:0] b_id,
+  output logic [          1:0] b_resp,
+  // responses from the mesh side
+  input  logic                 up_r_valid,
+  output logic                 up_r_ready,
+  input  logic [  IdWidth-1:0] up_r_id,
+  input  logic [DataWidth-1:0] up_r_data,
+  input  logic [          1:0] up_r_resp,
+  input  logic                 up_r_last,
+  input  logic                 up_b_valid,
+  output logic                 up_b_ready,
+  input  logic [  IdWidth-1:0] up_b_id,
+  input  logic [          1:0] up_b_resp
 );
 
   localparam int unsigned CountWidth = 9;
@@ -96,20 +96,20 @@ module gx_conv_init_owe #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_pend_q <= 1'b0;
-      aw_pend_q <= 1'b0;
+      ar_pend_q     <= 1'b0;
+      ar_pend_id_q  <= '0;
+      ar_pend_len_q <= '0;
+      aw_pend_q     <= 1'b0;
+      aw_pend_id_q  <= '0;
     end else begin
       ar_pend_q <= ar_fire;
       aw_pend_q <= aw_fire;
+      if (ar_fire) begin
+        ar_pend_id_q  <= ar_id;
+        ar_pend_len_q <= ar_len;
+      end
+      if (aw_fire) aw_pend_id_q <= aw_id;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ar_fire) begin
-      ar_pend_id_q  <= ar_id;
-      ar_pend_len_q <= ar_len;
-    end
-    if (aw_fire) aw_pend_id_q <= aw_id;
   end
 
   // Outstanding reads, with the beats each one still owes
@@ -126,29 +126,29 @@ module gx_conv_init_owe #(
   rd_count_t                 rd_count_q;
 
   gx_conv_track #(
-      .KeyWidth (IdWidth),
-      .NumSlots (NumSlots),
-      .Cam      (1'b1),
-      .Depth    (ReadDepth),
-      .InfoWidth(CountWidth)
+    .KeyWidth (IdWidth),
+    .NumSlots (NumSlots),
+    .Cam      (1'b1),
+    .Depth    (ReadDepth),
+    .InfoWidth(CountWidth)
   ) u_reads (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (1'b0),
-      .push_valid (ar_pend_q),
-      .push_ready (rd_push_ready),
-      .push_key   (ar_pend_id_q),
-      .push_info  (count_t'(ar_pend_len_q) + 1'b1),
-      .look_key   (r_push_id),
-      .look_hit   (rd_hit),
-      .look_slot  (rd_slot),
-      .look_info  (rd_left),
-      .head_info  (rd_heads),
-      .update     (r_push),
-      .pop        (r_push && r_push_last),
-      .update_info(rd_left - 1'b1),
-      .first_valid(rd_first_valid),
-      .first_key  (rd_first_id)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (1'b0),
+    .push_valid (ar_pend_q),
+    .push_ready (rd_push_ready),
+    .push_key   (ar_pend_id_q),
+    .push_info  (count_t'(ar_pend_len_q) + 1'b1),
+    .look_key   (r_push_id),
+    .look_hit   (rd_hit),
+    .look_slot  (rd_slot),
+    .look_info  (rd_left),
+    .head_info  (rd_heads),
+    .update     (r_push),
+    .pop        (r_push && r_push_last),
+    .update_info(rd_left - 1'b1),
+    .first_valid(rd_first_valid),
+    .first_key  (rd_first_id)
   );
 
   logic unused_reads;
@@ -235,18 +235,18 @@ module gx_conv_init_owe #(
   assign owed_pop    = w_fire && owed_last;
 
   gx_conv_owed #(
-      .Depth     (OwedDepth),
-      .CountWidth(CountWidth)
+    .Depth     (OwedDepth),
+    .CountWidth(CountWidth)
   ) u_owed (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (aw_fire),
-      .push_len (aw_len),
-      .beat     (w_fire),
-      .empty    (owed_empty),
-      .full     (owed_full),
-      .head     (owed_head),
-      .head_last(owed_last)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (aw_fire),
+    .push_len (aw_len),
+    .beat     (w_fire),
+    .empty    (owed_empty),
+    .full     (owed_full),
+    .head     (owed_head),
+    .head_last(owed_last)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -318,23 +318,39 @@ module gx_conv_init_owe #(
   // R output register of two entries. The head is what the port presents.
   // Beats entered while completing, and a beat behind the head when the mesh
   // goes down, become made-up beats with zero data and SLVERR.
-  r_beat_t r_head_q;
-  r_beat_t r_tail_q;
-  r_beat_t r_tail;
-  r_beat_t r_new;
-  logic    r_room_q;
-  logic    r_pop;
-  logic    r_from_up;
-  logic    r_make;
-  logic    r_made;
+  r_beat_t               r_head_q;
+  r_beat_t               r_tail_q;
+  r_beat_t               r_tail;
+  r_beat_t               r_new;
+  logic                  r_room_q;
+  logic                  r_pop;
+  logic                  r_from_up;
+  logic                  r_make;
+  logic                  r_made;
   logic    [IdWidth-1:0] r_open_id_q;
 
+  // The ID of a made-up beat is registered, so the lookup never starts from
+  // the tracker's search for its first queue. It is stale for one cycle
+  // after a push, so we make at most one beat every other cycle.
+  logic                  make_ok_q;
+  logic    [IdWidth-1:0] make_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      make_ok_q <= 1'b0;
+      make_id_q <= '0;
+    end else begin
+      make_ok_q <= !r_push && (r_open_q || rd_first_valid);
+      make_id_q <= r_open_q ? r_open_id_q : rd_first_id;
+    end
+  end
+
   assign r_from_up   = up_r_valid;
-  assign r_make      = !up_r_valid && complete_q && (r_open_q || rd_first_valid);
+  assign r_make      = !up_r_valid && complete_q && make_ok_q;
   assign r_push      = r_room_q && (r_from_up || r_make);
   assign up_r_ready  = r_room_q;
   assign r_made      = complete_q || mesh_down || r_make;
-  assign r_push_id   = r_from_up ? up_r_id : (r_open_q ? r_open_id_q : rd_first_id);
+  assign r_push_id   = r_from_up ? up_r_id : make_id_q;
   assign r_push_last = r_from_up ? up_r_last : rd_left == count_t'(1);
   assign r_pop       = r_head_valid_q && r_ready;
 
@@ -391,22 +407,36 @@ module gx_conv_init_owe #(
   assign r_last  = r_head_q.last;
 
   // B output register, made up only once every owed W beat is in
-  b_beat_t b_head_q;
-  b_beat_t b_tail_q;
-  b_beat_t b_tail;
-  b_beat_t b_new;
-  logic    b_room_q;
-  logic    b_pop;
-  logic    b_from_up;
-  logic    b_make;
-  logic    b_made;
+  b_beat_t               b_head_q;
+  b_beat_t               b_tail_q;
+  b_beat_t               b_tail;
+  b_beat_t               b_new;
+  logic                  b_room_q;
+  logic                  b_pop;
+  logic                  b_from_up;
+  logic                  b_make;
+  logic                  b_made;
+
+  // A made-up B takes its ID from a register too
+  logic                  b_make_ok_q;
+  logic    [IdWidth-1:0] b_make_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_make_ok_q <= 1'b0;
+      b_make_id_q <= '0;
+    end else begin
+      b_make_ok_q <= !b_push && wr_first_valid;
+      b_make_id_q <= wr_first_id;
+    end
+  end
 
   assign b_from_up  = up_b_valid;
-  assign b_make     = !up_b_valid && complete_q && owed_empty && !aw_pend_q && wr_first_valid;
+  assign b_make     = !up_b_valid && complete_q && owed_empty && !aw_pend_q && b_make_ok_q;
   assign b_push     = b_room_q && (b_from_up || b_make);
   assign up_b_ready = b_room_q;
   assign b_made     = complete_q || mesh_down || b_make;
-  assign b_push_id  = b_from_up ? up_b_id : wr_first_id;
+  assign b_push_id  = b_from_up ? up_b_id : b_make_id_q;
   assign b_pop      = b_head_valid_q && b_ready;
 
   always_comb begin

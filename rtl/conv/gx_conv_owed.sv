@@ -1,20 +1,20 @@
 // W beats owed to each write burst, oldest burst first
 module gx_conv_owed #(
-    parameter int unsigned Depth = 4,
-    parameter int unsigned CountWidth = 9,
-    localparam int unsigned PtrWidth = $clog2(Depth)
+  parameter int unsigned Depth = 4,
+  parameter int unsigned CountWidth = 9,
+  localparam int unsigned PtrWidth = $clog2(Depth)
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    // a new burst and its AxLEN
-    input  logic                  push,
-    input  logic [           7:0] push_len,
-    // a beat of the oldest burst is taken
-    input  logic                  beat,
-    output logic                  empty,
-    output logic                  full,
-    output logic [CountWidth-1:0] head,
-    output logic                  head_last
+  input  logic                  clk,
+  input  logic                  rst_n,
+  // a new burst and its AxLEN
+  input  logic                  push,
+  input  logic [           7:0] push_len,
+  // a beat of the oldest burst is taken
+  input  logic                  beat,
+  output logic                  empty,
+  output logic                  full,
+  output logic [CountWidth-1:0] head,
+  output logic                  head_last
 );
 
   typedef logic [CountWidth-1:0] count_t;
@@ -55,8 +55,9 @@ module gx_conv_owed #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (push) len_q[wr_q] <= push_len;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) len_q <= '0;
+    else if (push) len_q[wr_q] <= push_len;
   end
 
 `ifndef SYNTHESIS

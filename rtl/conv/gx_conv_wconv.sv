@@ -8,39 +8,37 @@
 // merged by address into one output beat until it is full or the burst ends.
 // A flush empties the queue, drops input beats and forgets a partly merged
 // beat. With InReg set an input beat is taken into a register first, so that
-// its source never sees part of a beat go out untaken. With OutReg set every
-// output beat leaves from a register.
+// its source never sees part of a beat go out untaken.
 module gx_conv_wconv #(
-    parameter int unsigned InBytesLog = 3,
-    parameter int unsigned OutBytesLog = 5,
-    parameter int unsigned Depth = 4,
-    parameter bit InReg = 1'b0,
-    parameter bit OutReg = 1'b0,
-    localparam int unsigned InWidth = 8 << InBytesLog,
-    localparam int unsigned OutWidth = 8 << OutBytesLog
+  parameter int unsigned InBytesLog = 3,
+  parameter int unsigned OutBytesLog = 5,
+  parameter int unsigned Depth = 4,
+  parameter bit InReg = 1'b0,
+  localparam int unsigned InWidth = 8 << InBytesLog,
+  localparam int unsigned OutWidth = 8 << OutBytesLog
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  flush,
-    // bursts in AW order
-    input  logic                  info_valid,
-    output logic                  info_ready,
-    input  logic [          11:0] info_addr,
-    input  logic [           7:0] info_len,
-    input  logic [           2:0] info_size,
-    input  logic [           1:0] info_burst,
-    input  logic                  info_pack,
-    // input beats
-    input  logic                  in_valid,
-    output logic                  in_ready,
-    input  logic [   InWidth-1:0] in_data,
-    input  logic [ InWidth/8-1:0] in_strb,
-    // output beats
-    output logic                  out_valid,
-    input  logic                  out_ready,
-    output logic [  OutWidth-1:0] out_data,
-    output logic [OutWidth/8-1:0] out_strb,
-    output logic                  out_last
+  input  logic                  clk,
+  input  logic                  rst_n,
+  input  logic                  flush,
+  // bursts in AW order
+  input  logic                  info_valid,
+  output logic                  info_ready,
+  input  logic [          11:0] info_addr,
+  input  logic [           7:0] info_len,
+  input  logic [           2:0] info_size,
+  input  logic [           1:0] info_burst,
+  input  logic                  info_pack,
+  // input beats
+  input  logic                  in_valid,
+  output logic                  in_ready,
+  input  logic [   InWidth-1:0] in_data,
+  input  logic [ InWidth/8-1:0] in_strb,
+  // output beats
+  output logic                  out_valid,
+  input  logic                  out_ready,
+  output logic [  OutWidth-1:0] out_data,
+  output logic [OutWidth/8-1:0] out_strb,
+  output logic                  out_last
 );
 
   localparam int unsigned NarrowLog = (InBytesLog < OutBytesLog) ? InBytesLog : OutBytesLog;
@@ -60,21 +58,14 @@ module gx_conv_wconv #(
     logic        pack;
   } info_t;
 
-  // Output beat before the optional output register
-  logic                   conv_valid;
-  logic                   conv_ready;
-  logic  [  OutWidth-1:0] conv_data;
-  logic  [OutWidth/8-1:0] conv_strb;
-  logic                   conv_last;
-
   // Burst queue
-  info_t [     Depth-1:0] queue_q;
-  logic  [  PtrWidth-1:0] wr_ptr_q;
-  logic  [  PtrWidth-1:0] rd_ptr_q;
-  logic  [    PtrWidth:0] count_q;
-  logic                   push;
-  logic                   pop;
-  info_t                  head;
+  info_t [   Depth-1:0] queue_q;
+  logic  [PtrWidth-1:0] wr_ptr_q;
+  logic  [PtrWidth-1:0] rd_ptr_q;
+  logic  [  PtrWidth:0] count_q;
+  logic                 push;
+  logic                 pop;
+  info_t                head;
 
   assign info_ready = count_q != (PtrWidth + 1)'(Depth);
   logic dropping;
@@ -136,22 +127,22 @@ module gx_conv_wconv #(
   assign cur_left   = active_q ? left_q : head.len;
 
   gx_conv_walk #(
-      .NarrowLog(NarrowLog),
-      .WideLog  (WideLog)
+    .NarrowLog(NarrowLog),
+    .WideLog  (WideLog)
   ) u_walk (
-      .addr     (cur_addr),
-      .start    (head.addr),
-      .size     (head.size),
-      .burst    (head.burst),
-      .wrap_len (head.len[3:0]),
-      .left     (cur_left),
-      .pack     (head.pack),
-      .chunk    (chunk),
-      .beat_end (beat_end),
-      .burst_end(burst_end),
-      .next_addr(next_addr),
-      .next_left(next_left),
-      .wide_end (wide_end)
+    .addr     (cur_addr),
+    .start    (head.addr),
+    .size     (head.size),
+    .burst    (head.burst),
+    .wrap_len (head.len[3:0]),
+    .left     (cur_left),
+    .pack     (head.pack),
+    .chunk    (chunk),
+    .beat_end (beat_end),
+    .burst_end(burst_end),
+    .next_addr(next_addr),
+    .next_left(next_left),
+    .wide_end (wide_end)
   );
 
   // Input beat, straight or from a register
@@ -194,12 +185,12 @@ module gx_conv_wconv #(
 
   // A beat merged into a packed output beat that is not yet full steps
   // without an output handshake
-  assign dropping   = flush;
-  assign conv_valid = beat_valid && have_burst && !dropping && out_full;
-  assign step       = beat_valid && have_burst && !dropping && (conv_ready || !out_full);
-  assign beat_take  = dropping || (step && beat_end);
-  assign pop        = step && burst_end;
-  assign conv_last  = burst_end;
+  assign dropping  = flush;
+  assign out_valid = beat_valid && have_burst && !dropping && out_full;
+  assign step      = beat_valid && have_burst && !dropping && (out_ready || !out_full);
+  assign beat_take = dropping || (step && beat_end);
+  assign pop       = step && burst_end;
+  assign out_last  = burst_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,8 +211,8 @@ module gx_conv_wconv #(
     logic unused_wide_end;
     assign unused_wide_end = wide_end;
     assign out_full = 1'b1;
-    assign conv_data = beat_data[chunk*OutWidth+:OutWidth];
-    assign conv_strb = beat_strb[chunk*(OutWidth/8)+:OutWidth/8];
+    assign out_data = beat_data[chunk*OutWidth+:OutWidth];
+    assign out_strb = beat_strb[chunk*(OutWidth/8)+:OutWidth/8];
   end else if (InBytesLog < OutBytesLog) begin : g_spread
     logic [  OutWidth-1:0] spread_data;
     logic [OutWidth/8-1:0] spread_strb;
@@ -238,9 +229,9 @@ module gx_conv_wconv #(
 
     // Bytes merged earlier keep their lanes unless this beat writes them too
     always_comb begin
-      conv_strb = merged_strb_q | spread_strb;
+      out_strb = merged_strb_q | spread_strb;
       for (int lane = 0; lane < OutWidth / 8; lane++) begin
-        conv_data[lane*8+:8] = (merged_strb_q[lane] && !spread_strb[lane]) ?
+        out_data[lane*8+:8] = (merged_strb_q[lane] && !spread_strb[lane]) ?
             merged_q[lane*8+:8] : spread_data[lane*8+:8];
       end
     end
@@ -248,11 +239,11 @@ module gx_conv_wconv #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) merged_strb_q <= '0;
       else if (dropping || (step && out_full)) merged_strb_q <= '0;
-      else if (step) merged_strb_q <= conv_strb;
+      else if (step) merged_strb_q <= out_strb;
     end
 
     always_ff @(posedge clk) begin
-      if (step && !out_full) merged_q <= conv_data;
+      if (step && !out_full) merged_q <= out_data;
     end
 
 `ifndef SYNTHESIS
@@ -279,7 +270,7 @@ module gx_conv_wconv #(
       data_match = 1'b1;
       for (int lane = 0; lane < OutWidth / 8; lane++) begin
         if (expect_strb[lane/(InWidth/8)][lane%(InWidth/8)] &&
-            conv_data[lane*8+:8] != expect_data[lane/(InWidth/8)][(lane%(InWidth/8))*8+:8]) begin
+            out_data[lane*8+:8] != expect_data[lane/(InWidth/8)][(lane%(InWidth/8))*8+:8]) begin
           data_match = 1'b0;
         end
       end
@@ -297,52 +288,15 @@ module gx_conv_wconv #(
 
     // verilog_format: off
     packed_strobes_match : assert property (@(posedge clk) disable iff (!rst_n)
-        conv_valid |-> conv_strb == expect_strb && data_match);
+        out_valid |-> out_strb == expect_strb && data_match);
     // verilog_format: on
 `endif
   end else begin : g_pass
     logic unused_chunk;
     assign unused_chunk = ^{chunk, wide_end};
     assign out_full     = 1'b1;
-    assign conv_data    = beat_data;
-    assign conv_strb    = beat_strb;
-  end
-
-  // Output beat, straight or from a register
-  if (OutReg) begin : g_out_reg
-    logic                  out_valid_q;
-    logic [  OutWidth-1:0] out_data_q;
-    logic [OutWidth/8-1:0] out_strb_q;
-    logic                  out_last_q;
-
-    // A flush hides the registered beat at once, as it does a direct one
-    assign conv_ready = !out_valid_q || out_ready;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) out_valid_q <= 1'b0;
-      else if (dropping) out_valid_q <= 1'b0;
-      else if (conv_valid && conv_ready) out_valid_q <= 1'b1;
-      else if (out_ready) out_valid_q <= 1'b0;
-    end
-
-    always_ff @(posedge clk) begin
-      if (conv_valid && conv_ready) begin
-        out_data_q <= conv_data;
-        out_strb_q <= conv_strb;
-        out_last_q <= conv_last;
-      end
-    end
-
-    assign out_valid = out_valid_q && !dropping;
-    assign out_data  = out_data_q;
-    assign out_strb  = out_strb_q;
-    assign out_last  = out_last_q;
-  end else begin : g_out_direct
-    assign conv_ready = out_ready;
-    assign out_valid  = conv_valid;
-    assign out_data   = conv_data;
-    assign out_strb   = conv_strb;
-    assign out_last   = conv_last;
+    assign out_data     = beat_data;
+    assign out_strb     = beat_strb;
   end
 
 `ifndef SYNTHESIS
@@ -367,7 +321,7 @@ module gx_conv_wconv #(
   end
 
   pop_on_output : assert property (@(posedge clk) disable iff (!rst_n)
-      pop |-> conv_valid && conv_ready);
+      pop |-> out_valid && out_ready);
 
   head_matches_queue : assert property (@(posedge clk) disable iff (!rst_n)
       have_burst |-> head_q == queue_q[rd_ptr_q]);
