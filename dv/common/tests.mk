@@ -14,3 +14,8 @@ test-common_sync_s1:
 TESTS += common_cross
 test-common_cross:
 	$(call gx_sim,common_cross,dv/common/cross_tb.f,gx_cross_tb,5)
+
+# APB access lengths of the configuration unit, and setups lost in or right after a reset
+TESTS += common_cfg
+test-common_cfg:
+	$(call gx_sim,common_cfg,dv/common/cfg_tb.f,gx_cfg_tb,7)

@@ -1,11 +1,13 @@
 // APB4 register block of the configuration unit
 //
-// The address is decoded in the setup phase into a registered select, so a read
-// completes in the first access cycle with no path from PADDR to PRDATA. A write
-// holds PREADY low for two access cycles and commits in the cycle of its
-// handshake, and the settings leave straight from the registers, so every tile
-// sees a new value from the cycle after the access. The error log lives in
-// gx_cfg_err.
+// Every APB input is registered as it arrives, and an access starts from the
+// registered setup phase (or from a registered access phase with no setup
+// seen, as after a reset). The address is decoded and the read value picked
+// in that first cycle, so a read gets PREADY, PRDATA and PSLVERR from
+// registers one cycle later. A write commits one cycle after that and its
+// PREADY follows one more cycle later, the cycle in which each node's copy of
+// the setting takes the new value. Settings leave from registers, and the
+// error log lives in gx_cfg_err.
 module gx_cfg_regs
   import gx_pkg::*;
 #(
@@ -47,7 +49,6 @@ module gx_cfg_regs
   // Register map
   localparam logic [31:0] BuildIdValue = 32'h4758_4E43;
   localparam logic [31:0] BuildVersionValue = 32'h0000_0100;
-  localparam int unsigned WriteWaits = 2;
   localparam int unsigned NumCauses = 3;
   localparam int unsigned CountWidth = 16;
   localparam int unsigned TargetWidth = (NumNodes > 1) ? $clog2(NumNodes) : 1;
@@ -202,69 +203,107 @@ module gx_cfg_regs
   logic        [         NumCauses-1:0][    CountWidth-1:0] err_counts;
   logic        [         NumCauses-1:0]                     irq_status;
 
-  // Access state
-  logic                                                     busy_q;
-  logic        [                   1:0]                     wait_q;
-  reg_e                                                     sel_q;
-  logic        [        IndexWidth-1:0]                     index_q;
-  logic                                                     write_q;
-  logic        [                  31:0]                     wdata_q;
-  logic        [                   3:0]                     strb_q;
-  logic                                                     start;
-  logic                                                     handshake;
-  logic                                                     commit;
-  reg_e                                                     start_sel;
-  logic        [        IndexWidth-1:0]                     start_index;
-  logic        [                  31:0]                     read_value;
-
-  assign start       = apb_psel && !busy_q;
-  assign start_sel   = decode_reg(apb_paddr[11:2]);
-  assign start_index = decode_index(apb_paddr[11:2]);
-  assign apb_pready  = busy_q && (wait_q == '0);
-  assign apb_pslverr = apb_pready && (sel_q == RegNone);
-  assign apb_prdata  = (apb_pready && !write_q) ? read_value : '0;
-  assign handshake   = apb_psel && apb_penable && apb_pready;
-  assign commit      = handshake && write_q && (sel_q != RegNone);
+  // APB inputs, registered every cycle
+  logic                                                     psel_q;
+  logic                                                     penable_q;
+  logic                                                     pwrite_q;
+  logic        [                  11:0]                     paddr_q;
+  logic        [                  31:0]                     pwdata_q;
+  logic        [                   3:0]                     pstrb_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q  <= 1'b0;
-      wait_q  <= '0;
-      sel_q   <= RegNone;
-      index_q <= '0;
-      write_q <= 1'b0;
-      wdata_q <= '0;
-      strb_q  <= '0;
-    end else if (start) begin
-      busy_q  <= 1'b1;
-      wait_q  <= apb_pwrite ? 2'(WriteWaits) : '0;
-      sel_q   <= start_sel;
-      index_q <= start_index;
-      write_q <= apb_pwrite;
-      wdata_q <= apb_pwdata;
-      strb_q  <= apb_pstrb;
-    end else if (handshake || !apb_psel) begin
-      busy_q <= 1'b0;
-      wait_q <= '0;
-    end else if (wait_q != '0) begin
-      wait_q <= wait_q - 1'b1;
+      psel_q    <= 1'b0;
+      penable_q <= 1'b0;
+      pwrite_q  <= 1'b0;
+      paddr_q   <= '0;
+      pwdata_q  <= '0;
+      pstrb_q   <= '0;
+    end else begin
+      psel_q    <= apb_psel;
+      penable_q <= apb_penable;
+      pwrite_q  <= apb_pwrite;
+      paddr_q   <= apb_paddr;
+      pwdata_q  <= apb_pwdata;
+      pstrb_q   <= apb_pstrb;
     end
   end
 
-  // Read data from the registered select
+  // Access state. The registered inputs still show an access phase in the
+  // cycle after its handshake, and done_q keeps that from starting another.
+  logic                  busy_q;
+  logic                  done_q;
+  logic                  stage_q;
+  logic                  pready_q;
+  logic                  pslverr_q;
+  logic [          31:0] prdata_q;
+  reg_e                  sel_q;
+  logic [IndexWidth-1:0] index_q;
+  logic [          31:0] wdata_q;
+  logic [           3:0] strb_q;
+  logic [          31:0] old_q;
+  logic                  start;
+  logic                  commit;
+  reg_e                  start_sel;
+  logic [IndexWidth-1:0] start_index;
+  logic [          31:0] read_value;
+
+  assign start       = psel_q && !busy_q && !(penable_q && done_q);
+  assign start_sel   = decode_reg(paddr_q[11:2]);
+  assign start_index = decode_index(paddr_q[11:2]);
+  assign commit      = stage_q && (sel_q != RegNone);
+  assign apb_pready  = pready_q;
+  assign apb_pslverr = pslverr_q;
+  assign apb_prdata  = prdata_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q    <= 1'b0;
+      done_q    <= 1'b0;
+      stage_q   <= 1'b0;
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q  <= '0;
+      sel_q     <= RegNone;
+      index_q   <= '0;
+      wdata_q   <= '0;
+      strb_q    <= '0;
+      old_q     <= '0;
+    end else begin
+      busy_q    <= start || (busy_q && !pready_q);
+      done_q    <= pready_q;
+      stage_q   <= start && pwrite_q;
+      pready_q  <= (start && !pwrite_q) || stage_q;
+      pslverr_q <= (start && !pwrite_q && start_sel == RegNone) || (stage_q && sel_q == RegNone);
+      prdata_q  <= (start && !pwrite_q) ? read_value : '0;
+      if (start) begin
+        sel_q   <= start_sel;
+        index_q <= start_index;
+        wdata_q <= pwdata_q;
+        strb_q  <= pstrb_q;
+        old_q   <= read_value;
+      end
+    end
+  end
+
+  // Read data from the decode of the registered address
   logic        [RegionIndexWidth-1:0] sel_region;
   logic        [  NodeIndexWidth-1:0] sel_node;
+  logic        [RegionIndexWidth-1:0] read_region;
+  logic        [  NodeIndexWidth-1:0] read_node;
   logic                               read_class;
   lat_record_t                        read_lat;
 
-  assign sel_region = index_q[RegionIndexWidth-1:0];
-  assign sel_node   = index_q[NodeIndexWidth-1:0];
-  assign read_class = (sel_q == RegLatBulk) ? 1'(ClassBulk) : 1'(ClassCrit);
-  assign read_lat   = lat_q[sel_node][read_class];
+  assign sel_region  = index_q[RegionIndexWidth-1:0];
+  assign sel_node    = index_q[NodeIndexWidth-1:0];
+  assign read_region = start_index[RegionIndexWidth-1:0];
+  assign read_node   = start_index[NodeIndexWidth-1:0];
+  assign read_class  = (start_sel == RegLatBulk) ? 1'(ClassBulk) : 1'(ClassCrit);
+  assign read_lat    = lat_q[read_node][read_class];
 
   always_comb begin
     read_value = '0;
-    case (sel_q)
+    case (start_sel)
       RegBuildId:        read_value = BuildIdValue;
       RegBuildVersion:   read_value = BuildVersionValue;
       RegBuildMesh: begin
@@ -302,17 +341,17 @@ module gx_cfg_regs
       RegErrCountSub:    read_value[CountWidth-1:0] = err_counts[1];
       RegErrCountProto:  read_value[CountWidth-1:0] = err_counts[2];
       RegAnchorTimeout:  read_value[AnchorTimeoutWidth-1:0] = anchor_timeout_q;
-      RegRegionBase:     read_value[PageWidth-1:0] = region_base_q[sel_region];
-      RegRegionLimit:    read_value[PageWidth-1:0] = region_limit_q[sel_region];
+      RegRegionBase:     read_value[PageWidth-1:0] = region_base_q[read_region];
+      RegRegionLimit:    read_value[PageWidth-1:0] = region_limit_q[read_region];
       RegRegionCtrl: begin
-        read_value[NodeWidth-1:0] = region_target_q[sel_region];
-        read_value[31]            = region_enable_q[sel_region];
+        read_value[NodeWidth-1:0] = region_target_q[read_region];
+        read_value[31]            = region_enable_q[read_region];
       end
-      RegAnchorEn:       read_value[NumPorts-1:0] = anchor_en_q[sel_node];
-      RegQosThresh:      read_value[QosThreshWidth-1:0] = qos_thresh_q[sel_node];
+      RegAnchorEn:       read_value[NumPorts-1:0] = anchor_en_q[read_node];
+      RegQosThresh:      read_value[QosThreshWidth-1:0] = qos_thresh_q[read_node];
       RegQosReg: begin
-        read_value[QosRateWidth-1:0]  = qos_rate_q[sel_node];
-        read_value[16+:QosDepthWidth] = qos_depth_q[sel_node];
+        read_value[QosRateWidth-1:0]  = qos_rate_q[read_node];
+        read_value[16+:QosDepthWidth] = qos_depth_q[read_node];
       end
       RegLatCrit, RegLatBulk: begin
         read_value[TimestampWidth-1:0] = read_lat.worst;
@@ -324,14 +363,15 @@ module gx_cfg_regs
     endcase
   end
 
-  // Write data over the current value, which is the read value of every RW register
+  // Write data over the value read when the access started. Only software
+  // writes an RW register, so that value is still current when it commits.
   logic [31:0] write_value;
 
-  assign write_value = apply_strobes(read_value, wdata_q, strb_q);
+  assign write_value = apply_strobes(old_q, wdata_q, strb_q);
 
   // Byte lanes are ignored, and no register has fields in bits 30:28
   logic unused_bits;
-  assign unused_bits = ^{apb_paddr[1:0], write_value[30:28]};
+  assign unused_bits = ^{paddr_q[1:0], write_value[30:28]};
 
   // Global settings
   always_ff @(posedge clk or negedge rst_n) begin
@@ -400,20 +440,44 @@ module gx_cfg_regs
       end
     end
 
-    assign sample.valid    = 1'b1;
-    assign sample.response = lat_response[n];
-    assign sample.source   = lat_source[n];
-    assign sample.worst    = lat_cycles[n];
+    // Samples are registered as they arrive from the tile
+    logic                      lat_valid_q;
+    logic                      lat_crit_q;
+    logic                      lat_response_q;
+    logic [     NodeWidth-1:0] lat_source_q;
+    logic [TimestampWidth-1:0] lat_cycles_q;
 
-    // Samples arrive a cycle after ejection, so the clear goes first and a packet
-    // ejected in the cycle of the clearing write is captured after it.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lat_valid_q    <= 1'b0;
+        lat_crit_q     <= 1'b0;
+        lat_response_q <= 1'b0;
+        lat_source_q   <= '0;
+        lat_cycles_q   <= '0;
+      end else begin
+        lat_valid_q    <= lat_valid[n];
+        lat_crit_q     <= lat_crit[n];
+        lat_response_q <= lat_response[n];
+        lat_source_q   <= lat_source[n];
+        lat_cycles_q   <= lat_cycles[n];
+      end
+    end
+
+    assign sample.valid    = 1'b1;
+    assign sample.response = lat_response_q;
+    assign sample.source   = lat_source_q;
+    assign sample.worst    = lat_cycles_q;
+
+    // Samples arrive two cycles after ejection and a clear commits at the end
+    // of the second access cycle, so a packet ejected from the first access
+    // cycle of the clearing write on is captured after the clear.
     for (genvar c = 0; c < NumClasses; c++) begin : g_class
       logic clear;
       logic take;
 
       assign clear = (c == ClassCrit) ? clear_crit : clear_bulk;
-      assign take  = lat_valid[n] && (lat_crit[n] == (c == ClassCrit))
-                     && (!lat_q[n][c].valid || lat_cycles[n] > lat_q[n][c].worst);
+      assign take  = lat_valid_q && (lat_crit_q == (c == ClassCrit))
+                     && (!lat_q[n][c].valid || lat_cycles_q > lat_q[n][c].worst);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -457,7 +521,14 @@ module gx_cfg_regs
     .status      (irq_status)
   );
 
-  assign irq = |(irq_status & irq_enable_q);
+  logic irq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) irq_q <= 1'b0;
+    else irq_q <= |(irq_status & irq_enable_q);
+  end
+
+  assign irq = irq_q;
 
 `ifndef SYNTHESIS
   // APB4 protocol at the slave
@@ -482,22 +553,32 @@ module gx_cfg_regs
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_psel && apb_penable && apb_pready |=> !apb_penable);
 
-  // Wait states as specified
-  read_without_wait :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      apb_psel && !apb_penable && !apb_pwrite && !busy_q |=> apb_pready);
+  // Wait states as specified, counted from the cycle in which an access
+  // starts, which is the first access cycle when its setup was registered
+  read_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) start && !pwrite_q |=> apb_pready);
 
-  write_waits_two :
+  write_two_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      apb_psel && !apb_penable && apb_pwrite && !busy_q |=> !apb_pready ##1 !apb_pready
-      ##1 apb_pready);
+      start && pwrite_q |=> !apb_pready ##1 apb_pready);
+
+  ready_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |=> !apb_pready);
 
   error_only_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready);
 
-  // Interrupt
+  read_data_only_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !apb_pready |-> apb_prdata == '0);
+
+  commit_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |=> apb_pready);
+
+  // Interrupt, one cycle behind its causes
   irq_is_enabled_status :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable_q));
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 irq == $past(
+      |(irq_status & irq_enable_q)
+  ));
 `endif
 
 endmodule

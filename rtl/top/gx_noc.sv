@@ -156,6 +156,22 @@ module gx_noc
     .lat_cycles    (lat_cycles)
   );
 
+  // Anchor settings as the routers see them, re-registered once per node. The
+  // reset values are those of ANCHOR_EN and ANCHOR_TIMEOUT, so the routers see
+  // the configuration unit's values from the start of a reset.
+  logic [          NumNodes-1:0][NumPorts-1:0] router_anchor_en;
+  logic [AnchorTimeoutWidth-1:0]               router_anchor_timeout;
+
+  always_ff @(posedge clk or negedge mesh_rst_n) begin
+    if (!mesh_rst_n) begin
+      router_anchor_en      <= '1;
+      router_anchor_timeout <= AnchorTimeoutWidth'(16);
+    end else begin
+      router_anchor_en      <= anchor_en;
+      router_anchor_timeout <= anchor_timeout;
+    end
+  end
+
   // Mesh
   gx_flit_ctl_t [NumNodes-1:0]                   inj_ctl;
   logic         [NumNodes-1:0][PayloadWidth-1:0] inj_payload;
@@ -175,8 +191,8 @@ module gx_noc
     .ej_ctl        (ej_ctl),
     .ej_payload    (ej_payload),
     .ej_credit     (ej_credit),
-    .anchor_en     (anchor_en),
-    .anchor_timeout(anchor_timeout)
+    .anchor_en     (router_anchor_en),
+    .anchor_timeout(router_anchor_timeout)
   );
 
   // Tiles

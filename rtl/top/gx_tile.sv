@@ -79,6 +79,27 @@ module gx_tile
     assign tgt_ep_clk     = clk;
   end
 
+  // Settings of this node, re-registered beside their users. The reset
+  // values are those of the register map.
+  gx_region_t [NumRegions-1:0] node_regions;
+  logic       [           3:0] node_qos_thresh;
+  logic       [          10:0] node_qos_rate;
+  logic       [           9:0] node_qos_depth;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_regions    <= '0;
+      node_qos_thresh <= 4'd15;
+      node_qos_rate   <= '0;
+      node_qos_depth  <= 10'd18;
+    end else begin
+      node_regions    <= regions;
+      node_qos_thresh <= qos_thresh;
+      node_qos_rate   <= qos_rate;
+      node_qos_depth  <= qos_depth;
+    end
+  end
+
   // Initiator converter
   axi_req_t init_axi_req;
   axi_rsp_t init_axi_rsp;
@@ -159,10 +180,10 @@ module gx_tile
     .axi_rsp          (init_axi_rsp),
     .ep_in_reset      (init_in_reset),
     .ep_hold          (init_hold),
-    .regions          (regions),
-    .qos_thresh       (qos_thresh),
-    .qos_rate         (qos_rate),
-    .qos_depth        (qos_depth),
+    .regions          (node_regions),
+    .qos_thresh       (node_qos_thresh),
+    .qos_rate         (node_qos_rate),
+    .qos_depth        (node_qos_depth),
     .timestamp        (timestamp),
     .rd_req_valid     (rd_req_valid),
     .rd_req_ready     (rd_req_ready),
