@@ -182,27 +182,55 @@ A manager may use any ``Cfg.AxiIdWidth``-bit ID (8 bits). At most
 ``NumIds`` (16) distinct IDs can be in flight per direction at one port. An
 ID is in flight from the cycle in which its first outstanding AR proceeds
 into the read path (or its AW leaves the AW queue, both described below) to
-the handshake of the last response of its last outstanding transaction. A
+the cycle in which the last response of its last outstanding transaction
+enters the port's R or B output register. That can be before the manager
+takes the response, so an ID may be reused inside while its last response
+still waits at the port. A
 request that would bring a seventeenth distinct ID into flight is held
 until an ID leaves, and the requests behind it on that channel wait with
 it. Responses carry the ID of their request.
 
-ARREADY and AWREADY depend on no AR or AW payload and on no other input of
-the port. Each is driven from registered state of the initiator, so a
-request is always accepted into a holding place first and its decode, ID
-and room are looked at afterwards.
+ARREADY, AWREADY and WREADY are registers. They depend on no input of the
+port in the same cycle, and each request handshaken is first written into a
+holding place: a two-entry input buffer per channel at a mesh-clock port,
+the clock-crossing FIFO at an asynchronous one. Its decode, ID and room are
+looked at afterwards, by the initiator, which takes the request from the
+buffer head at the earliest in the cycle after the handshake.
+
+Each READY is set for the next cycle. The rules below count a handshake in
+every cycle in which that READY is high, whether or not VALID is, so READY
+can drop for one cycle while the last place is still free. For example, an
+AR buffer holding one AR that the initiator does not take shows ARREADY
+alternating high and low until a second AR is handshaken.
 
 ========  ==============================================================
-signal    high when
+signal    high when, in the cycle before, all of these held
 ========  ==============================================================
-ARREADY   the port is out of reset, no port reset is being flushed, and
-          the one-entry AR slot is empty
-AWREADY   the port is out of reset, no port reset is being flushed, and
-          the two-entry AW queue has a free entry
+ARREADY   the port and the mesh were out of reset, the initiator's
+          ``ep_hold`` was low (no earlier port reset still being flushed),
+          the port was not completing transactions for a mesh reset, the
+          AR buffer keeps a free entry after that cycle's pop and a
+          handshake, and fewer than ``ReadTags`` - 1 reads were
+          outstanding at the port, or fewer than ``ReadTags`` with ARREADY
+          low
+AWREADY   the same for the AW buffer, with ``WriteTags`` writes
+          outstanding, and fewer than 7 AWs (8 with AWREADY low) whose W
+          beats are not all in
+WREADY    an accepted AW still expects a W beat after that cycle's beat, or
+          an AW was handshaken in that cycle, and, unless the port was
+          completing transactions for a mesh reset, the W buffer keeps a
+          free entry after that cycle's pop and a beat
 ========  ==============================================================
 
-An AR handshaken at the port proceeds in its handshake cycle, without
-entering the slot, when all of these hold in that cycle:
+A read is outstanding at the port from its AR handshake until its last R
+beat enters the R output register, and a write from its AW handshake until
+its B enters the B output register. At an asynchronous port the crossing
+FIFO's own room is also required (it is not registered), and ``ep_hold``
+reaches the port through a two-stage synchronizer.
+
+An AR at the head of the AR buffer proceeds in the cycle after its
+handshake, without entering the slot, when all of these hold in that
+cycle:
 
 * no later piece of an earlier burst is still to be cut (the earlier burst
   was one piece, or its last piece has gone);
@@ -229,8 +257,9 @@ its ID can be mapped as above, and:
   logged. A critical unmapped AR also waits while the held register is
   full.
 
-ARREADY is low while an AR waits in the slot, so one AR more than the
-limits below allow can be handshaken, and it then waits inside. A burst of
+The AR buffer holds two ARs that the initiator has not taken yet, and the
+slot one more, so three ARs more than the limits below allow can be
+handshaken, and they then wait inside. A burst of
 several pieces has its second piece requested two cycles after the first,
 and each later piece one cycle after the one before, as room allows.
 
@@ -245,24 +274,30 @@ leave a port.
 build  what happens                                                handshakes
                                                                    in a row
 =====  ==========================================================  ===========
-large  The first two proceed at once. The third waits in the slot      3
-       for the bulk stream, so ARREADY is low in the fourth cycle.
-small  The first proceeds at once. The registered room of the          2
-       32-slot reorder buffer cannot cover a second first piece
-       behind a possible grant, so the second waits in the slot for
-       one cycle, with ARREADY low in the third cycle, and proceeds
-       from the slot.
+large  The initiator takes the first three from the AR buffer in       5
+       the three cycles after their handshakes. The first two
+       proceed at once, and the third waits in the slot for the
+       bulk stream, so the fourth and fifth stay in the buffer
+       and ARREADY is low in the sixth cycle.
+small  The initiator takes the first two from the AR buffer. The       4
+       first proceeds at once. The registered room of the 32-slot
+       reorder buffer cannot cover a second first piece behind a
+       possible grant, so the second waits in the slot for one
+       cycle, and the third and fourth stay in the buffer.
+       ARREADY is low in the fifth cycle and high in the sixth.
 =====  ==========================================================  ===========
 
-An AW is taken into the AW queue whenever AWREADY is high. The queue
+The initiator takes an AW from the head of the AW buffer into its AW queue
+whenever the queue has room. The queue
 front is decoded for its ID and written to the write sequencer once its ID
 is in flight in the same class or a local ID is free, and, for an unmapped
 AW, once the previous unmapped event has been logged. The sequencer takes
 one burst per cycle while write tags are free and the W intake's queue of
-two pieces has room. At an idle port of either build, five AWs of one
-piece each with up to 16 IDs are handshaken in five consecutive cycles even
-when no W beat has been offered yet (two in the queue, one in the
-sequencer, two pieces at the W intake). With W beats offered for each
+two pieces has room. At an idle port of either build, seven AWs of one
+piece each with up to 16 IDs are handshaken in seven consecutive cycles
+even when no W beat has been offered yet (two in the AW buffer, two in the
+queue, one in the sequencer, two pieces at the W intake), and AWREADY is
+low in the eighth cycle. With W beats offered for each
 burst, AWs are accepted one per cycle as long as the write staging keeps
 up.
 
@@ -270,8 +305,8 @@ The other limits of one port are the read tags (``ReadTags``, 64 read
 packets in flight), the write tags (``WriteTags``, 64 write bursts in
 flight), the reorder buffer (``RobSlots`` flit-width beats) and the write
 staging (``InitWrStageSlots`` flit-width beats). When any of them is used
-up, the port holds AWREADY or WREADY low, or holds an AR in its slot. It
-never refuses a request and never loses one. Their critical reserves are given in the
+up, the port holds AWREADY or WREADY low, or holds ARs in its buffer and
+slot. It never refuses a request and never loses one. Their critical reserves are given in the
 reorder buffer specification.
 
 The reorder buffer also sets how fast one port can read. A bulk read
@@ -314,8 +349,11 @@ Write data
 ~~~~~~~~~~
 
 The port raises WREADY for a beat only once the AW of that beat's burst has
-been accepted. A manager that drives W ahead of AW is legal and is simply
-held. W beats are taken in AW order, as AXI4 requires.
+been accepted, at the earliest in the cycle after the AW handshake. A
+manager that drives W ahead of AW is legal and is simply held. W beats are
+taken in AW order, as AXI4 requires, and go into the W input buffer (or the
+W crossing) whole. A port narrower than the flit merges them into flit-width
+beats from there.
 
 Responses
 ~~~~~~~~~
@@ -327,6 +365,15 @@ another burst, although RVALID may drop between them. RLAST is set on the
 last beat, and every read returns exactly AxLEN + 1 beats. BREADY and
 RREADY may be held low for any time. The port never drops or repeats a
 response.
+
+RVALID and BVALID with their payloads come from the head of two-entry
+output registers, and RREADY and BREADY only pop them. A B, or an R beat
+at a port of the flit width, is presented at the earliest in the cycle
+after the converter takes it from the reorder buffer (or the crossing). At
+a port of another width an R beat passes the R flit register and the
+unpacking register first, so it is presented two cycles later than that.
+The reorder buffer and the crossings are offered a place only while the
+converter's registered count shows one for that cycle.
 
 Address map
 -----------
@@ -715,7 +762,9 @@ exclusive read breaks its own atomicity.
 QoS and the critical class
 --------------------------
 
-The class of a burst is decided when its AR or AW is accepted. It is
+The class of a burst is decided when the initiator takes its AR or AW from
+the port's input buffer or crossing, and kept with it (see `Configuration
+changes`_). It is
 critical when the regulator rate of that initiator (``QOS_REG(n).RATE``) is
 not zero and AxQOS is at least ``QOS_THRESH(n).THRESH``. Otherwise it is
 bulk. Every piece of a burst has the class of the burst, and AxQOS is
@@ -853,6 +902,11 @@ at least as wide as the flit), which is more than the largest starting
 level. At most 32 writes are outstanding at a subordinate, and the B
 crossing holds 32 entries, so BREADY stays high at any port clock.
 
+At an initiator port the crossing FIFOs are written from the port with
+their write enable only, and the mesh side reads them through their read
+registers. A port narrower than the flit packs AR and AW into a two-entry
+register after the crossing, one mesh cycle before the initiator sees them.
+
 The R crossing holds 16 port beats, and the mesh side takes one a mesh
 cycle. At or below the mesh clock it never fills, so RREADY stays high.
 Above it a subordinate that returns R beats back to back gains ``1 - m/p``
@@ -893,7 +947,11 @@ reset values, so every region is disabled afterwards.
   on the burst's last beat), and each write not yet answered gets BRESP
   SLVERR once all its W beats are in. Per-ID order is kept. A response
   already presented when the reset came stays until its handshake with its
-  original contents.
+  original contents. A response behind it in the port's output register is
+  replaced by a made-up one with the same ID (and RLAST), zero data and
+  SLVERR. At a mesh-clock port ARREADY, AWREADY and WREADY fall with the
+  mesh reset, and requests in the input buffers are answered like every
+  other outstanding transaction.
 * Each target port completes a W burst in progress with beats of zero data
   and zero WSTRB, up to WLAST. An AR or AW already presented stays until its
   handshake and then counts as issued, so an AW presented with no W beats
@@ -915,9 +973,11 @@ Initiator port reset alone
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The mesh keeps running. Requests of the port that were accepted but had not
-yet reached the initiator on the mesh side are dropped (at an asynchronous
-port they may still be in the clock-crossing FIFO), and so are W beats still
-in that FIFO. Every write burst whose AW has reached the initiator is
+yet reached the initiator on the mesh side are dropped (they may still be in
+the input buffer of a mesh-clock port or in the clock-crossing FIFO of an
+asynchronous one), and so are W beats still in that buffer or FIFO. Such a
+request is neither decoded nor logged, so an unmapped one handshaken shortly
+before the reset may or may not appear in the error log. Every write burst whose AW has reached the initiator is
 completed: missing W beats are filled with zero WSTRB, so every piece reaches
 its target and completes there. Bytes of W beats that had not reached the
 initiator are not written, and that includes the beats of a packed write
@@ -973,12 +1033,14 @@ the earliest.
 Configuration changes
 ---------------------
 
-A register write is in effect in every tile from the cycle after its APB
-access phase ends. The initiator decodes and classifies a request when it
-takes it from the port on the mesh side. At a mesh-clock port that is the
-cycle of the AR or AW handshake. At an asynchronous port it is a few cycles
-later, so a request handshaken shortly before the write may be decoded with
-either value. Software that needs a clean switch quiesces the managers
+A register write is in effect in every tile and router from the cycle after
+its APB access phase ends. The initiator decodes and classifies a request
+when it takes it from the port's input buffer (or the crossing) on the mesh
+side, which is the cycle after the AR or AW handshake at an idle mesh-clock
+port, and later when the buffer is not empty or the port is asynchronous. A
+write affects every request that leaves the buffer from the cycle after its
+access ends, so a request handshaken shortly before the write may be decoded
+with either value. Software that needs a clean switch quiesces the managers
 concerned first.
 
 ==========================  ====================================================
@@ -986,24 +1048,40 @@ setting                     traffic in flight
 ==========================  ====================================================
 region table                Requests already decoded keep their target. Every
                             piece of a burst uses the decode of the burst.
-QoS threshold               Bursts already accepted keep their class.
+QoS threshold               Bursts already taken by the initiator keep their
+                            class.
 regulator rate and depth    As in `Settings and waiting packets`_.
 anchor enables              Clearing a port's bit releases its anchor at the
                             end of that cycle. Setting it lets the port anchor
                             from the next cycle. Only timing changes.
 anchor timeout              Used from the next cycle, also by an anchor
                             already stalled. Only timing changes.
-interrupt enable            ``irq`` follows in the next cycle.
+interrupt enable            ``irq`` follows from the cycle after the access.
 ==========================  ====================================================
 
 Register map
 ------------
 
 The APB4 slave is on the mesh clock and is reset by ``rst_n``. Registers
-are 32 bits at word offsets, and ``apb_paddr[1:0]`` is ignored. A read has
-no wait states. A write holds ``apb_pready`` low for two cycles of the
-access phase, so the value is in effect from the cycle after the access
-ends. Bytes whose
+are 32 bits at word offsets, and ``apb_paddr[1:0]`` is ignored. Every APB
+input is registered as it arrives, and ``apb_pready``, ``apb_prdata`` and
+``apb_pslverr`` come from registers, so an access has wait states:
+
+======  ===========  ===============================================
+access  wait states  ``apb_pready`` high in
+======  ===========  ===============================================
+read    1            the second cycle of the access phase
+write   2            the third cycle of the access phase
+======  ===========  ===============================================
+
+A write is committed at the end of the second access cycle and reaches each
+node's copy of the setting at the end of the third, so the value is in
+effect everywhere from the cycle after the access ends. An access whose
+setup phase was not seen (it fell in a cycle in which the slave was in
+reset) is served from its first access cycle after the reset, with one wait
+state more. ``apb_prdata`` is zero except in the cycle in which
+``apb_pready`` is high on a read, and ``apb_pslverr`` is high only with
+``apb_pready``. Bytes whose
 ``apb_pstrb`` bit is low are not written. An offset that is not listed
 below, or that names a region or node the build does not have, returns
 ``apb_pslverr`` with zero read data and has no effect. Writes to RO
@@ -1125,8 +1203,10 @@ zero. A piece counts once however many of its beats failed, as the most severe
 kind among its beats: DECERR (3) over SLVERR (2) over EXOKAY (5). The log holds the
 first event since it was last cleared, and every event is counted and sets
 its IRQ_STATUS bit. ``irq`` is high while any bit of ``IRQ_STATUS &
-IRQ_ENABLE`` is set. Responses made up by a reset are neither logged nor
-counted. An event in the same cycle as a clear is kept.
+IRQ_ENABLE`` was set in the cycle before. Responses made up by a reset are
+neither logged nor counted. A clear applies to the events raised before the
+second access cycle of the clearing write, and an event raised in that
+cycle or later is kept.
 
 Region table
 ~~~~~~~~~~~~
@@ -1181,4 +1261,6 @@ LAT_BULK(n)        31:0    same        0      the same for bulk packets
 =================  ======  ==========  =====  ===============================================
 
 A packet replaces the captured one when its latency is larger. A packet
-ejected in the same cycle as a clear is captured after the clear.
+whose tail is ejected in the first access cycle of the clearing write or
+later is captured after the clear, and one ejected earlier is cleared with
+the record.

@@ -239,13 +239,29 @@ is not delayed.
 Configuration wires
 -------------------
 
-The configuration unit drives every tile with registered, quasi-static
-values: the region table (``gx_region_t``), the QoS threshold, rate and
-depth of the tile's initiator, the anchor enables of each router port and
-the anchor timeout. A mesh-wide ``timestamp`` counter runs
-from the mesh reset and is distributed to every tile, so all heads are
-stamped against the same count. Error events from every tile go back to the
-configuration unit, which logs the first one and counts them all.
+The configuration unit drives every node with quasi-static values: the
+region table (``gx_region_t``), the QoS threshold, rate and depth of the
+node's initiator, the anchor enables of each router port and the anchor
+timeout. Each setting leaves the configuration unit from its register and is
+registered once more at the node, so no path runs from the register block
+into a tile's or a router's logic. ``gx_tile`` holds the copy of the region
+table and the QoS settings that its initiator reads, and ``gx_noc`` holds
+the copy of each router's anchor enables and of the anchor timeout next to
+the mesh. Both copies reset to the register map's reset values, so a unit
+never sees anything else during or after a mesh reset.
+
+The extra register is why a write access is one cycle longer than the
+register itself needs. The configuration unit commits a write at the end of
+the second access cycle, the node copies take the value at the end of the
+third, which is the handshake cycle, and the new value is used from the
+cycle after the access ends, as the interface specification states.
+
+A mesh-wide ``timestamp`` counter runs from the mesh reset and is
+distributed to every tile, so all heads are stamped against the same count.
+Error events and latency samples go back to the configuration unit from
+registers in their tile (the initiator's and target's ``err`` and the latency
+probe's outputs), and the configuration unit registers them again as they
+arrive before it logs, counts or captures them.
 
 Converters
 ----------
@@ -270,28 +286,75 @@ parameter or port               meaning
 ``ep_in_reset``                 out, on the mesh clock: the port's side is in
                                 reset or not yet released
 ``ep_hold``                     in, on the mesh clock, ``gx_conv_init`` only:
-                                the initiator's ``ep_hold``. An asynchronous
-                                port takes no AR or AW while it is high
+                                the initiator's ``ep_hold``. The port takes no
+                                AR or AW while it is high (after a
+                                synchronizer at an asynchronous port)
 ``r_made``, ``b_made``          out, on the mesh clock, ``gx_conv_tgt`` only:
                                 the R beat or B now presented to the target
                                 was made up for a port in reset
 ==============================  ==============================================
 
-With ``Async`` low and ``Width`` equal to the flit width a converter is
-wires only. With ``Async`` low it adds no register on AR or AW whatever the
-width.
+``gx_conv_init`` takes every request into a register in its handshake
+cycle and computes nothing from a port input in that cycle. At a port on
+the mesh clock, AR, AW and W go into two-entry input buffers. ARREADY,
+AWREADY and WREADY are registers, set for the next cycle from the buffer
+counts, the port side's trackers and the initiator's ``ep_hold``, and a
+handshake is assumed in every cycle in which READY is high. The initiator
+sees ``ar_valid``, ``aw_valid`` and ``w_valid`` from the buffer counts and
+pops a buffer with its ready. At an asynchronous port the crossing FIFOs
+take the requests from the port with only their write enable, and the
+crossing's read register is what the mesh side sees.
 
-``gx_conv_init`` passes AR and AW with the manager's fields, except that a
-port narrower than the flit packs a modifiable INCR or WRAP burst as the
-interface specification describes. It then rewrites AxADDR's low bits,
-AxLEN, AxSIZE and AxBURST of the packed burst without a register, merges
-the manager's W beats by address into flit-width beats and unpacks R flits
-back into the manager's beats. On its interface side W and R carry the
-network beats of the burst splitting rules: a manager beat wider than the
-flit becomes several flit-width beats, and WLAST and RLAST mark the last
-network beat of the burst. The initiator works from those beats, so its
-splitting, its reorder buffer reservation and the target's staging all
-count flits as they travel.
+A port narrower than the flit packs a modifiable INCR or WRAP burst as the
+interface specification describes. At a mesh-clock port it rewrites
+AxADDR's low bits, AxLEN, AxSIZE and AxBURST from the buffer head without a
+register, which is one of the listed timing exceptions (the converter has a
+quarter of the period and the initiator's decode the rest). An extra
+register there would cost a cycle of the zero-load figure. At an
+asynchronous port the packed AR and AW go into a two-entry register after
+the crossing, which costs nothing that is specified. The W beats are merged
+by address from the W buffer head (or the crossing's register) into
+flit-width beats that leave through a register, and R flits enter a
+two-entry register with registered room before they are unpacked back into
+the manager's beats. The reorder buffer's ``r_ready`` and ``b_ready`` are
+therefore registered room, and the read converter's per-ID lookup starts
+from a register. On its interface side W and R carry the network beats of
+the burst splitting rules: a manager beat wider than the flit becomes
+several flit-width beats, and WLAST and RLAST mark the last network beat of
+the burst. The initiator works from those beats, so its splitting, its
+reorder buffer reservation and the target's staging all count flits as they
+travel.
+
+The port side of ``gx_conv_init`` (``gx_conv_init_owe``, on the port clock)
+tracks every read and write from its handshake to its last response at the
+port. A request's ID and length are registered at the handshake and reach
+the trackers one cycle later, because a tracker push compares the ID with
+every slot. R and B leave the port from two-entry output registers, and
+RREADY and BREADY only pop them. The trackers count a response when it
+enters the output register. Both trackers have twice the initiator's
+``NumIds`` slots, because they hold IDs from before the initiator counts
+them (the input buffers) until after it has stopped (the output
+registers). The read converter's own per-ID queues run from the
+initiator's AR handshake to the last R flit and have ``NumIds + 8`` slots,
+which covers the initiator's limit, its AR slot and the R flit register. The
+burst count of the read converter is kept from registers as well, so the
+initiator sees ``ar_valid`` from the buffer count and that count alone.
+
+With ``Async`` low and ``Width`` equal to the flit width the converter has
+the input buffers and the output registers and nothing else. A bulk read at
+a mesh-clock port spends its handshake cycle going into the AR buffer, and
+the initiator takes it from the buffer head in the next cycle. That is one
+cycle more than a port without the buffer, and the target's ejection bypass
+takes it back.
+
+The mesh reset and a port reset clear the input buffers of a mesh-clock
+port (a port reset is seen on the mesh side as ``ep_in_reset``), so the
+initiator never sees a request from before either reset. The port side
+keeps its trackers and its output registers through a mesh reset. A
+response at the head of an output register stays as it is until its
+handshake, and one behind it becomes a made-up beat (zero data and SLVERR,
+or BRESP SLVERR) with its ID and RLAST. The tracker counted it when it
+entered, so every owed response is still answered exactly once.
 
 ``gx_target`` presents each piece in network beats (AxSIZE of the network
 beat, AxLEN of the piece's network beats minus one). Where the target port
