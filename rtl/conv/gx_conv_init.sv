@@ -500,6 +500,8 @@ module gx_conv_init
     packed_ax_t aw_here;
     logic       burst_push;
     logic       burst_ready;
+    logic       burst_pend_q;
+    packed_ax_t burst_pend_ax_q;
     logic       w_take;
     logic       burst_room_q;
     logic       unused_w_last;
@@ -524,9 +526,9 @@ module gx_conv_init
         FlitLog
     );
 
-    if (Async) begin : g_pack_reg
+    if (Async && PortLog < FlitLog) begin : g_pack_reg
       // The packed burst is registered after the crossing, so the initiator
-      // and the read converter's queues start from a register
+      // decodes from a register
       logic [1:0] ar_count;
       logic [1:0] aw_count;
       logic       ar_full;
@@ -595,6 +597,19 @@ module gx_conv_init
     assign burst_push    = nif_ar_valid && axi_rsp.ar_ready;
     assign m_w_pop       = m_w_valid && w_take;
     assign unused_w_last = m_w.last;
+
+    // A burst reaches the read converter's queues one cycle after the
+    // initiator takes it, from a register, because the initiator's ready is
+    // late in the cycle. Its first R flit comes back much later.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        burst_pend_q    <= 1'b0;
+        burst_pend_ax_q <= '0;
+      end else begin
+        burst_pend_q <= burst_push && !req_drop;
+        if (burst_push) burst_pend_ax_q <= ar_src;
+      end
+    end
 
     // Bursts held by the read converter, counted down when their last beat
     // leaves it, which is no earlier than its queue lets the burst go
@@ -737,14 +752,14 @@ module gx_conv_init
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (req_drop),
-      .burst_valid(burst_push),
+      .burst_valid(burst_pend_q),
       .burst_ready(burst_ready),
-      .burst_key  (ar_src.ax.id),
-      .burst_addr (ar_src.ax.addr[11:0]),
-      .burst_len  (ar_src.ax.len),
-      .burst_size (ar_src.ax.size),
-      .burst_type (ar_src.ax.burst),
-      .burst_pack (ar_src.shape.pack),
+      .burst_key  (burst_pend_ax_q.ax.id),
+      .burst_addr (burst_pend_ax_q.ax.addr[11:0]),
+      .burst_len  (burst_pend_ax_q.ax.len),
+      .burst_size (burst_pend_ax_q.ax.size),
+      .burst_type (burst_pend_ax_q.ax.burst),
+      .burst_pack (burst_pend_ax_q.shape.pack),
       .in_valid   (in_valid),
       .in_ready   (in_ready),
       .in_id      (in_front.id),
@@ -815,7 +830,7 @@ module gx_conv_init
   if (PortLog != FlitLog) begin : g_convert_checks
     // verilog_format: off
     burst_taken : assert property (@(posedge clk) disable iff (!rst_n || req_drop)
-        g_convert.burst_push |-> g_convert.burst_ready);
+        g_convert.burst_pend_q |-> g_convert.burst_ready);
 
     burst_count_kept : assert property (@(posedge clk) disable iff (!rst_n || req_drop)
         g_convert.burst_done |-> g_convert.bursts_q != '0);

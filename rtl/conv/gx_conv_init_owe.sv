@@ -124,6 +124,27 @@ module gx_conv_init_owe #(
   logic                      r_push;
   logic                      r_push_last;
   rd_count_t                 rd_count_q;
+  logic                      r_upd_q;
+  logic      [  IdWidth-1:0] r_upd_id_q;
+  logic                      r_upd_last_q;
+  logic      [  IdWidth-1:0] make_id_q;
+
+  // A beat that enters the R output register is counted in its queue one
+  // cycle later, from a register, so the queue lookup is off the path from
+  // the mesh side. A made-up beat looks its queue up in the cycle it is made.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_upd_q      <= 1'b0;
+      r_upd_id_q   <= '0;
+      r_upd_last_q <= 1'b0;
+    end else begin
+      r_upd_q <= r_push;
+      if (r_push) begin
+        r_upd_id_q   <= r_push_id;
+        r_upd_last_q <= r_push_last;
+      end
+    end
+  end
 
   gx_conv_track #(
     .KeyWidth (IdWidth),
@@ -139,13 +160,13 @@ module gx_conv_init_owe #(
     .push_ready (rd_push_ready),
     .push_key   (ar_pend_id_q),
     .push_info  (count_t'(ar_pend_len_q) + 1'b1),
-    .look_key   (r_push_id),
+    .look_key   (r_upd_q ? r_upd_id_q : make_id_q),
     .look_hit   (rd_hit),
     .look_slot  (rd_slot),
     .look_info  (rd_left),
     .head_info  (rd_heads),
-    .update     (r_push),
-    .pop        (r_push && r_push_last),
+    .update     (r_upd_q),
+    .pop        (r_upd_q && r_upd_last_q),
     .update_info(rd_left - 1'b1),
     .first_valid(rd_first_valid),
     .first_key  (rd_first_id)
@@ -174,17 +195,30 @@ module gx_conv_init_owe #(
   logic                                  wr_done;
   logic      [ IdWidth-1:0]              b_push_id;
   logic                                  b_push;
-  logic      [NumSlots-1:0]              b_match;
-  logic      [NumSlots-1:0]              aw_match;
-  logic      [NumSlots-1:0]              free_slots;
-  logic      [NumSlots-1:0]              aw_onehot;
+  logic                                  b_upd_q;
+  logic      [ IdWidth-1:0]              b_upd_id_q;
+
+  // A B is counted one cycle after it enters the B output register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_upd_q    <= 1'b0;
+      b_upd_id_q <= '0;
+    end else begin
+      b_upd_q <= b_push;
+      if (b_push) b_upd_id_q <= b_push_id;
+    end
+  end
+  logic [NumSlots-1:0] b_match;
+  logic [NumSlots-1:0] aw_match;
+  logic [NumSlots-1:0] free_slots;
+  logic [NumSlots-1:0] aw_onehot;
 
   // Slots are matched one-hot, so that each count updates from its own match
   always_comb begin
     wr_first_valid = 1'b0;
     wr_first_id    = '0;
     for (int s = NumSlots - 1; s >= 0; s--) begin
-      b_match[s]  = wr_used_q[s] && wr_key_q[s] == b_push_id;
+      b_match[s]  = wr_used_q[s] && wr_key_q[s] == b_upd_id_q;
       aw_match[s] = wr_used_q[s] && wr_key_q[s] == aw_pend_id_q;
       if (wr_used_q[s]) begin
         wr_first_valid = 1'b1;
@@ -198,7 +232,7 @@ module gx_conv_init_owe #(
   assign wr_push_hit   = |aw_match;
   assign wr_new_ok     = |free_slots;
   assign wr_push_ready = wr_total_q != wr_count_t'(WriteDepth) && (wr_push_hit || wr_new_ok);
-  assign wr_done       = b_push && wr_hit;
+  assign wr_done       = b_upd_q && wr_hit;
   assign aw_onehot     = wr_push_hit ? aw_match : free_slots & (~free_slots + 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -266,7 +300,7 @@ module gx_conv_init_owe #(
   logic complete_d;
   logic settled;
 
-  assign settled = rd_count_q == '0 && wr_total_q == '0 && !aw_pend_q && owed_empty &&
+  assign settled = rd_count_q == '0 && wr_total_q == '0 && !aw_pend_q && owed_empty && !r_upd_q &&
       !r_head_valid_q && !r_tail_valid_q && !b_head_valid_q && !b_tail_valid_q;
 
   always_comb begin
@@ -330,23 +364,23 @@ module gx_conv_init_owe #(
   logic    [IdWidth-1:0] r_open_id_q;
 
   // The ID of a made-up beat is registered, so the lookup never starts from
-  // the tracker's search for its first queue. It is stale for one cycle
-  // after a push, so we make at most one beat every other cycle.
+  // the tracker's search for its first queue. It is stale until the queue
+  // has counted the beat before, so we make at most one beat every third
+  // cycle.
   logic                  make_ok_q;
-  logic    [IdWidth-1:0] make_id_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       make_ok_q <= 1'b0;
       make_id_q <= '0;
     end else begin
-      make_ok_q <= !r_push && (r_open_q || rd_first_valid);
+      make_ok_q <= !r_push && !r_upd_q && (r_open_q || rd_first_valid);
       make_id_q <= r_open_q ? r_open_id_q : rd_first_id;
     end
   end
 
   assign r_from_up   = up_r_valid;
-  assign r_make      = !up_r_valid && complete_q && make_ok_q;
+  assign r_make      = !up_r_valid && complete_q && make_ok_q && !r_upd_q;
   assign r_push      = r_room_q && (r_from_up || r_make);
   assign up_r_ready  = r_room_q;
   assign r_made      = complete_q || mesh_down || r_make;
@@ -426,18 +460,18 @@ module gx_conv_init_owe #(
       b_make_ok_q <= 1'b0;
       b_make_id_q <= '0;
     end else begin
-      b_make_ok_q <= !b_push && wr_first_valid;
+      b_make_ok_q <= !b_push && !b_upd_q && wr_first_valid;
       b_make_id_q <= wr_first_id;
     end
   end
 
-  assign b_from_up  = up_b_valid;
-  assign b_make     = !up_b_valid && complete_q && owed_empty && !aw_pend_q && b_make_ok_q;
-  assign b_push     = b_room_q && (b_from_up || b_make);
+  assign b_from_up = up_b_valid;
+  assign b_make = !up_b_valid && complete_q && owed_empty && !aw_pend_q && b_make_ok_q && !b_upd_q;
+  assign b_push = b_room_q && (b_from_up || b_make);
   assign up_b_ready = b_room_q;
-  assign b_made     = complete_q || mesh_down || b_make;
-  assign b_push_id  = b_from_up ? up_b_id : b_make_id_q;
-  assign b_pop      = b_head_valid_q && b_ready;
+  assign b_made = complete_q || mesh_down || b_make;
+  assign b_push_id = b_from_up ? up_b_id : b_make_id_q;
+  assign b_pop = b_head_valid_q && b_ready;
 
   always_comb begin
     b_new.id   = b_push_id;
@@ -496,10 +530,10 @@ module gx_conv_init_owe #(
       aw_pend_q |-> wr_push_ready);
 
   r_beat_was_owed : assert property (@(posedge clk) disable iff (!rst_n)
-      r_push |-> rd_hit && (r_push_last == (rd_left == count_t'(1))));
+      r_upd_q |-> rd_hit && (r_upd_last_q == (rd_left == count_t'(1))));
 
   b_was_owed : assert property (@(posedge clk) disable iff (!rst_n)
-      b_push |-> wr_hit);
+      b_upd_q |-> wr_hit);
 
   write_count_matches : assert property (@(posedge clk) disable iff (!rst_n)
       wr_first_valid == (wr_total_q != '0));
