@@ -183,23 +183,54 @@ A manager may use any ``Cfg.AxiIdWidth``-bit ID (8 bits). At most
 ID is in flight from the cycle in which its first outstanding AR proceeds
 into the read path (or its AW leaves the AW queue, both described below)
 until the last response of its last outstanding transaction has left the
-reorder buffer for the port's response register. A request that would
+reorder buffer for the converter. A request that would
 bring a seventeenth distinct ID into flight is held until an ID leaves, and
 the requests behind it on that channel wait with it. Responses carry the ID
 of their request.
 
-Because an ID leaves flight when its last response reaches the port's
-response register rather than at the port handshake, the R and B registers
-of a port can still hold responses of two IDs that have left flight. A
-manager can therefore have responses of up to 18 distinct IDs per
+Because an ID leaves flight when its last response leaves the reorder
+buffer rather than at the port handshake, the converter and the
+port registers can still hold responses of IDs that have left flight. A
+manager can therefore have responses of more than 16 distinct IDs per
 direction outstanding at once, of which at most 16 are inside the network.
 
-Each of ARREADY, AWREADY and WREADY is a register. It is high when the
-port's two-entry input buffer of that channel will have a free entry, the
-port and the mesh are out of reset, and no port reset is being flushed. It
-depends on no AR, AW or W payload and on no other input of the port, so a
-request is always accepted into the buffer first and its decode, ID and
-room are looked at afterwards.
+ARREADY, AWREADY and WREADY are registers. They depend on no input of the
+port in the same cycle, and each request handshaken is first written into a
+holding place: a two-entry input buffer per channel at a mesh-clock port,
+the clock-crossing FIFO at an asynchronous one. Its decode, ID and room are
+looked at afterwards, by the initiator, which takes the request from the
+buffer head at the earliest in the cycle after the handshake.
+
+Each READY is set for the next cycle. The rules below count a handshake in
+every cycle in which that READY is high, whether or not VALID is, so READY
+can drop for one cycle while the last place is still free. For example, an
+AR buffer holding one AR that the initiator does not take shows ARREADY
+alternating high and low until a second AR is handshaken.
+
+========  ==============================================================
+signal    high when, in the cycle before, all of these held
+========  ==============================================================
+ARREADY   the port and the mesh were out of reset, the initiator's
+          ``ep_hold`` was low (no earlier port reset still being flushed),
+          the port was not completing transactions for a mesh reset, the
+          AR buffer keeps a free entry after that cycle's pop and a
+          handshake, and fewer than ``ReadTags`` - 1 reads were
+          outstanding at the port, or fewer than ``ReadTags`` with ARREADY
+          low
+AWREADY   the same for the AW buffer, with ``WriteTags`` writes
+          outstanding, and fewer than 7 AWs (8 with AWREADY low) whose W
+          beats are not all in
+WREADY    an accepted AW still expects a W beat after that cycle's beat, or
+          an AW was handshaken in that cycle, and, unless the port was
+          completing transactions for a mesh reset, the W buffer keeps a
+          free entry after that cycle's pop and a beat
+========  ==============================================================
+
+A read is outstanding at the port from its AR handshake until its last R
+beat enters the R output register, and a write from its AW handshake until
+its B enters the B output register. At an asynchronous port the crossing
+FIFO's own room is also required (it is not registered), and ``ep_hold``
+reaches the port through a two-stage synchronizer.
 
 The initiator takes an AR from the buffer when its one-entry AR slot is
 empty, and an AW when its two-entry AW queue has a free entry. The class
@@ -261,19 +292,7 @@ small  The first proceeds in the cycle after its handshake. The        4
        next cycle. The third then waits in the buffer for one
        cycle, and with the fourth the buffer is full, so
        ARREADY is low in the fifth cycle.
-=====  ==========================================================  ===========
-
-The write sequencer takes the AW queue front once its ID is in flight in
-the same class or a local ID is free, and, for an unmapped AW, once the
-previous unmapped event has been logged. It takes one burst per cycle while
-write tags are free and the W intake's queue of two pieces has room. At an
-idle same-clock port of either build, seven AWs of one piece each with up
-to 16 IDs are handshaken in seven consecutive cycles even when no W beat
-has been offered yet (two pieces at the W intake, one burst in the
-sequencer, two in the AW queue and two in the input buffer), and AWREADY
-is low in the eighth cycle. With W beats offered for each burst, AWs are
-accepted one per cycle as long as the write staging keeps up.
-
+=====  ==========================================================  ====
 The other limits of one port are the read tags (``ReadTags``, 64 read
 packets in flight), the write tags (``WriteTags``, 64 write bursts in
 flight), the reorder buffer (``RobSlots`` flit-width beats) and the write
@@ -326,7 +345,8 @@ The initiator takes a W beat from the port's input buffer only once the AW
 of that beat's burst has left the AW queue for the write sequencer. A
 manager that drives W ahead of AW is legal, and its beats wait in the
 buffer or are held at the port. W beats are taken in AW order, as AXI4
-requires.
+requires. WREADY for a beat rises at the earliest in the cycle after the AW
+handshake of its burst.
 
 Responses
 ~~~~~~~~~
@@ -338,6 +358,15 @@ another burst, although RVALID may drop between them. RLAST is set on the
 last beat, and every read returns exactly AxLEN + 1 beats. BREADY and
 RREADY may be held low for any time. The port never drops or repeats a
 response.
+
+RVALID and BVALID with their payloads come from the head of two-entry
+output registers, and RREADY and BREADY only pop them. A B, or an R beat
+at a port of the flit width, is presented at the earliest in the cycle
+after the converter takes it from the reorder buffer (or the crossing). At
+a port of another width an R beat passes the R flit register and the
+unpacking register first, so it is presented two cycles later than that.
+The reorder buffer and the crossings are offered a place only while the
+converter's registered count shows one for that cycle.
 
 Address map
 -----------
@@ -726,7 +755,9 @@ exclusive read breaks its own atomicity.
 QoS and the critical class
 --------------------------
 
-The class of a burst is decided when its AR or AW is accepted. It is
+The class of a burst is decided when the initiator takes its AR or AW from
+the port's input buffer or crossing, and kept with it (see `Configuration
+changes`_). It is
 critical when the regulator rate of that initiator (``QOS_REG(n).RATE``) is
 not zero and AxQOS is at least ``QOS_THRESH(n).THRESH``. Otherwise it is
 bulk. Every piece of a burst has the class of the burst, and AxQOS is
@@ -864,6 +895,11 @@ at least as wide as the flit), which is more than the largest starting
 level. At most 32 writes are outstanding at a subordinate, and the B
 crossing holds 32 entries, so BREADY stays high at any port clock.
 
+At an initiator port the crossing FIFOs are written from the port with
+their write enable only, and the mesh side reads them through their read
+registers. A port narrower than the flit packs AR and AW into a two-entry
+register after the crossing, one mesh cycle before the initiator sees them.
+
 The R crossing holds 16 port beats, and the mesh side takes one a mesh
 cycle. At or below the mesh clock it never fills, so RREADY stays high.
 Above it a subordinate that returns R beats back to back gains ``1 - m/p``
@@ -904,7 +940,11 @@ reset values, so every region is disabled afterwards.
   on the burst's last beat), and each write not yet answered gets BRESP
   SLVERR once all its W beats are in. Per-ID order is kept. A response
   already presented when the reset came stays until its handshake with its
-  original contents.
+  original contents. A response behind it in the port's output register is
+  replaced by a made-up one with the same ID (and RLAST), zero data and
+  SLVERR. At a mesh-clock port ARREADY, AWREADY and WREADY fall with the
+  mesh reset, and requests in the input buffers are answered like every
+  other outstanding transaction.
 * Each target port completes a W burst in progress with beats of zero data
   and zero WSTRB, up to WLAST. An AR or AW already presented stays until its
   handshake and then counts as issued, so an AW presented with no W beats
@@ -926,9 +966,11 @@ Initiator port reset alone
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The mesh keeps running. Requests of the port that were accepted but had not
-yet reached the initiator on the mesh side are dropped (at an asynchronous
-port they may still be in the clock-crossing FIFO), and so are W beats still
-in that FIFO. Every write burst whose AW has reached the initiator is
+yet reached the initiator on the mesh side are dropped (they may still be in
+the input buffer of a mesh-clock port or in the clock-crossing FIFO of an
+asynchronous one), and so are W beats still in that buffer or FIFO. Such a
+request is neither decoded nor logged, so an unmapped one handshaken shortly
+before the reset may or may not appear in the error log. Every write burst whose AW has reached the initiator is
 completed: missing W beats are filled with zero WSTRB, so every piece reaches
 its target and completes there. Bytes of W beats that had not reached the
 initiator are not written, and that includes the beats of a packed write
@@ -984,14 +1026,14 @@ the earliest.
 Configuration changes
 ---------------------
 
-A register write is in effect in every tile from the cycle after its APB
-access phase ends. The initiator decodes and classifies a request when it
-takes it from the port's input buffer or crossing FIFO on the mesh side,
-and a write affects the requests taken after it is in effect. At an idle
-mesh-clock port that is the cycle after the AR or AW handshake, and later
-when requests wait in the buffer. At an asynchronous port it is a few
-cycles later, so a request handshaken shortly before the write may be
-decoded with either value. Software that needs a clean switch quiesces the managers
+A register write is in effect in every tile and router from the cycle after
+its APB access phase ends. The initiator decodes and classifies a request
+when it takes it from the port's input buffer (or the crossing) on the mesh
+side, which is the cycle after the AR or AW handshake at an idle mesh-clock
+port, and later when the buffer is not empty or the port is asynchronous. A
+write affects every request that leaves the buffer from the cycle after its
+access ends, so a request handshaken shortly before the write may be decoded
+with either value. Software that needs a clean switch quiesces the managers
 concerned first.
 
 ==========================  ====================================================
@@ -999,24 +1041,40 @@ setting                     traffic in flight
 ==========================  ====================================================
 region table                Requests already decoded keep their target. Every
                             piece of a burst uses the decode of the burst.
-QoS threshold               Bursts already accepted keep their class.
+QoS threshold               Bursts already taken by the initiator keep their
+                            class.
 regulator rate and depth    As in `Settings and waiting packets`_.
 anchor enables              Clearing a port's bit releases its anchor at the
                             end of that cycle. Setting it lets the port anchor
                             from the next cycle. Only timing changes.
 anchor timeout              Used from the next cycle, also by an anchor
                             already stalled. Only timing changes.
-interrupt enable            ``irq`` follows in the next cycle.
+interrupt enable            ``irq`` follows from the cycle after the access.
 ==========================  ====================================================
 
 Register map
 ------------
 
 The APB4 slave is on the mesh clock and is reset by ``rst_n``. Registers
-are 32 bits at word offsets, and ``apb_paddr[1:0]`` is ignored. A read has
-no wait states. A write holds ``apb_pready`` low for two cycles of the
-access phase, so the value is in effect from the cycle after the access
-ends. Bytes whose
+are 32 bits at word offsets, and ``apb_paddr[1:0]`` is ignored. Every APB
+input is registered as it arrives, and ``apb_pready``, ``apb_prdata`` and
+``apb_pslverr`` come from registers, so an access has wait states:
+
+======  ===========  ===============================================
+access  wait states  ``apb_pready`` high in
+======  ===========  ===============================================
+read    1            the second cycle of the access phase
+write   2            the third cycle of the access phase
+======  ===========  ===============================================
+
+A write is committed at the end of the second access cycle and reaches each
+node's copy of the setting at the end of the third, so the value is in
+effect everywhere from the cycle after the access ends. An access whose
+setup phase was not seen (it fell in a cycle in which the slave was in
+reset) is served from its first access cycle after the reset, with one wait
+state more. ``apb_prdata`` is zero except in the cycle in which
+``apb_pready`` is high on a read, and ``apb_pslverr`` is high only with
+``apb_pready``. Bytes whose
 ``apb_pstrb`` bit is low are not written. An offset that is not listed
 below, or that names a region or node the build does not have, returns
 ``apb_pslverr`` with zero read data and has no effect. Writes to RO
@@ -1138,8 +1196,10 @@ zero. A piece counts once however many of its beats failed, as the most severe
 kind among its beats: DECERR (3) over SLVERR (2) over EXOKAY (5). The log holds the
 first event since it was last cleared, and every event is counted and sets
 its IRQ_STATUS bit. ``irq`` is high while any bit of ``IRQ_STATUS &
-IRQ_ENABLE`` is set. Responses made up by a reset are neither logged nor
-counted. An event in the same cycle as a clear is kept.
+IRQ_ENABLE`` was set in the cycle before. Responses made up by a reset are
+neither logged nor counted. A clear applies to the events raised before the
+second access cycle of the clearing write, and an event raised in that
+cycle or later is kept.
 
 Region table
 ~~~~~~~~~~~~
@@ -1194,4 +1254,6 @@ LAT_BULK(n)        31:0    same        0      the same for bulk packets
 =================  ======  ==========  =====  ===============================================
 
 A packet replaces the captured one when its latency is larger. A packet
-ejected in the same cycle as a clear is captured after the clear.
+whose tail is ejected in the first access cycle of the clearing write or
+later is captured after the clear, and one ejected earlier is cleared with
+the record.
