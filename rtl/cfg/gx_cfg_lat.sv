@@ -2,7 +2,9 @@
 //
 // We keep the timestamp and source of each VC's packet from its head and, when
 // its tail leaves the router, report the tail cycle minus the head's timestamp,
-// modulo 2**16, to the configuration unit one cycle later.
+// modulo 2**16, to the configuration unit two cycles later. The link and the
+// mesh timestamp are registered first, because the link comes straight from the
+// router's crossbar and the timestamp from one counter for the whole mesh.
 module gx_cfg_lat
   import gx_pkg::*;
 #(
@@ -29,21 +31,41 @@ module gx_cfg_lat
 
   assign head = ej_head;
 
+  // Link and timestamp registers
+  // The tail's cycle is kept as the timestamp registered beside it, so the
+  // latency comes out as before, one cycle later.
+  gx_flit_ctl_t                      link_ctl_q;
+  logic         [TimestampWidth-1:0] link_stamp_q;
+  logic         [     NodeWidth-1:0] link_source_q;
+  logic         [TimestampWidth-1:0] now_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_ctl_q    <= '0;
+      link_stamp_q  <= '0;
+      link_source_q <= '0;
+      now_q         <= '0;
+    end else begin
+      link_ctl_q <= ej_ctl;
+      now_q      <= timestamp;
+      if (ej_ctl.valid && ej_ctl.head) begin
+        link_stamp_q  <= head.timestamp;
+        link_source_q <= NodeWidth'(head.src_y * Cfg.MeshX + head.src_x);
+      end
+    end
+  end
+
   // Head fields per VC
-  logic [   NumVcs-1:0][TimestampWidth-1:0] stamp_q;
-  logic [   NumVcs-1:0][     NodeWidth-1:0] source_q;
-
-  logic [NodeWidth-1:0]                     head_source;
-
-  assign head_source = NodeWidth'(head.src_y * Cfg.MeshX + head.src_x);
+  logic [NumVcs-1:0][TimestampWidth-1:0] stamp_q;
+  logic [NumVcs-1:0][     NodeWidth-1:0] source_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stamp_q  <= '0;
       source_q <= '0;
-    end else if (ej_ctl.valid && ej_ctl.head) begin
-      stamp_q[ej_ctl.vc]  <= head.timestamp;
-      source_q[ej_ctl.vc] <= head_source;
+    end else if (link_ctl_q.valid && link_ctl_q.head) begin
+      stamp_q[link_ctl_q.vc]  <= link_stamp_q;
+      source_q[link_ctl_q.vc] <= link_source_q;
     end
   end
 
@@ -51,8 +73,8 @@ module gx_cfg_lat
   logic [TimestampWidth-1:0] tail_stamp;
   logic [     NodeWidth-1:0] tail_source;
 
-  assign tail_stamp  = ej_ctl.head ? head.timestamp : stamp_q[ej_ctl.vc];
-  assign tail_source = ej_ctl.head ? head_source : source_q[ej_ctl.vc];
+  assign tail_stamp  = link_ctl_q.head ? link_stamp_q : stamp_q[link_ctl_q.vc];
+  assign tail_source = link_ctl_q.head ? link_source_q : source_q[link_ctl_q.vc];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -62,12 +84,12 @@ module gx_cfg_lat
       lat_source   <= '0;
       lat_cycles   <= '0;
     end else begin
-      lat_valid <= ej_ctl.valid && ej_ctl.tail;
-      if (ej_ctl.valid && ej_ctl.tail) begin
-        lat_crit     <= gx_vc_is_crit(ej_ctl.vc);
-        lat_response <= ej_ctl.vc[1];
+      lat_valid <= link_ctl_q.valid && link_ctl_q.tail;
+      if (link_ctl_q.valid && link_ctl_q.tail) begin
+        lat_crit     <= gx_vc_is_crit(link_ctl_q.vc);
+        lat_response <= link_ctl_q.vc[1];
         lat_source   <= tail_source;
-        lat_cycles   <= timestamp - tail_stamp;
+        lat_cycles   <= now_q - tail_stamp;
       end
     end
   end
@@ -91,6 +113,26 @@ module gx_cfg_lat
   body_on_open_vc :
   assert property (@(posedge clk) disable iff (!rst_n)
       ej_ctl.valid && !ej_ctl.head |-> open_q[ej_ctl.vc]);
+
+  // The latency as read off the link in the tail's own cycle, against the sample two cycles on
+  logic [        NumVcs-1:0][TimestampWidth-1:0] head_stamp_q;
+  logic [TimestampWidth-1:0]                     link_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_stamp_q <= '0;
+    end else if (ej_ctl.valid && ej_ctl.head) begin
+      head_stamp_q[ej_ctl.vc] <= head.timestamp;
+    end
+  end
+
+  assign link_cycles = timestamp - (ej_ctl.head ? head.timestamp : head_stamp_q[ej_ctl.vc]);
+
+  latency_as_on_link :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ej_ctl.valid && ej_ctl.tail |-> ##2 lat_valid && lat_cycles == $past(
+      link_cycles, 2
+  ));
 `endif
 
 endmodule
