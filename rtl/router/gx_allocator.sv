@@ -132,7 +132,7 @@ module gx_allocator
       logic     anchored_upper;
       logic     nonspec_upper;
       logic     spec_upper;
-      logic     upper;
+      logic     bulk_upper_pick;
       request = req_nonspec[i] | req_spec[i];
       for (int v = 0; v < NumVcs; v++) begin
         critical[v] = request[v] && gx_vc_is_crit(gx_vc_t'(v));
@@ -149,12 +149,20 @@ module gx_allocator
                                  req_nonspec[i][{bulk_last_q[i], 1'b1}] && last_body);
       spec_upper = bulk_upper(req_spec[i], bulk_last_q[i], 1'b0);
 
-      if (class_crit) upper = crit_upper;
-      else if (|key_anchored[i]) upper = anchored_upper;
-      else if (|req_nonspec[i]) upper = nonspec_upper;
-      else upper = spec_upper;
-      pick_vc[i]  = {upper, !class_crit};
-      pick_hot[i] = (|request) ? vc_mask_t'(1) << pick_vc[i] : '0;
+      // The one-hot pick is formed from the keys directly and the index is encoded from it.
+      // The index selects the whole payload in the input unit, so its fan-out stays off
+      // the path into the output stage.
+      if (|key_anchored[i]) bulk_upper_pick = anchored_upper;
+      else if (|req_nonspec[i]) bulk_upper_pick = nonspec_upper;
+      else bulk_upper_pick = spec_upper;
+      pick_hot[i][VcReqCrit] = critical[VcReqCrit] && !crit_upper;
+      pick_hot[i][VcRespCrit] = crit_upper;
+      pick_hot[i][VcReqBulk] = !class_crit && request[VcReqBulk] && !bulk_upper_pick;
+      pick_hot[i][VcRespBulk] = !class_crit && request[VcRespBulk] && bulk_upper_pick;
+      pick_vc[i] = {
+        pick_hot[i][VcRespCrit] || pick_hot[i][VcRespBulk],
+        pick_hot[i][VcReqBulk] || pick_hot[i][VcRespBulk]
+      };
     end
   end
 
