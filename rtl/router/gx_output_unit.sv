@@ -64,6 +64,8 @@ module gx_output_unit
     count_t   credits_q;
     logic     owned_q;
     gx_port_e owner_q;
+    logic     credit_avail_q;
+    logic     free_q;
     logic     take;
     logic     give;
     logic     release_vc;
@@ -95,8 +97,36 @@ module gx_output_unit
       end
     end
 
-    assign credit_avail[vc] = (credits_q != '0);
-    assign vc_free[vc]      = !owned_q && (credits_q == count_t'(Depth));
+    // Allocation flags
+    // The allocator reads these at the start of its path, so they are registered. Their next
+    // values are formed for both outcomes of the switch grant, which then only selects.
+    logic avail_take;
+    logic avail_stay;
+    logic full_take;
+    logic full_stay;
+    logic owned_stay;
+
+    assign avail_take = give ? (credits_q != '0) : (credits_q > count_t'(1));
+    assign avail_stay = give || (credits_q != '0);
+    assign full_take  = give ? (credits_q == count_t'(Depth)) : (credits_q == count_t'(Depth + 1));
+    assign full_stay  = give ? (credits_q == count_t'(Depth - 1)) : (credits_q == count_t'(Depth));
+    assign owned_stay = owned_q || vc_alloc[vc];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        credit_avail_q <= 1'b1;
+        free_q         <= 1'b1;
+      end else if (take) begin
+        credit_avail_q <= avail_take;
+        free_q         <= full_take && (grant_tail || !owned_stay);
+      end else begin
+        credit_avail_q <= avail_stay;
+        free_q         <= full_stay && !owned_stay;
+      end
+    end
+
+    assign credit_avail[vc] = credit_avail_q;
+    assign vc_free[vc]      = free_q;
     assign vc_owned[vc]     = owned_q;
     assign vc_owner[vc]     = owner_q;
 
@@ -112,6 +142,11 @@ module gx_output_unit
     assert property (@(posedge clk) disable iff (!rst_n) vc_alloc[vc] |-> vc_free[vc]);
     a_grant_owned :
     assert property (@(posedge clk) disable iff (!rst_n) take |-> owned_q || vc_alloc[vc]);
+    a_credit_flag :
+    assert property (@(posedge clk) disable iff (!rst_n) credit_avail_q == (credits_q != '0));
+    a_free_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        free_q == (!owned_q && credits_q == count_t'(Depth)));
     a_alloc_owner_port :
     assert property (@(posedge clk) disable iff (!rst_n)
         vc_alloc[vc] |-> vc_alloc_in[vc] <= PortLocal);
