@@ -119,11 +119,8 @@ module gx_cfg_lat
   logic [TimestampWidth-1:0]                     link_cycles;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_stamp_q <= '0;
-    end else if (ej_ctl.valid && ej_ctl.head) begin
-      head_stamp_q[ej_ctl.vc] <= head.timestamp;
-    end
+    if (!rst_n) head_stamp_q <= '0;
+    else if (ej_ctl.valid && ej_ctl.head) head_stamp_q[ej_ctl.vc] <= head.timestamp;
   end
 
   assign link_cycles = timestamp - (ej_ctl.head ? head.timestamp : head_stamp_q[ej_ctl.vc]);
