@@ -157,8 +157,16 @@ grant:
 * The input unit registers the valid, head and tail flags and the route of
   each VC's front flit. Their next values are formed for both outcomes of
   the switch grant, and the pop only chooses between the two.
+* The output unit registers ``credit_avail`` and ``vc_free`` of each output
+  VC in the same way, so requests start from flops.
 * Each key's input-stage pick is formed beside the others, and the highest
   non-empty key selects one.
+* The input stage forms its pick as a one-hot mask straight from the keys,
+  and the output stage's candidates take the mask. The VC index is encoded
+  from the mask. It selects the whole payload into the switch traversal
+  register (about 290 multiplexers per input in the large build), and
+  synthesis of the mesh put the candidates behind that fan-out when both
+  came from the index.
 * VC allocation reads the speculative requests alone. A request is either
   speculative or not, so the gate on a speculative candidate uses the kind
   of its own VC and the VC arbiter's grant, and waits for neither the input
@@ -331,7 +339,8 @@ The output unit of port ``p`` keeps, per VC, a credit counter from 0 to
 port. A switch grant decrements the counter and a credit pulse increments
 it, both at the end of the cycle. A VC allocation grant sets ``owned``, and
 a switch grant of a tail clears it. ``credit_avail`` is a count above zero
-and ``vc_free`` is not owned with a full count. The crossbar is a one-hot
+and ``vc_free`` is not owned with a full count. Both are kept as registered
+flags, and assertions hold them equal to the counter and the ``owned`` bit. The crossbar is a one-hot
 AND-OR multiplexer of the five switch traversal registers, selected by each
 register's port.
 
@@ -355,6 +364,18 @@ after the stages. ``link_anchored`` is the anchor in force at each output,
 one-hot or zero over the four VCs, in the cycle of the grant. With these a monitor can rebuild every credit counter
 (``VcDepth`` minus flits sent plus credits received) and check that a head
 is sent on a VC only when that counter is full.
+
+Latency probe
+-------------
+
+Each tile's latency probe (``gx_cfg_lat``) watches the local output of its
+router. It registers what it needs from the link (the flit control, and the
+timestamp and source of a head) together with the mesh timestamp, and
+subtracts the head's timestamp from the registered one. The registered
+timestamp is that of the cycle the tail left the router, so the latency is
+exactly the one the interface specification defines. The sample reaches the
+configuration unit two cycles after the tail crossed the link. Taking the
+difference straight from the crossbar output did not fit in a 384 MHz cycle.
 
 Proofs
 ------
