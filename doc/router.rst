@@ -182,6 +182,9 @@ grant:
   starts at a flop. The upstream router reads it early in its own
   allocation.
 
+With these, ``make synth`` (large build) and ``make synth_small`` find no
+router endpoint with negative setup slack at 384 MHz at the slow corner.
+
 Round robin
 ~~~~~~~~~~~
 
@@ -376,6 +379,8 @@ timestamp is that of the cycle the tail left the router, so the latency is
 exactly the one the interface specification defines. The sample reaches the
 configuration unit two cycles after the tail crossed the link. Taking the
 difference straight from the crossbar output did not fit in a 384 MHz cycle.
+In ``make synth`` and ``make synth_small`` no probe endpoint has negative
+setup slack.
 
 Proofs
 ------
