@@ -13,36 +13,104 @@ module gx_conv_track #(
   parameter bit Cam = 1'b1,
   parameter int unsigned Depth = 32,
   parameter int unsigned InfoWidth = 41,
+  // Where the pool finds each info bit: PoolKeep (stored), the index of a
+  // stored bit that it is always pushed equal to, or PoolZero (always 0)
+  parameter logic [InfoWidth-1:0][7:0] PoolSource = '1,
+  // Without info the queues keep only their order, and the info outputs read 0
+  parameter bit HasInfo = 1'b1,
   localparam int unsigned SlotWidth = (NumSlots > 1) ? $clog2(NumSlots) : 1,
   localparam int unsigned EntryWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  logic                 flush,
+  input  logic                                clk,
+  input  logic                                rst_n,
+  input  logic                                flush,
   // new burst
-  input  logic                 push_valid,
-  output logic                 push_ready,
-  input  logic [ KeyWidth-1:0] push_key,
-  input  logic [InfoWidth-1:0] push_info,
+  input  logic                                push_valid,
+  output logic                                push_ready,
+  input  logic [ KeyWidth-1:0]                push_key,
+  input  logic [InfoWidth-1:0]                push_info,
   // response lookup
-  input  logic [ KeyWidth-1:0] look_key,
-  output logic                 look_hit,
-  output logic [SlotWidth-1:0] look_slot,
-  output logic [InfoWidth-1:0] look_info,
+  input  logic [ KeyWidth-1:0]                look_key,
+  output logic                                look_hit,
+  output logic [SlotWidth-1:0]                look_slot,
+  output logic [InfoWidth-1:0]                look_info,
   // head state of every queue
   output logic [ NumSlots-1:0][InfoWidth-1:0] head_info,
   // head update or pop of the looked-up queue
-  input  logic                 update,
-  input  logic                 pop,
-  input  logic [InfoWidth-1:0] update_info,
+  input  logic                                update,
+  input  logic                                pop,
+  input  logic [InfoWidth-1:0]                update_info,
   // the lowest queue that holds a burst
-  output logic                 first_valid,
-  output logic [ KeyWidth-1:0] first_key
+  output logic                                first_valid,
+  output logic [ KeyWidth-1:0]                first_key
 );
+
+  localparam logic [7:0] PoolKeep = 8'hff;
+  localparam logic [7:0] PoolZero = 8'hfe;
+
+  // Pool layout
+  function automatic int unsigned pool_stored();
+    int unsigned count = 0;
+    for (int bit_index = 0; bit_index < InfoWidth; bit_index++) begin
+      if (PoolSource[bit_index] == PoolKeep) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic bit pool_sources_ok();
+    for (int bit_index = 0; bit_index < InfoWidth; bit_index++) begin
+      if (PoolSource[bit_index] != PoolKeep && PoolSource[bit_index] != PoolZero &&
+          (int'(PoolSource[bit_index]) >= InfoWidth ||
+           PoolSource[int'(PoolSource[bit_index])] != PoolKeep)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  localparam bit PoolEmpty = !HasInfo || pool_stored() == 0;
+  localparam int unsigned PoolWidth = PoolEmpty ? 1 : pool_stored();
+
+  if (!pool_sources_ok() || InfoWidth > 250) begin : g_pool_check
+    $error("every copied info bit must name a stored bit");
+  end
+
+  function automatic logic [PoolWidth-1:0] to_pool(logic [InfoWidth-1:0] info);
+    logic        [PoolWidth-1:0] entry;
+    int unsigned                 next;
+    entry = '0;
+    next  = 0;
+    for (int bit_index = 0; bit_index < InfoWidth; bit_index++) begin
+      if (PoolSource[bit_index] == PoolKeep) begin
+        entry[next] = info[bit_index];
+        next++;
+      end
+    end
+    return entry;
+  endfunction
+
+  function automatic logic [InfoWidth-1:0] from_pool(logic [PoolWidth-1:0] entry);
+    logic        [InfoWidth-1:0] info;
+    int unsigned                 next;
+    info = '0;
+    next = 0;
+    for (int bit_index = 0; bit_index < InfoWidth; bit_index++) begin
+      if (PoolSource[bit_index] == PoolKeep) begin
+        info[bit_index] = entry[next];
+        next++;
+      end
+    end
+    for (int bit_index = 0; bit_index < InfoWidth; bit_index++) begin
+      if (PoolSource[bit_index] != PoolKeep && PoolSource[bit_index] != PoolZero) begin
+        info[bit_index] = info[int'(PoolSource[bit_index])];
+      end
+    end
+    return info;
+  endfunction
 
   // Entry pool
   logic [     Depth-1:0]                 entry_used_q;
-  logic [     Depth-1:0][ InfoWidth-1:0] entry_info_q;
+  logic [     Depth-1:0][ PoolWidth-1:0] entry_info_q;
   logic [     Depth-1:0][EntryWidth-1:0] entry_next_q;
 
   // Queues
@@ -184,21 +252,33 @@ module gx_conv_track #(
     end
   end
 
-  // Entry contents. The pool keeps the state each burst was pushed with, which
-  // is read only when the burst becomes a head.
+  // Entry contents. The pool keeps the state each burst was pushed with, less
+  // the bits that PoolSource rebuilds, and is read only when the burst becomes
+  // a head.
   always_ff @(posedge clk) begin
-    if (push_fire) begin
-      entry_info_q[alloc_entry] <= push_info;
-      if (push_hit) entry_next_q[slot_tail_q[push_target]] <= alloc_entry;
+    if (push_fire && push_hit) entry_next_q[slot_tail_q[push_target]] <= alloc_entry;
+  end
+
+  if (PoolEmpty) begin : g_no_pool
+    assign entry_info_q = '0;
+  end else begin : g_pool
+    always_ff @(posedge clk) begin
+      if (push_fire) entry_info_q[alloc_entry] <= to_pool(push_info);
     end
   end
 
   // Head state
-  always_ff @(posedge clk) begin
-    if (update_fire) slot_info_q[look_slot] <= update_info;
-    if (pop_fire && !single) slot_info_q[look_slot] <= entry_info_q[next_head];
-    else if (pop_fire && push_same) slot_info_q[look_slot] <= push_info;
-    if (push_fire && !push_hit) slot_info_q[push_target] <= push_info;
+  if (HasInfo) begin : g_heads
+    always_ff @(posedge clk) begin
+      if (update_fire) slot_info_q[look_slot] <= update_info;
+      if (pop_fire && !single) slot_info_q[look_slot] <= from_pool(entry_info_q[next_head]);
+      else if (pop_fire && push_same) slot_info_q[look_slot] <= push_info;
+      if (push_fire && !push_hit) slot_info_q[push_target] <= push_info;
+    end
+  end else begin : g_no_heads
+    logic unused_info;
+    assign unused_info = ^{push_info, update_info, update_fire, entry_info_q};
+    assign slot_info_q = '0;
   end
 
 `ifndef SYNTHESIS
@@ -209,6 +289,9 @@ module gx_conv_track #(
   push_never_full : assert property (@(posedge clk) disable iff (!rst_n)
       push_fire |-> !entry_used_q[alloc_entry]);
 
+  // A bit the pool rebuilds must be pushed as the pool rebuilds it
+  pool_rebuilds_push : assert property (@(posedge clk) disable iff (!rst_n)
+      push_fire |-> from_pool(to_pool(push_info)) == push_info);
   // verilog_format: on
 `endif
 
