@@ -17,14 +17,18 @@ Features not built
    * - issue
      - reason
    * - equivalence of the 512-bit target converter
-     - The equivalence check gives no answer on the synthesized netlist of
-       the 512-bit target converter (``make equiv-synth-conv_tgt512``).
-       Synthesis merges 4,096 register bits of the read-tracker pool whose
-       entries are always written alike and removes 328 bits that are only
-       ever written with 0, so 1,057 registers have no match. With those
-       registers kept, the netlist grew by 7.3% in area and missed setup by
-       121.1 ps, and the check had not answered after 1,560 s, so that
-       change was not kept. The routed netlist was not checked.
+     - The equivalence check gave no answer on the synthesized netlist of
+       the 512-bit target converter (``make equiv-synth-conv_tgt512``),
+       because synthesis merged 4,096 register bits of the read converter's
+       tracker pool whose entries are always written alike and removed
+       constant bits, so 1,057 registers had no match. The tracker pool can
+       now leave out bits that are pushed equal to another bit or as 0, and
+       the answer queues and made-up IDs of the converter no longer hold
+       constant bits. The read converter does not yet pass its pool layout
+       to the tracker, so the 4,096 alike bits and the 256 pack bits (always
+       0 at a target port) of its pool are still merged or removed by
+       synthesis. The check has not been run again, and the routed netlist
+       was not checked.
    * - layout of the current tree
      - The initiator and the 64-bit initiator converter were laid out
        again on this tree and both of their netlists proved equal to the

@@ -11,6 +11,9 @@ rtl/conv/gx_conv_cross.sv
 rtl/conv/gx_conv_gate.sv
 rtl/conv/gx_conv_owed.sv
 rtl/conv/gx_conv_tgt_owe.sv
+rtl/conv/gx_conv_tgt_stage.sv
+rtl/conv/gx_conv_tgt_answer.sv
+rtl/conv/gx_conv_tgt_shape.sv
 rtl/conv/gx_conv_init_owe.sv
 rtl/conv/gx_conv_init.sv
 rtl/conv/gx_conv_tgt.sv

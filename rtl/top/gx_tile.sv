@@ -245,32 +245,47 @@ module gx_tile
 
   // Target converter. It answers for a subordinate in reset by itself and
   // marks those answers, so the target has no use for its reset indication.
+  // Interface step: this target still presents AR and AW in network beats
+  // and loads them without looking at the converter's room, so the converter
+  // rewrites them (PortBeats clear) and the room is left open here. A target
+  // that presents port beats sets PortBeats, drives the beat sizes and loads
+  // against tgt_ar_room and tgt_aw_room.
   axi_req_t tgt_axi_req;
   axi_rsp_t tgt_axi_rsp;
   logic     unused_tgt_in_reset;
   logic     tgt_r_made;
   logic     tgt_b_made;
+  logic     tgt_ar_room;
+  logic     tgt_aw_room;
+  logic     unused_tgt_room;
+
+  assign unused_tgt_room = tgt_ar_room ^ tgt_aw_room;
 
   gx_conv_tgt #(
     .Cfg       (Cfg),
     .Width     (TgtWidth),
     .Async     (TgtAsync),
+    .PortBeats (1'b0),
     .port_req_t(port_req_t),
     .port_rsp_t(port_rsp_t),
     .axi_req_t (axi_req_t),
     .axi_rsp_t (axi_rsp_t)
   ) u_conv_tgt (
-    .ep_clk     (tgt_ep_clk),
-    .ep_rst_n   (tgt_rst_n),
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .port_req   (tgt_req),
-    .port_rsp   (tgt_rsp),
-    .axi_req    (tgt_axi_req),
-    .axi_rsp    (tgt_axi_rsp),
-    .ep_in_reset(unused_tgt_in_reset),
-    .r_made     (tgt_r_made),
-    .b_made     (tgt_b_made)
+    .ep_clk      (tgt_ep_clk),
+    .ep_rst_n    (tgt_rst_n),
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .port_req    (tgt_req),
+    .port_rsp    (tgt_rsp),
+    .axi_req     (tgt_axi_req),
+    .axi_rsp     (tgt_axi_rsp),
+    .ar_beat_size(tgt_axi_req.ar.size),
+    .aw_beat_size(tgt_axi_req.aw.size),
+    .ar_room     (tgt_ar_room),
+    .aw_room     (tgt_aw_room),
+    .ep_in_reset (unused_tgt_in_reset),
+    .r_made      (tgt_r_made),
+    .b_made      (tgt_b_made)
   );
 
   // Target
