@@ -57,25 +57,38 @@ module gx_local_link
     tgt_inj_payload[1], tgt_inj_payload[0], init_inj_payload[1], init_inj_payload[0]
   };
 
-  // Credits and packets in progress
+  // Credits and packets in progress. Whether a VC has a credit, and whether
+  // it has them all, are kept as registers beside the count, because inj_ready
+  // and the flit to the router's local input are decided late in the cycle.
   count_t [NumVcs-1:0] credits_q;
+  count_t [NumVcs-1:0] credits_next;
+  logic   [NumVcs-1:0] has_credit_q;
+  logic   [NumVcs-1:0] all_credits_q;
   logic   [NumVcs-1:0] in_progress_q;
   logic   [NumVcs-1:0] has_credit;
   logic   [NumVcs-1:0] can_send;
   logic   [NumVcs-1:0] grant;
 
   for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
-    assign has_credit[vc] = credits_q[vc] != '0;
+    assign has_credit[vc] = has_credit_q[vc];
     assign can_send[vc] = stream_valid[vc] &&
-        (stream_ctl[vc].head ? credits_q[vc] == count_t'(Cfg.VcDepth) : has_credit[vc]);
+        (stream_ctl[vc].head ? all_credits_q[vc] : has_credit_q[vc]);
+
+    always_comb begin
+      credits_next[vc] = credits_q[vc];
+      if (grant[vc] && !link_inj_rev.credit[vc]) credits_next[vc] = credits_q[vc] - 1'b1;
+      else if (!grant[vc] && link_inj_rev.credit[vc]) credits_next[vc] = credits_q[vc] + 1'b1;
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        credits_q[vc] <= count_t'(Cfg.VcDepth);
-      end else if (grant[vc] && !link_inj_rev.credit[vc]) begin
-        credits_q[vc] <= credits_q[vc] - 1'b1;
-      end else if (!grant[vc] && link_inj_rev.credit[vc]) begin
-        credits_q[vc] <= credits_q[vc] + 1'b1;
+        credits_q[vc]     <= count_t'(Cfg.VcDepth);
+        has_credit_q[vc]  <= 1'b1;
+        all_credits_q[vc] <= 1'b1;
+      end else begin
+        credits_q[vc]     <= credits_next[vc];
+        has_credit_q[vc]  <= credits_next[vc] != '0;
+        all_credits_q[vc] <= credits_next[vc] == count_t'(Cfg.VcDepth);
       end
     end
 
@@ -172,6 +185,10 @@ module gx_local_link
   for (genvar vc = 0; vc < NumVcs; vc++) begin : g_check
     a_credit_range :
     assert property (@(posedge clk) disable iff (!rst_n) credits_q[vc] <= count_t'(Cfg.VcDepth));
+    a_credit_flags :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        has_credit_q[vc] == (credits_q[vc] != '0) &&
+        all_credits_q[vc] == (credits_q[vc] == count_t'(Cfg.VcDepth)));
     a_credit_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n)
         link_inj_rev.credit[vc] && !grant[vc] |-> credits_q[vc] < count_t'(Cfg.VcDepth));
@@ -190,9 +207,9 @@ module gx_local_link
         stream_valid[vc] && !grant[vc] |=> stream_valid[vc]);
     a_stream_stable :
     assert property (@(posedge clk) disable iff (!rst_n) stream_valid[vc] && !grant[vc] |=> $stable(
-        stream_ctl[vc]
+      stream_ctl[vc]
     ) && $stable(
-        stream_payload[vc]
+      stream_payload[vc]
     ));
     a_stream_packet_order :
     assert property (@(posedge clk) disable iff (!rst_n)
