@@ -80,20 +80,28 @@ module gx_conv_tgt_stage #(
     .count    (b_stage_count)
   );
 
-  gx_fifo #(
-    .Depth(2),
-    .Width(RWidth)
-  ) u_r_stage (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push     (r_push),
-    .push_data(in_r),
-    .pop      (r_pop),
-    .valid    (out_r_valid),
-    .front    (out_r),
-    .full     (r_stage_full),
-    .count    (r_stage_count)
-  );
+  // The R front is always the same register, with no read select, because
+  // its ID reaches the read converter's queue state in the same cycle
+  logic [1:0][RWidth-1:0] r_entry_q;
+  logic [1:0]             r_count_q;
+
+  assign out_r_valid   = r_count_q != '0;
+  assign out_r         = r_entry_q[0];
+  assign r_stage_full  = r_count_q == 2'd2;
+  assign r_stage_count = r_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r_count_q <= '0;
+    else r_count_q <= r_stage_next;
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_pop) r_entry_q[0] <= r_entry_q[1];
+    if (r_push) begin
+      if (r_count_q == 2'd0 || (r_count_q == 2'd1 && r_pop)) r_entry_q[0] <= in_r;
+      else r_entry_q[1] <= in_r;
+    end
+  end
 
   assign in_b_ready   = !b_stage_full;
   assign in_r_ready   = !r_stage_full;
@@ -116,6 +124,9 @@ module gx_conv_tgt_stage #(
 
 `ifndef SYNTHESIS
   // verilog_format: off
+  r_count_in_range : assert property (@(posedge clk) disable iff (!rst_n)
+      r_count_q <= 2'd2);
+
   out_r_held : assert property (@(posedge clk) disable iff (!rst_n)
       out_r_valid && !out_r_ready |=> out_r_valid && $stable(out_r));
 
