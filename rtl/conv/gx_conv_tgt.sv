@@ -524,7 +524,7 @@ module gx_conv_tgt
     ))'(aw_offer) - ($clog2(
       InfoDepth + 1
     ))'(conv_w_valid && conv_w_ready && conv_w.last);
-    assign wr_stage_room = info_used_next < ($clog2(InfoDepth + 1))'(InfoDepth);
+    assign wr_stage_room = info_used_q < ($clog2(InfoDepth + 1))'(InfoDepth - 1);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) info_used_q <= '0;

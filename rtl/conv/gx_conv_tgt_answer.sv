@@ -26,7 +26,7 @@ module gx_conv_tgt_answer #(
   input  logic               wr_push,
   input  logic [IdWidth-1:0] wr_push_id,
   input  logic [        7:0] wr_push_len,
-  // the W walk queue can take one more at the end of this cycle
+  // the W walk queue can take one more at the end of this cycle, from registers
   input  logic               wr_stage_room,
   // room for the target, from registers
   output logic               ar_room,
@@ -164,8 +164,10 @@ module gx_conv_tgt_answer #(
 
   assign unused_track = ^{rd_slot, wr_slot, wr_info, rd_heads, wr_heads};
 
-  // Room for the target. Counting the queues' entries keeps the free-entry
-  // search of the pools off this register's input.
+  // Room for the target. It counts a request taken in this cycle as if one
+  // always were, and an entry freed in this cycle from the next, so that
+  // neither ARREADY nor the response lookup nor the pools' free-entry search
+  // reaches these registers.
   logic [RdUsedWidth-1:0] rd_used_q;
   logic [RdUsedWidth-1:0] rd_used_next;
   logic [WrUsedWidth-1:0] wr_used_q;
@@ -191,8 +193,8 @@ module gx_conv_tgt_answer #(
     end else begin
       rd_used_q <= rd_used_next;
       wr_used_q <= wr_used_next;
-      ar_room_q <= rd_used_next < RdUsedWidth'(RdDepth) && takes_now;
-      aw_room_q <= wr_used_next < WrUsedWidth'(WrDepth) && wr_stage_room && takes_now;
+      ar_room_q <= rd_used_q < RdUsedWidth'(RdDepth - 1) && takes_now;
+      aw_room_q <= wr_used_q < WrUsedWidth'(WrDepth - 1) && wr_stage_room && takes_now;
     end
   end
 
