@@ -3,15 +3,29 @@
 set mesh_period 2600.0
 set port_period 2600.0
 
-# Shares of the period outside the unit. A link arrives from a register of the
-# neighbouring router and is registered again at the far end, and the settings
-# come straight from registers of the configuration unit, so these leave the
-# unit most of the period. Ports between units of a tile and AXI ports can
-# start or end in logic of the neighbour.
+# Shares of the period outside the unit. A port between units that starts at
+# a register of one and ends at a register of the other gets the link share
+# on both sides. The AXI and APB ports of the NoC leave the outside its share
+# of the top-level constraints. The listed exceptions of the tile
+# specification's timing section take their own shares below.
 set link_share 0.15
-set logic_share 0.30
+set outside_share 0.30
 set input_min_share 0.04
 set output_min_share 0.02
+
+# Listed exceptions, as the share of the far side of each port
+set inj_ready_share 0.30
+set inj_ready_taker_share 0.65
+set inj_flit_share 0.35
+set router_local_in_share 0.63
+set ejection_router_share 0.55
+set ejection_link_share 0.60
+set ejection_taker_share 0.38
+set init_axreq_share 0.25
+set init_axready_share 0.90
+set init_axready_taker_share 0.08
+set reserve_rob_share 0.35
+set reserve_init_share 0.63
 
 # The design is named by a string in some timers and by an object in others
 set unit [current_design]
@@ -23,7 +37,7 @@ proc port_delays {clock period share ports} {
   global input_min_share output_min_share
   set ins {}
   set outs {}
-  foreach port [get_ports $ports] {
+  foreach port [get_ports -quiet $ports] {
     if {[get_property $port direction] eq "input"} {
       lappend ins $port
     } else {
@@ -40,10 +54,41 @@ proc port_delays {clock period share ports} {
   }
 }
 
+# Bits lo to hi of a flattened port, by name
+proc port_slice {name lo hi} {
+  set names {}
+  foreach port [get_ports -quiet "$name\[*\]"] {
+    set full [get_full_name $port]
+    if {[regexp {\[([0-9]+)\]$} $full -> index] && $index >= $lo && $index <= $hi} {
+      lappend names $full
+    }
+  }
+  return $names
+}
+
 proc define_clock {name period} {
   create_clock -name $name -period $period [get_ports $name]
   set_clock_uncertainty -setup 50.0 [get_clocks $name]
   set_clock_transition 20.0 [get_clocks $name]
+}
+
+# Field offsets of the 256-bit AXI bundles, from bit 0 up. AR and AW are 73
+# bits each. The request bundle is r_ready, ar_valid, ar, b_ready, w_valid, w
+# (289 bits), aw_valid, aw. The response bundle is r (267 bits), r_valid,
+# ar_ready, b (10 bits), b_valid, w_ready, aw_ready.
+set ax_bits 73
+set req_ar_lo 2
+set req_ar_hi [expr {$req_ar_lo + $ax_bits - 1}]
+set req_aw_lo [expr {$req_ar_hi + 1 + 2 + 289 + 1}]
+set req_aw_hi [expr {$req_aw_lo + $ax_bits - 1}]
+set rsp_ar_ready 268
+set rsp_aw_ready 281
+
+# Ports of router port 4 (local) in the router's per-port arrays
+proc local_slice {name} {
+  set bits [llength [get_ports -quiet "$name\[*\]"]]
+  set width [expr {$bits / 5}]
+  return [port_slice $name [expr {4 * $width}] [expr {5 * $width - 1}]]
 }
 
 define_clock clk $mesh_period
@@ -51,39 +96,61 @@ define_clock clk $mesh_period
 # Resets leave the reset synchronizers of the tile from registers
 port_delays clk $mesh_period $link_share {rst_n}
 
-# Ports by unit
+# Ports by unit. Each unit gets the link share first, and the exceptions
+# then replace it on their own ports.
 switch $unit {
   gx_unit_router {
     port_delays clk $mesh_period $link_share {in_* out_* anchor_*}
+    port_delays clk $mesh_period $inj_flit_share \
+      [concat [local_slice in_ctl] [local_slice in_payload]]
+    port_delays clk $mesh_period [expr {1.0 - $ejection_router_share}] \
+      [concat [local_slice out_ctl] [local_slice out_payload]]
   }
   gx_unit_local_link {
-    port_delays clk $mesh_period $link_share {link_*}
-    port_delays clk $mesh_period $logic_share {init_* tgt_* rob_*}
+    port_delays clk $mesh_period $link_share {init_* tgt_* rob_* link_*}
+    port_delays clk $mesh_period $inj_ready_taker_share {init_inj_ready* tgt_inj_ready*}
+    port_delays clk $mesh_period $router_local_in_share {link_inj_ctl* link_inj_payload*}
+    port_delays clk $mesh_period $ejection_router_share {link_ej_ctl* link_ej_payload*}
+    port_delays clk $mesh_period $ejection_taker_share \
+      {tgt_ej_ctl* tgt_ej_payload* rob_rsp_ctl* rob_rsp_payload*}
   }
   gx_unit_initiator {
-    port_delays clk $mesh_period $link_share {regions* qos_* timestamp*}
-    port_delays clk $mesh_period $logic_share {axi_* ep_* rd_* wr_req_* r_* b_* inj_* err*}
+    port_delays clk $mesh_period $link_share \
+      {regions* qos_* timestamp* axi_* ep_* rd_* wr_req_* r_* b_* inj_* err*}
+    port_delays clk $mesh_period $init_axreq_share \
+      [concat [port_slice axi_req $req_ar_lo $req_ar_hi] [port_slice axi_req $req_aw_lo $req_aw_hi]]
+    port_delays clk $mesh_period $init_axready_taker_share \
+      [concat [port_slice axi_rsp $rsp_ar_ready $rsp_ar_ready] \
+         [port_slice axi_rsp $rsp_aw_ready $rsp_aw_ready]]
+    port_delays clk $mesh_period $reserve_rob_share {rd_req_ready rd_fast_*}
+    port_delays clk $mesh_period $inj_ready_share {inj_ready*}
   }
   gx_unit_rob {
-    port_delays clk $mesh_period $logic_share {rd_* wr_req_* rsp_* r_* b_*}
+    port_delays clk $mesh_period $link_share {rd_* wr_req_* r_* b_*}
+    port_delays clk $mesh_period $reserve_init_share {rd_req_ready rd_fast_*}
+    port_delays clk $mesh_period $ejection_link_share {rsp_ctl* rsp_payload*}
+    port_delays clk $mesh_period $link_share {rsp_credit*}
   }
   gx_unit_target {
-    port_delays clk $mesh_period $link_share {timestamp*}
-    port_delays clk $mesh_period $logic_share {ej_* axi_* r_made b_made inj_* err*}
+    port_delays clk $mesh_period $link_share \
+      {timestamp* ej_credit* axi_* ar_* aw_* r_made b_made inj_* err*}
+    port_delays clk $mesh_period $ejection_link_share {ej_ctl* ej_payload*}
+    port_delays clk $mesh_period $inj_ready_share {inj_ready*}
   }
   gx_unit_cfg {
-    port_delays clk $mesh_period $logic_share {apb_* irq err_events* lat_*}
-    port_delays clk $mesh_period $link_share {regions* anchor_* qos_*}
+    port_delays clk $mesh_period $outside_share {apb_* irq}
+    port_delays clk $mesh_period $link_share {err_events* lat_* regions* anchor_* qos_*}
   }
   gx_unit_conv_init64 - gx_unit_conv_tgt512 {
     define_clock ep_clk $port_period
     port_delays ep_clk $port_period $link_share {ep_rst_n}
-    port_delays ep_clk $port_period $logic_share {port_*}
-    port_delays clk $mesh_period $logic_share {axi_*}
+    port_delays ep_clk $port_period $outside_share {port_*}
+    port_delays clk $mesh_period $link_share {axi_* ep_in_reset ep_hold r_made b_made}
+    port_delays clk $mesh_period $link_share {ar_beat_size* aw_beat_size* ar_room aw_room}
     if {$unit eq "gx_unit_conv_init64"} {
-      port_delays clk $mesh_period $logic_share {ep_in_reset ep_hold}
-    } else {
-      port_delays clk $mesh_period $logic_share {ep_in_reset r_made b_made}
+      port_delays clk $mesh_period $init_axready_share \
+        [concat [port_slice axi_rsp $rsp_ar_ready $rsp_ar_ready] \
+           [port_slice axi_rsp $rsp_aw_ready $rsp_aw_ready]]
     }
 
     # The port clock is unrelated to the mesh clock. The group carries
