@@ -78,6 +78,13 @@ and those on VC 2 and 3 to the reorder buffer, with no register in between.
 The credit returned to the router is the OR of the credits that the target
 (bits 0 and 1) and the reorder buffer (bits 2 and 3) raise.
 
+Three of the local link's outputs are decided in the cycle they are used:
+``inj_ready``, the flit to the router's local input and the steered
+ejection flits. They are listed in `Timing boundaries`_. To keep the grant
+short, whether a VC has a credit and whether it has all ``VcDepth`` of them
+are registers beside ``credits_q``, so the grant reads the streams' valids,
+heads and these flags alone.
+
 Initiator ports
 ---------------
 
@@ -275,6 +282,16 @@ parameter or port               meaning
 ``r_made``, ``b_made``          out, on the mesh clock, ``gx_conv_tgt`` only:
                                 the R beat or B now presented to the target
                                 was made up for a port in reset
+``PortBeats``                   ``gx_conv_tgt`` only: the target presents AR
+                                and AW of a narrower port in port beats
+``ar_beat_size``                in, on the mesh clock, ``gx_conv_tgt`` only:
+                                AxSIZE of the network beat of the AR now
+                                presented (read with ``PortBeats`` at a
+                                narrower port)
+``aw_beat_size``                the same for AW
+``ar_room``, ``aw_room``        out, on the mesh clock, ``gx_conv_tgt`` only,
+                                from registers: the target may load one more
+                                AR or AW into its output buffer
 ==============================  ==============================================
 
 With ``Async`` low and ``Width`` equal to the flit width a converter is
@@ -294,38 +311,87 @@ splitting, its reorder buffer reservation and the target's staging all
 count flits as they travel.
 
 ``gx_target`` presents each piece in network beats (AxSIZE of the network
-beat, AxLEN of the piece's network beats minus one). Where the target port
-is at least as wide as the network beat, ``gx_conv_tgt`` passes AR and AW
-unchanged, except that an asynchronous port wider than the flit packs a
-modifiable write piece of flit-width beats into port beats. Where it is
-narrower, ``gx_conv_tgt`` presents the piece at the port in port beats, as
-the burst splitting rules give it, splitting each W beat and joining the R
-beats back into network beats. It does this without a register on AR and
-AW for a same-clock port. On R and B a same-clock port has a two-entry stage
-of its own, so that the per-ID lookups of the converter and the target start
-from a register. The stage adds a cycle of response latency and keeps
-RREADY and BREADY high while the target takes a beat a cycle. In the read
-converter of a target port, the head burst of every ID queue has a beat
-walker of its own, and the R beat's ID only selects the walkers' result. An
-R beat from the crossing register therefore reaches the queue state through
-a multiplexer alone, at the cost of one walker per port ID
-(``2 * RetIdShare``).
+beat, AxLEN of the piece's network beats minus one), or in port beats at a
+port narrower than the flit, as below. Where the target port is at least as
+wide as the network beat, ``gx_conv_tgt`` passes AR and AW unchanged, except
+that an asynchronous port wider than the flit packs a modifiable write piece
+of flit-width beats into port beats. It splits each W beat for a narrower
+port and joins the R beats back into network beats.
+
+At a mesh-clock target port, ARVALID, AWVALID and their payload are the
+target's output registers. The converter adds no register and no arithmetic
+on them. VALID is gated only by the raw port reset and by the port's open
+state (a port that is back from a reset presents nothing new until its
+answers are out), and an AW whose W beats are converted also waits while
+the queue of W walks is full. ARREADY and AWREADY from the subordinate pop
+the target's buffers and push the converter's trackers in the same cycle,
+and they reach nothing but such handshake enables. At an asynchronous port the crossing FIFOs
+take AR, AW and W on the mesh clock, with their write enables alone.
+
+The target loads its AR and AW output buffers only while the converter's
+``ar_room`` and ``aw_room`` are high. Both are registers. Each is high when
+the converter's trackers (and for AW the queue of W walks) can take one more
+request at the end of the cycle, counting a request taken in that cycle, and
+when the port takes requests (it is open, or it is in reset and drops them).
+The converter counts as if a request were taken in every cycle and frees an
+entry only in the cycle after its response, so that neither ARREADY nor a
+response lookup reaches these registers. The answer queues are as deep as
+the target's own limits, so the room falls only when all but one of their
+entries are in use, when the queue of W walks is nearly full, or while a
+port that is back from a reset still has answers to give.
+
+At a port narrower than the flit the target presents AR and AW in port beats
+(AxSIZE of the port, AxLEN in port beats), with the narrow-port rewrite of
+``gx_conv_pkg``, and drives ``ar_beat_size`` and ``aw_beat_size`` with AxSIZE
+of the network beat. The walkers still work in network beats, so the
+converter rebuilds the network form of the burst from the port form and the
+beat size. The lead port beats below the start address are all that the port
+form leaves out. For example, four 16-byte beats from 0x1008 at a 64-bit port
+are presented as AxLEN 6 (seven 8-byte beats from 0x1008), and the converter
+gets back (6 + 1 + 1) / 2 = 4 network beats. While a target still presents
+network beats, ``PortBeats`` is cleared and the converter does the rewrite
+itself, without a register, from the target's registers to the port.
+
+The W FIFO head of the target is the port's W at the flit width. At a
+narrower mesh-clock port the split beats leave from a two-entry register of
+the converter, which is emptied whenever the port is not open, since its
+beats then belong to bursts cut by a port reset. On R and B a same-clock port
+has a two-entry stage of its own, so that the per-ID lookups of the
+converter and the target start from a register. The stage adds a cycle of
+response latency and keeps RREADY and BREADY high while the target takes a
+beat a cycle. In the read converter of a target port, the head burst of
+every ID queue has a beat walker of its own, and the R beat's ID only
+selects the walkers' result. An R beat from the crossing register therefore
+reaches the queue state through a multiplexer alone, at the cost of one
+walker per port ID (``2 * RetIdShare``).
+
+The target's registers are cleared by a mesh reset, but a request presented
+at the port must stay until its handshake. So the port side keeps a copy of
+each AR, AW and W beat it presents, and shows the copy from the cycle after
+the request was first presented until its handshake. Outside a mesh reset the
+copy equals the target's register, and this two-way multiplexer with a
+registered select is the only logic between the target's registers and a
+mesh-clock port. A W burst whose AW was presented before the mesh reset is
+finished with zero-strobe beats, as the interface specification requires.
 
 The W walk of a burst is queued when its AW is first offered to the port
 side, which can be well before the AW is taken, because the W beats do not
-wait for the AW crossing. From that cycle the burst's W beats count as owed
-to the port, so a port reset drops exactly the beats of the bursts it cut and
-no beat of a later burst. At the flit width a W beat goes only with or after
-its own AW.
+wait for the AW. From that cycle the burst's W beats count as owed to the
+port, at every width, so a port reset drops exactly the beats of the bursts
+it cut and no beat of a later burst. A W beat goes only with or after the
+offer of its own AW, and no W signal at the port depends on AWREADY.
 
 When a target port is reset alone, ``gx_conv_tgt`` answers for it. Every
-AR and AW it hands to the port is queued under its ID until the last R beat
+AR and AW it takes from the target is queued under its ID at that handshake
+(at the port, or dropped while the port is in reset) until the last R beat
 or the B comes back, and after the reset each queue is answered from its
-head with SLVERR (zero data on R). A network beat that the read converter
-was gathering when the reset came is answered with the port beats it already
-holds and zero on the rest, as the interface specification requires, so the
-converter keeps the gathered chunks through its flush until that answer is
-taken. The R and B crossings of an asynchronous
+head with SLVERR (zero data on R). A request that the target presents while
+the port is in reset, including one left in its buffer when the reset came,
+is taken at once and answered in the same way. A network beat that the read
+converter was gathering when the reset came is answered with the port beats
+it already holds and zero on the rest, as the interface specification
+requires, so the converter keeps the gathered chunks through its flush until
+that answer is taken. The R and B crossings of an asynchronous
 port are not emptied by the port reset. The mesh side goes on taking the
 beats and responses that the subordinate returned before it, and the made-up
 answers start only once the crossings (or the stages of a same-clock port)
@@ -338,4 +404,72 @@ packed form of a burst, and their data paths are built from the same
 parts: ``gx_conv_wconv`` (W beats split, spread or merged by address),
 ``gx_conv_rconv`` (R beats picked out, gathered or unpacked per ID),
 ``gx_conv_walk`` (one address step of a burst) and ``gx_conv_track`` (per-ID
-queues of burst state).
+queues of burst state). ``gx_conv_tgt`` also has parts of its own:
+``gx_conv_tgt_owe`` (the port side through a mesh reset),
+``gx_conv_tgt_stage`` (the R and B stages of a same-clock port),
+``gx_conv_tgt_answer`` (the answer queues and the room) and
+``gx_conv_tgt_shape`` (the network-beat and port-beat forms of a burst).
+
+Timing boundaries
+-----------------
+
+Every signal between two units of a tile leaves its unit from a register and
+is taken into a register of the other, so in the unit constraints
+(``syn/gx_units.sdc``) each side gives the other the link share of 15% of
+the 2.60 ns period. The AXI and APB ports of the NoC leave the outside 30%,
+as the top-level constraints do. The boundaries below cannot take a register
+without costing a cycle that a stated figure needs, so each side gets a
+share of its own. The shares leave about 50 ps for clock uncertainty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 16 40
+
+   * - boundary
+     - driver share
+     - receiver share
+     - reason
+   * - ``inj_ready`` from the local link to the initiator's and the target's
+       streams
+     - local link 30%
+     - interface 65%
+     - The grant is decided from the streams' registered valids and controls
+       and the local link's credit registers, and the stream must pop in the
+       cycle it is granted, or a packet bubbles.
+   * - flit from the local link to the router's local input
+     - local link 35%
+     - router 63%
+     - The grant and the multiplexer of the four streams. A register here
+       would add a cycle to 2H + 5 and to the credit loop of the local input.
+   * - ejection link, the router's local output through the local link into
+       the target's AR register and the reorder buffer's input register
+     - router 55%, local link 5%
+     - target and reorder buffer 38%
+     - The target's ejection bypass writes the read head into its AR
+       register in the cycle it crosses the link, which takes back the cycle
+       of the port register. The reorder buffer sees the same wires, since
+       the local link only steers them by VC.
+   * - AR and AW payload from a mesh-clock initiator converter narrower than
+       the flit into the initiator's decode
+     - converter 25%
+     - initiator 73%
+     - The packing works from the registered buffer head. A register after
+       it would add a cycle to 2H + 5.
+   * - ``ar_ready`` and ``aw_ready`` from the initiator to its converter
+     - initiator 90%
+     - converter 8%
+     - The initiator decides in the cycle after the port handshake and pops
+       the converter's input buffer in the same cycle.
+   * - ``rd_req_ready`` from the reorder buffer and ``rd_fast_*`` from the
+       initiator
+     - reorder buffer 35% (``rd_req_ready``), initiator 63% (``rd_fast_*``)
+     - initiator 63%, reorder buffer 35%
+     - Requests go straight into the reorder buffer's grant register and the
+       ready is computed from registered request fields, so that two reads
+       handshaken back to back never get one tag.
+
+The router's link boundaries keep the link share on both sides, except its
+local input and output above. The target's AR, AW and W at a mesh-clock
+port are its own registers and go to the port through the converter's
+mesh-reset copy alone (see `Converters`_), or also through the narrow-port
+rewrite while ``PortBeats`` is clear, so they keep the link share too.
