@@ -98,6 +98,16 @@ Missed targets
        a small-build tile are the target converter's R and W crossing FIFOs
        (4,272 and 4,624 bits), and in a large-build tile the 512-bit target
        converter's gather register (8,192 bits).
+   * - 384 MHz in the 512-bit target converters of the large build
+     - In ``make synth`` of the large build the free-entry search of the
+       256-entry pools of the target converters (the answer queue of reads
+       and the read converter's queues) misses the clock by up to 432 ps, in
+       24,528 end points, from the pool's entry flags through the search
+       into the entry written by a push. The unit alone meets its clock by
+       the layout estimate of its synthesis (the synthesis step of
+       ``make pnr-conv_tgt512``), so the miss comes with the tile around it.
+       Choosing the next free entry a cycle ahead moved the worst path into
+       the search itself and did not help the unit, so it was not kept.
    * - read rate of a DDR port at 100 cycles of subordinate latency
      - The 0.95 R beats per port cycle is not reached. A 16-beat response
        is 17 flits at the flit width, which caps a port at 16/17 (0.941),
