@@ -17,14 +17,18 @@ Features not built
    * - issue
      - reason
    * - equivalence of the 512-bit target converter
-     - The equivalence check gives no answer on the synthesized netlist of
-       the 512-bit target converter (``make equiv-synth-conv_tgt512``).
-       Synthesis merges 4,096 register bits of the read-tracker pool whose
-       entries are always written alike and removes 328 bits that are only
-       ever written with 0, so 1,057 registers have no match. With those
-       registers kept, the netlist grew by 7.3% in area and missed setup by
-       121.1 ps, and the check had not answered after 1,560 s, so that
-       change was not kept. The routed netlist was not checked.
+     - The equivalence check gave no answer on the synthesized netlist of
+       the 512-bit target converter (``make equiv-synth-conv_tgt512``),
+       because synthesis merged 4,096 register bits of the read converter's
+       tracker pool whose entries are always written alike and removed
+       constant bits, so 1,057 registers had no match. The tracker pool can
+       now leave out bits that are pushed equal to another bit or as 0, and
+       the answer queues and made-up IDs of the converter no longer hold
+       constant bits. The read converter does not yet pass its pool layout
+       to the tracker, so the 4,096 alike bits and the 256 pack bits (always
+       0 at a target port) of its pool are still merged or removed by
+       synthesis. The check has not been run again, and the routed netlist
+       was not checked.
 
 Missed targets
 --------------
@@ -95,6 +99,16 @@ Missed targets
        a small-build tile are the target converter's R and W crossing FIFOs
        (4,272 and 4,624 bits), and in a large-build tile the 512-bit target
        converter's gather register (8,192 bits).
+   * - 384 MHz in the 512-bit target converters of the large build
+     - In ``make synth`` of the large build the free-entry search of the
+       256-entry pools of the target converters (the answer queue of reads
+       and the read converter's queues) misses the clock by up to 432 ps, in
+       24,528 end points, from the pool's entry flags through the search
+       into the entry written by a push. The unit alone meets its clock by
+       the layout estimate of its synthesis (the synthesis step of
+       ``make pnr-conv_tgt512``), so the miss comes with the tile around it.
+       Choosing the next free entry a cycle ahead moved the worst path into
+       the search itself and did not help the unit, so it was not kept.
    * - read rate of a DDR port at 100 cycles of subordinate latency
      - The 0.95 R beats per port cycle is not reached. A 16-beat response
        is 17 flits at the flit width, which caps a port at 16/17 (0.941),
