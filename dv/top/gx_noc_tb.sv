@@ -1535,6 +1535,7 @@ module gx_noc_tb;
 `include "gx_tb_tables.svh"
 `include "gx_tb_accept.svh"
 `include "gx_tb_rate.svh"
+`include "gx_tb_registered.svh"
 
   // Main
   // Every reset is asserted by an edge just after time zero, as at power-on
@@ -1622,6 +1623,11 @@ module gx_noc_tb;
       "four_state": run_four_state();
       "full_tables": run_full_tables();
       "accept": run_accept();
+      "comb": run_comb();
+      "zero_exact": run_zero_exact();
+      "bypass_hold": run_bypass_hold();
+      "b2b_full": run_b2b_full();
+      "reset_held": run_reset_held();
       "throughput": run_throughput();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
