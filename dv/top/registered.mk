@@ -50,4 +50,4 @@ test-top_b2b_full_large:
 test-top_reset_held_small:
 	$(call top_sim,top_reset_held_small,609,$(SAME_SMALL),+test=reset_held +rounds=3)
 test-top_reset_held_large:
-	$(call top_sim,top_reset_held_large,610,$(SAME_LARGE),+test=reset_held +rounds=2)
+	$(call top_sim,top_reset_held_large,610,$(SAME_LARGE),+test=reset_held +rounds=3)
