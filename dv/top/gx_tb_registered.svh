@@ -3,6 +3,9 @@
   int reg_misses;
   int reg_tags;
 
+  // ARs a stalled initiator port may hold after their handshake: its two-entry input buffer
+  localparam int HeldArs = 2;
+
 `ifdef GX_COMB_CHECK
   gx_tb_comb_check #(.Cfg(Cfg)) u_comb (.clk(clk));
 `endif
@@ -406,9 +409,9 @@
                          what, source, init_req[source].ar_valid, init_rsp[source].ar_ready));
     end
     if (row < 2) reg_miss($sformatf("%s: node %0d took no two ARs in consecutive cycles", what, source));
-    if (taken - presented > 2) begin
-      reg_miss($sformatf("%s: node %0d holds %0d handshaken ARs inside, more than its two-entry input buffer",
-                         what, source, taken - presented));
+    if (taken - presented > HeldArs) begin
+      reg_miss($sformatf("%s: node %0d holds %0d handshaken ARs inside, more than the %0d of its input buffer",
+                         what, source, taken - presented, HeldArs));
     end
     rready_hold[source] = 0;
     reg_wait_done(tags, what, 6000);
