@@ -29,36 +29,39 @@
     $display("ERROR %0t ps (mesh cycle %0d): %s", $time, mesh_cycle, text);
   endfunction
 
-  // Four bulk ARs offered back to back at an idle port. The large build takes three in a row and
-  // the small build two, because the registered room of its 32-slot reorder buffer cannot cover
-  // a second first piece behind a possible grant.
+  // Six bulk ARs offered back to back at an idle port. The large build takes five in a row and
+  // none in the sixth cycle. The small build takes four, none in the fifth cycle and the fifth AR
+  // in the sixth, because the registered room of its 32-slot reorder buffer cannot cover a second
+  // first piece behind a possible grant.
   task automatic accept_reads(int node);
     /*verilator no_inline_task*/
     int first;
     int row;
     bit missed;
-    row = Cfg.RobSlots <= 32 ? 2 : 3;
+    row = Cfg.RobSlots <= 32 ? 4 : 5;
     first = ar_accept_cycles[node].size();
     if (init_rsp[node].ar_ready !== 1'b1) begin
       accept_miss($sformatf("initiator %0d: ARREADY %b at an idle port", node,
                             init_rsp[node].ar_ready));
     end
-    for (int index = 0; index < 4; index++) begin
+    for (int index = 0; index < 6; index++) begin
       read_queue[node].push_back(accept_txn(node, (node + index) % Nodes, 0, index));
     end
-    while (ar_accept_cycles[node].size() < first + 4) @(posedge clk);
+    while (ar_accept_cycles[node].size() < first + 6) @(posedge clk);
     missed = ar_accept_cycles[node][first + row] == ar_accept_cycles[node][first] + row;
     for (int i = 1; i < row; i++) begin
       if (ar_accept_cycles[node][first + i] != ar_accept_cycles[node][first] + i) missed = 1;
     end
+    if (row == 4 && ar_accept_cycles[node][first + 4] != ar_accept_cycles[node][first] + 5) missed = 1;
     if (missed) begin
-      accept_miss($sformatf("initiator %0d: four bulk ARs offered back to back were handshaken at cycles%s, expected %0d in a row and none at cycle %0d",
-                            node, accept_offsets(ar_accept_cycles[node], first), row, row));
+      accept_miss($sformatf("initiator %0d: six bulk ARs offered back to back were handshaken at cycles%s, expected %0d in a row and none at cycle %0d%s",
+                            node, accept_offsets(ar_accept_cycles[node], first), row, row,
+                            row == 4 ? ", then one at cycle 5" : ""));
     end
     wait_idle("");
   endtask
 
-  // An unmapped AR always waits in the slot, so the AR behind it cannot follow in the next cycle
+  // The AR buffer has room for the AR behind an unmapped one in the next cycle
   task automatic accept_unmapped_read(int node);
     /*verilator no_inline_task*/
     gx_txn_t txn;
@@ -69,14 +72,14 @@
     read_queue[node].push_back(txn);
     read_queue[node].push_back(accept_txn(node, node, 0, 5));
     while (ar_accept_cycles[node].size() < first + 2) @(posedge clk);
-    if (ar_accept_cycles[node][first + 1] == ar_accept_cycles[node][first] + 1) begin
-      accept_miss($sformatf("initiator %0d: an AR was handshaken in the cycle after an unmapped AR, which waits in the slot",
-                            node));
+    if (ar_accept_cycles[node][first + 1] != ar_accept_cycles[node][first] + 1) begin
+      accept_miss($sformatf("initiator %0d: the AR behind an unmapped AR was handshaken at cycles%s, expected 0 1",
+                            node, accept_offsets(ar_accept_cycles[node], first)));
     end
     wait_idle("");
   endtask
 
-  // Five AWs with no W beat offered, then a sixth that has no place to go
+  // Seven AWs with no W beat offered, then an eighth that has no place to go
   task automatic accept_writes_alone(int node);
     /*verilator no_inline_task*/
     int first;
@@ -86,13 +89,13 @@
                             init_rsp[node].aw_ready));
     end
     w_hold[node] = 1;
-    for (int index = 0; index < 6; index++) begin
+    for (int index = 0; index < 8; index++) begin
       write_queue[node].push_back(accept_txn(node, (node + index) % Nodes, 1, index));
     end
     repeat (40) @(posedge clk);
-    if (aw_accept_cycles[node].size() - first != 5
-        || aw_accept_cycles[node][first + 4] != aw_accept_cycles[node][first] + 4) begin
-      accept_miss($sformatf("initiator %0d: six AWs offered back to back with no W beat were handshaken at cycles%s within 40 cycles, expected 0 1 2 3 4 and no sixth",
+    if (aw_accept_cycles[node].size() - first != 7
+        || aw_accept_cycles[node][first + 6] != aw_accept_cycles[node][first] + 6) begin
+      accept_miss($sformatf("initiator %0d: eight AWs offered back to back with no W beat were handshaken at cycles%s within 40 cycles, expected 0 to 6 and no eighth",
                             node, accept_offsets(aw_accept_cycles[node], first)));
     end
     w_hold[node] = 0;
