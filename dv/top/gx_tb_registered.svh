@@ -3,8 +3,12 @@
   int reg_misses;
   int reg_tags;
 
-  // ARs a stalled initiator port may hold after their handshake: its two-entry input buffer
-  localparam int HeldArs = 2;
+  // ARs a stalled initiator port may hold after their handshake: two in its input buffer and
+  // one in the slot
+  localparam int HeldArs = 3;
+
+  // IDs that may leave flight while their last response waits in the two-entry R output register
+  localparam int IdsWaitingAtPort = 2;
 
 `ifdef GX_COMB_CHECK
   gx_tb_comb_check #(.Cfg(Cfg)) u_comb (.clk(clk));
@@ -445,16 +449,17 @@
                            source, presented, share / 16, share));
       end
 
-      // One-beat reads of 20 IDs: the seventeenth ID waits. The small build's bulk share
-      // holds one read, so there they are critical at full rate.
+      // One-beat reads of 20 IDs: the seventeenth ID waits, unless IDs have left flight with
+      // their responses in the R output register. The small build's bulk share holds one read,
+      // so there they are critical at full rate.
       if (Cfg.RobSlots <= 32) begin
         apb_write('h300 + 8 * source, 8);
         apb_write('h304 + 8 * source, (18 << 16) | 1024);
       end
       b2b_fill(source, 20, 1, Cfg.RobSlots <= 32 ? 12 : 0, 32, "full ID table", taken, presented, row);
-      if (presented != 16) begin
-        reg_miss($sformatf("full ID table: node %0d presented %0d one-beat reads of 20 IDs with RREADY held, expected 16",
-                           source, presented));
+      if (presented < 16 || presented > 16 + IdsWaitingAtPort) begin
+        reg_miss($sformatf("full ID table: node %0d presented %0d one-beat reads of 20 IDs with RREADY held, expected 16 to %0d",
+                           source, presented, 16 + IdsWaitingAtPort));
       end
       apb_write('h304 + 8 * source, 18 << 16);
     end
