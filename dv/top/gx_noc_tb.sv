@@ -25,6 +25,7 @@ module gx_noc_tb;
 
   localparam int Nodes = Cfg.MeshX * Cfg.MeshY;
   localparam int MeshPeriodPs = 2600;
+  localparam int ApbReadWaits = 1;
   localparam int ApbWriteWaits = 2;
 
   // Clocks and resets
@@ -414,8 +415,9 @@ module gx_noc_tb;
       fail($sformatf("APB read 0x%03x: 0x%08x, expected 0x%08x under mask 0x%08x", addr, data,
                      expected, mask));
     end
-    if (!apb_after_reset && waits != 0) begin
-      late_fail("APB read wait", $sformatf("APB read 0x%03x: %0d wait states", addr, waits));
+    if (!apb_after_reset && waits != ApbReadWaits) begin
+      late_fail("APB read wait", $sformatf("APB read 0x%03x: %0d wait states, expected %0d", addr, waits,
+                                           ApbReadWaits));
     end
   endtask
 
