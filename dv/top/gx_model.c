@@ -1912,7 +1912,8 @@ void gx_model_init_reset(int node) {
   for (int d = 0; d < 2; d++) {
     for (int id = 0; id < MAX_IDS; id++) {
       for (int h = queue_head[node][d][id]; h >= 0; h = txns[h].next) {
-        if (init_async[node] && txns[h].target < 0 && !txns[h].mesh_hit) {
+        // An unmapped request still in the input buffer or the crossing is dropped unlogged
+        if (txns[h].target < 0 && !txns[h].mesh_hit) {
           decode_unsure_count = 1;
           decode_unsure_irq = 1;
           if (h == first_log_txn) decode_unsure_first = 1;
