@@ -1381,14 +1381,24 @@ static void piece_text(const piece_t *piece, char *text, size_t size) {
 
 // IDs other than the transaction's own with a transaction accepted before it still in flight, or
 // -1 when an earlier transaction of its own ID is in flight, since then it brings no new ID
+// An ID stays in flight until its last response leaves the reorder buffer, which the model cannot
+// see. An ID with a piece not yet answered at its target is surely still in flight, so only those
+// are counted.
+static int id_answer_owed(int node, int write, int id, int before) {
+  for (int h = queue_head[node][write][id]; h >= 0 && h < before; h = txns[h].next) {
+    if (txns[h].orphan || txns[h].mesh_hit || txns[h].target < 0) continue;
+    for (int p = txns[h].first_piece; p < txns[h].first_piece + txns[h].pieces; p++)
+      if (pieces[p].state == PIECE_WAITING || pieces[p].state == PIECE_PRESENTED) return 1;
+  }
+  return 0;
+}
+
 static int ids_before(int node, int write, int handle) {
   int count = 0;
   int own = txns[handle].id;
   if (queue_head[node][write][own] != handle) return -1;
-  for (int id = 0; id < MAX_IDS; id++) {
-    int head = queue_head[node][write][id];
-    if (id != own && head >= 0 && head < handle && !txns[head].orphan && !txns[head].mesh_hit) count++;
-  }
+  for (int id = 0; id < MAX_IDS; id++)
+    if (id != own && id_answer_owed(node, write, id, handle)) count++;
   return count;
 }
 

@@ -72,7 +72,9 @@
     apb_write('h304 + 8 * node, (18 << 16) | 1024);
   endtask
 
-  // Sixteen IDs of one direction in flight at one initiator, held by its own RREADY or BREADY.
+  // Sixteen IDs of one direction in flight at one initiator. An ID leaves flight once its last
+  // response leaves the reorder buffer, and the converter behind it takes a few responses even
+  // with RREADY or BREADY low, so we hold the responses at the subordinates instead.
   // A bulk read needs 16 free reorder buffer slots beyond its own, so in the small build 16 bulk
   // reads would leave no room and the seventeenth would wait for the buffer, not for its ID.
   // There every read is critical, and elsewhere half of the IDs are.
@@ -87,8 +89,7 @@
     string what;
     what = $sformatf("initiator %0d %s IDs", source, write ? "write" : "read");
     critical = !write && Cfg.RobSlots <= 32 ? 16 : 8;
-    if (write) bready_hold[source] = 1;
-    else rready_hold[source] = 1;
+    for (int target = 0; target < Nodes; target++) response_hold[target] = 1;
 
     // Fill
     for (int index = 0; index < 16; index++) begin
@@ -103,9 +104,10 @@
                                     what, gx_model_ids_out(source, write)));
     end
 
-    // Full: more requests of IDs in flight, and the other direction, still go through
+    // Full: more requests of IDs in flight, to the targets that hold their pairs, and the other
+    // direction still go through
     for (int index = 0; index < 4; index++) begin
-      txn = table_txn(source, (index + 1) % Nodes, write, id_map[source][index + 6],
+      txn = table_txn(source, (index + 6) % Nodes, write, id_map[source][index + 6],
                       index + 6 < critical ? 12 : 2, 16 + index);
       more.push_back(txn.tag);
       table_send(txn, source);
@@ -114,17 +116,13 @@
       table_send(txn, source);
     end
     table_wait_presented({what, ", IDs in flight while full"}, more, 3000);
-    foreach (side[i]) begin
-      while (!(handle_of_tag.exists(side[i]) && gx_model_txn_done(handle_of_tag[side[i]]))) begin
-        @(posedge clk);
-      end
-    end
+    table_wait_presented({what, ", other direction while full"}, side, 3000);
 
     // A seventeenth ID waits, and an ID in flight behind it waits with it
     txn = table_txn(source, 0, write, id_map[source][16], critical == 16 ? 12 : 2, 24);
     held.push_back(txn.tag);
     table_send(txn, source);
-    txn = table_txn(source, 1 % Nodes, write, id_map[source][10], 10 < critical ? 12 : 2, 25);
+    txn = table_txn(source, 10 % Nodes, write, id_map[source][10], 10 < critical ? 12 : 2, 25);
     held.push_back(txn.tag);
     table_send(txn, source);
     table_expect_held({what, ", seventeenth ID"}, held, 400);
@@ -136,8 +134,7 @@
              gx_model_ids_out(source, write));
 
     // Drain
-    if (write) bready_hold[source] = 0;
-    else rready_hold[source] = 0;
+    for (int target = 0; target < Nodes; target++) response_hold[target] = 0;
     table_wait_presented({what, ", after the drain"}, held, 3000);
     wait_idle({what, " drained"});
   endtask
