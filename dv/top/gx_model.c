@@ -1379,11 +1379,8 @@ static void piece_text(const piece_t *piece, char *text, size_t size) {
 
 #define MAX_PORT_IDS 16
 
-// IDs other than the transaction's own with a transaction accepted before it still in flight, or
-// -1 when an earlier transaction of its own ID is in flight, since then it brings no new ID
 // An ID stays in flight until its last response leaves the reorder buffer, which the model cannot
-// see. An ID with a piece not yet answered at its target is surely still in flight, so only those
-// are counted.
+// see. An ID with a piece not yet answered at its target is surely still in flight.
 static int id_answer_owed(int node, int write, int id, int before) {
   for (int h = queue_head[node][write][id]; h >= 0 && h < before; h = txns[h].next) {
     if (txns[h].orphan || txns[h].mesh_hit || txns[h].target < 0) continue;
@@ -1393,6 +1390,9 @@ static int id_answer_owed(int node, int write, int id, int before) {
   return 0;
 }
 
+// IDs other than the transaction's own that are surely in flight with a transaction accepted
+// before it, or -1 when an earlier transaction of its own ID is outstanding, since then it brings
+// no new ID
 static int ids_before(int node, int write, int handle) {
   int count = 0;
   int own = txns[handle].id;
