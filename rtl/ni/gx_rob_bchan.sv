@@ -64,7 +64,8 @@ module gx_rob_bchan
   logic [   NumTags-1:0]                    crit_q;
   logic [   NumTags-1:0][              1:0] resp_q;
   tag_t                                     resp_index;
-  logic [   NumTags-1:0]                    sel_onehot;
+  logic [   NumTags-1:0]                    sel_onehot_q;
+  logic [   NumTags-1:0]                    pick_onehot;
   logic [   NumTags-1:0]                    next_onehot;
   logic [   NumTags-1:0]                    next_offer_q;
   logic [   NumTags-1:0]                    pick_req;
@@ -133,14 +134,14 @@ module gx_rob_bchan
 
   // Pick of the next response. The selected tag is still the front of its list
   // until it enters the output queue, so it is left out and the next tag of its
-  // ID is offered in its place.
+  // ID is offered in its place. The selection is also kept one-hot, which keeps
+  // its decode off the picker's path.
   for (genvar tag = 0; tag < NumTags; tag++) begin : g_tag
-    assign sel_onehot[tag] = sel_valid_q && sel_tag_q == tag_t'(tag);
     assign next_onehot[tag] = sel_valid_q && tag_has_next[sel_tag_q] &&
         tag_next[sel_tag_q] == tag_t'(tag);
   end
 
-  assign pick_req = done_q & (tag_head | next_offer_q) & ~sel_onehot;
+  assign pick_req = done_q & (tag_head | next_offer_q) & ~sel_onehot_q;
 
   // The follower is offered from a register. In the cycle after a new
   // selection it still names the follower of the tag before, which has
@@ -159,17 +160,20 @@ module gx_rob_bchan
     .req        (pick_req),
     .prio       (crit_q),
     .advance    (sel_load),
-    .grant_valid(pick_valid),
-    .grant_index(pick_tag)
+    .grant_valid (pick_valid),
+    .grant_index (pick_tag),
+    .grant_onehot(pick_onehot)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sel_valid_q <= 1'b0;
-      sel_tag_q   <= '0;
+      sel_valid_q  <= 1'b0;
+      sel_tag_q    <= '0;
+      sel_onehot_q <= '0;
     end else if (sel_load) begin
-      sel_valid_q <= pick_valid;
-      sel_tag_q   <= pick_tag;
+      sel_valid_q  <= pick_valid;
+      sel_tag_q    <= pick_tag;
+      sel_onehot_q <= pick_onehot;
     end
   end
 
@@ -244,6 +248,10 @@ module gx_rob_bchan
 
   push_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !out_valid_q[1]);
+
+  selection_onehot_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_onehot_q == (sel_valid_q ? NumTags'(1) << sel_tag_q : '0));
 
   // A response picked behind a full queue waits in the select register
   selected_kept :

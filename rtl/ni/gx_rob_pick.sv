@@ -9,7 +9,8 @@ module gx_rob_pick #(
   input  logic [     Width-1:0] prio,
   input  logic                  advance,
   output logic                  grant_valid,
-  output logic [IndexWidth-1:0] grant_index
+  output logic [IndexWidth-1:0] grant_index,
+  output logic [     Width-1:0] grant_onehot
 );
 
   typedef logic [IndexWidth-1:0] index_t;
@@ -49,7 +50,8 @@ module gx_rob_pick #(
     end
   end
 
-  assign grant_valid = (eligible != '0);
+  assign grant_valid  = (eligible != '0);
+  assign grant_onehot = chosen & {Width{grant_valid}};
 
   // Positions above the last grant
   always_comb begin
