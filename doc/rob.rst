@@ -142,7 +142,10 @@ covers the clock uncertainty.
 The slot and tag counts take a read grant at the end of its own cycle, so
 the room checks of the next request read registers only. For each of the
 two read ports the counts after a grant are computed beside the counts
-without one, and the grant only picks between them. The grant is also
+without one, for every packet size from 1 to 16 beats, and the grant and
+its size only pick between them. Beats and tags that the R channel returns
+enter the counts one cycle after their slot is read, from registers. The
+grant is also
 registered, and the registered grant takes its tag from the free FIFO,
 appends it to the list of its ID and writes the tag's attributes in the
 next cycle. Because that grant has not yet taken the front of the free
@@ -264,9 +267,9 @@ towards its head, so RVALID and the R payload come straight from registers.
 
 Because a beat counts as returned when it enters the output queue, the
 reservation rules see the R handshakes so far plus the next ``k`` beats
-that R will present, where ``k`` is 0 to 3 (the queue and the read in
-flight together never hold more). A testbench that sees only the ports can
-check ready against the rules for both bounds. A request that the rules
+that R will present, where ``k`` is 0 to 3 (the queue never holds more). A
+testbench that sees only the ports can check ready against the rules for
+both bounds. A request that the rules
 grant with only the handshaken beats returned must see ready high, and one
 that they refuse with the next three beats returned as well must see it
 low.

@@ -107,103 +107,112 @@ module gx_rob
     $error("ReadTags %0d is too small for a critical share of %0d", NumTags, CritTags);
   end
 
-  logic                                               run_q;
+  logic                                                    run_q;
 
   // Read tag lists and attributes
-  logic                                               rd_grant;
-  tag_t                                               rd_alloc_tag;
-  tag_count_t                                         rd_tags_free;
-  logic         [     NumTags-1:0]                    tag_busy;
-  logic         [     NumTags-1:0]                    tag_head;
-  logic         [     NumTags-1:0]                    tag_has_next;
-  logic         [     NumTags-1:0][TagIndexWidth-1:0] tag_next;
-  logic         [     NumTags-1:0][ LocalIdWidth-1:0] tag_id;
-  logic         [     NumTags-1:0]                    tag_crit_q;
-  logic         [     NumTags-1:0]                    tag_decerr_q;
-  logic         [     NumTags-1:0]                    tag_last_q;
-  logic         [     NumTags-1:0]                    tag_open_q;
-  logic         [     NumTags-1:0][   BeatsWidth-1:0] tag_beats_m1_q;
-  logic         [     NumTags-1:0]                    tag_has_beat;
+  logic                                                    rd_grant;
+  tag_t                                                    rd_alloc_tag;
+  tag_count_t                                              rd_tags_free;
+  logic         [         NumTags-1:0]                     tag_busy;
+  logic         [         NumTags-1:0]                     tag_head;
+  logic         [         NumTags-1:0]                     tag_has_next;
+  logic         [         NumTags-1:0][ TagIndexWidth-1:0] tag_next;
+  logic         [         NumTags-1:0][  LocalIdWidth-1:0] tag_id;
+  logic         [         NumTags-1:0]                     tag_crit_q;
+  logic         [         NumTags-1:0]                     tag_decerr_q;
+  logic         [         NumTags-1:0]                     tag_last_q;
+  logic         [         NumTags-1:0]                     tag_open_q;
+  logic         [         NumTags-1:0][    BeatsWidth-1:0] tag_beats_m1_q;
+  logic         [         NumTags-1:0]                     tag_has_beat;
 
   // Reader
-  logic                                               issue_valid;
-  logic                                               issue_decerr;
-  tag_t                                               issue_tag;
-  logic                                               finish_valid;
-  logic                                               store_rd_valid;
-  logic         [   DataWidth-1:0]                    store_rd_data;
+  logic                                                    issue_valid;
+  logic                                                    issue_decerr;
+  tag_t                                                    issue_tag;
+  logic                                                    finish_valid;
+  logic                                                    store_rd_valid;
+  logic         [       DataWidth-1:0]                     store_rd_data;
 
   // Accounting
+  logic         [PacketBeatsWidth-1:0]                     req_index;
+  logic         [PacketBeatsWidth-1:0]                     fast_index;
+  logic         [      NumClasses-1:0][MaxPacketBeats-1:0] new_fits;
+  logic         [      NumClasses-1:0][MaxPacketBeats-1:0] more_fits;
+  acc_t         [      NumClasses-1:0]                     floor_left_now;
+  logic         [      NumClasses-1:0]                     tag_room;
+  logic                                                    tag_needed;
+  logic                                                    slot_ok;
+  logic                                                    tag_ok;
+  logic                                                    req_class;
+  logic                                                    issue_open;
+  logic         [      NumClasses-1:0]                     grant_close;
+  logic                                                    pend_q;
+  logic                                                    pend_class_q;
+  logic                                                    pend_multi_q;
+  logic                                                    pend_last_q;
+  logic                                                    pend_decerr_q;
+  logic         [    LocalIdWidth-1:0]                     pend_id_q;
+  logic         [      BeatsWidth-1:0]                     pend_beats_m1_q;
+  tag_t                                                    pend_tag_q;
+  tag_t                                                    next_alloc_tag;
+  logic                                                    room_q;
+  logic                                                    grant_id_crit;
+  logic         [    LocalIdWidth-1:0]                     grant_id;
+  logic                                                    grant_first;
+  logic                                                    grant_last;
+  logic                                                    grant_decerr;
+  logic         [      BeatsWidth-1:0]                     grant_beats_m1;
+  acc_t                                                    grant_beats;
+  acc_t                                                    req_beats;
+  acc_t                                                    fast_beats;
+  logic                                                    grant_multi;
+  acc_t                                                    slots_free;
+  acc_t                                                    tags_free;
+  logic         [      NumClasses-1:0]                     open_now;
+  acc_t         [      NumClasses-1:0]                     open_tags_now;
+  acc_t         [      NumClasses-1:0]                     beats_after;
+  acc_t         [      NumClasses-1:0]                     tags_after;
+  acc_t                                                    slots_free_next;
+  acc_t                                                    tags_free_next;
 
+  // R channel returns, counted a cycle late
+  logic                                                    issue_drain_q;
+  logic                                                    issue_finish_q;
+  logic                                                    issue_open_q;
+  logic                                                    issue_class_q;
+  logic                                                    issue_live;
 
-
-
-
-  logic         [             4:0]                    req_count;
-  logic         [  NumClasses-1:0][ MaxPacketBeats:0] new_fits;
-  logic         [  NumClasses-1:0][ MaxPacketBeats:1] more_fits;
-  logic         [  NumClasses-1:0]                    tag_room;
-  logic                                               tag_needed;
-  logic                                               slot_ok;
-  logic                                               tag_ok;
-  logic                                               req_class;
-  logic                                               issue_open;
-  logic         [  NumClasses-1:0]                    grant_close;
-  logic                                               pend_q;
-  logic                                               pend_class_q;
-  logic                                               pend_multi_q;
-  logic                                               pend_last_q;
-  logic                                               pend_decerr_q;
-  logic         [LocalIdWidth-1:0]                    pend_id_q;
-  logic         [  BeatsWidth-1:0]                    pend_beats_m1_q;
-  tag_t                                               pend_tag_q;
-  tag_t                                               next_alloc_tag;
-  logic                                               room_q;
-  logic                                               grant_id_crit;
-  logic         [LocalIdWidth-1:0]                    grant_id;
-  logic                                               grant_first;
-  logic                                               grant_last;
-  logic                                               grant_decerr;
-  logic         [  BeatsWidth-1:0]                    grant_beats_m1;
-  acc_t                                               grant_beats;
-  acc_t                                               req_beats;
-  acc_t                                               fast_beats;
-  logic                                               grant_multi;
-  acc_t                                               slots_free;
-  acc_t                                               tags_free;
-  logic         [  NumClasses-1:0]                    open_now;
-  acc_t         [  NumClasses-1:0]                    open_beats_now;
-  acc_t         [  NumClasses-1:0]                    open_tags_now;
-  acc_t         [  NumClasses-1:0]                    beats_after;
-  acc_t         [  NumClasses-1:0]                    tags_after;
-  acc_t                                               slots_free_next;
-  acc_t                                               tags_free_next;
+  // Grant results by packet size
+  logic                                                    live_drain;
+  logic                                                    live_finish;
+  logic                                                    slot_return;
+  logic                                                    tag_return;
+  logic         [      NumClasses-1:0]                     merged_return;
+  acc_t         [      NumClasses-1:0][  MaxPacketBeats:0] merged_minus;
+  acc_t         [    MaxPacketBeats:0]                     slots_minus;
+  acc_t         [      NumClasses-1:0]                     floor_left;
+  acc_t         [      NumClasses-1:0]                     merged_slots;
+  acc_t         [      NumClasses-1:0][MaxPacketBeats-1:0] merged_less;
+  acc_t         [  MaxPacketBeats-1:0]                     slots_less;
+  acc_t                                                    tags_less;
 
   // Room state and its three candidates for the next cycle
-  room_t                                              room_now;
-  room_t                                              room_state_q;
-  room_t                                              room_issued;
-  room_t                                              room_checked;
-  room_t                                              room_fast;
-  room_t                                              room_next;
+  room_t                                                   room_now;
+  room_t                                                   room_state_q;
+  room_t                                                   room_issued;
+  room_t                                                   room_checked;
+  room_t                                                   room_fast;
+  room_t                                                   room_next;
 
   // Response intake
-  gx_flit_ctl_t                                       in_ctl_q;
-  logic         [PayloadWidth-1:0]                    in_payload_q;
-  gx_head_t                                           in_head;
-  logic                                               in_vc_bulk;
-  logic         [  NumClasses-1:0][     TagWidth-1:0] packet_tag_q;
-  logic                                               beat_valid;
-  tag_t                                               beat_tag;
-  logic                                               wresp_valid;
-
-  function automatic acc_t floor_hold(acc_t beats);
-    return (beats > acc_t'(SlotFloor)) ? beats : acc_t'(SlotFloor);
-  endfunction
-
-  function automatic acc_t tag_hold(acc_t tags);
-    return (tags > acc_t'(1)) ? tags : acc_t'(1);
-  endfunction
+  gx_flit_ctl_t                                            in_ctl_q;
+  logic         [    PayloadWidth-1:0]                     in_payload_q;
+  gx_head_t                                                in_head;
+  logic                                                    in_vc_bulk;
+  logic         [      NumClasses-1:0][      TagWidth-1:0] packet_tag_q;
+  logic                                                    beat_valid;
+  tag_t                                                    beat_tag;
+  logic                                                    wresp_valid;
 
   // Ready outputs stay low in reset and in the cycle after it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -212,27 +221,29 @@ module gx_rob
   end
 
   // Read reservation
-  assign req_class = rd_req_crit;
+  assign req_class  = rd_req_crit;
   // Only DECERR entries, which reserve no slots, use the upper bits
-  assign req_count = 5'(rd_req_beats_m1[PacketBeatsWidth-1:0]) + 5'd1;
+  assign req_index  = rd_req_beats_m1[PacketBeatsWidth-1:0];
+  assign fast_index = rd_fast_beats_m1[PacketBeatsWidth-1:0];
 
-  // Room checks from the accounting state alone, so that the request fields,
-  // which come late from the address decode and the splitter, only pick a
-  // result. new_fits[c][k] says that k slots for a first packet of class c
-  // fit, and more_fits[c][k] that a later packet of k beats does.
+  // Room checks from the registered counts alone. The request fields, which
+  // come late through the initiator's request multiplexer, only pick a bit.
+  // new_fits[c][i] says that i + 1 slots for a first packet of class c fit,
+  // and more_fits[c][i] that a later packet of i + 1 beats does. A later packet
+  // needs max(0, k - floor_left) slots, so it fits when k is at most the
+  // floor left plus the slots free above the reserve.
   for (genvar c = 0; c < NumClasses; c++) begin : g_room
     localparam int unsigned SlotReserve = (c == 1) ? 0 : CritSlots;
     localparam int unsigned TagReserve = (c == 1) ? 0 : CritTags;
+    acc_t above_reserve;
+    acc_t more_limit;
 
-    for (genvar k = 0; k <= MaxPacketBeats; k++) begin : g_new
-      assign new_fits[c][k] = acc_t'(k + SlotReserve) <= slots_free;
-    end
+    assign above_reserve = slots_free - acc_t'(SlotReserve);
+    assign more_limit = floor_left_now[c] + ((above_reserve > 0) ? above_reserve : '0);
 
-    for (genvar k = 1; k <= MaxPacketBeats; k++) begin : g_more
-      acc_t need;
-
-      assign need = floor_hold(open_beats_now[c] + acc_t'(k)) - floor_hold(open_beats_now[c]);
-      assign more_fits[c][k] = (need == '0) || (need + acc_t'(SlotReserve) <= slots_free);
+    for (genvar i = 0; i < MaxPacketBeats; i++) begin : g_fits
+      assign new_fits[c][i]  = acc_t'(i + 1 + SlotReserve) <= slots_free;
+      assign more_fits[c][i] = acc_t'(i + 1) <= more_limit;
     end
 
     assign tag_room[c] = acc_t'(1 + TagReserve) <= tags_free;
@@ -240,9 +251,9 @@ module gx_rob
 
   always_comb begin
     if (rd_req_decerr) slot_ok = 1'b1;
-    else if (rd_req_first && rd_req_last) slot_ok = new_fits[req_class][req_count];
-    else if (rd_req_first) slot_ok = new_fits[req_class][SlotFloor];
-    else slot_ok = more_fits[req_class][req_count];
+    else if (rd_req_first && rd_req_last) slot_ok = new_fits[req_class][req_index];
+    else if (rd_req_first) slot_ok = new_fits[req_class][MaxPacketBeats-1];
+    else slot_ok = more_fits[req_class][req_index];
   end
 
   assign tag_needed = rd_req_decerr || rd_req_first || open_tags_now[req_class] != '0;
@@ -324,9 +335,8 @@ module gx_rob
   assign tags_free  = room_now.tags;
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_open
-    assign open_now[c]       = room_now.open[c];
-    assign open_beats_now[c] = room_now.beats[c];
-    assign open_tags_now[c]  = room_now.tags_open[c];
+    assign open_now[c]      = room_now.open[c];
+    assign open_tags_now[c] = room_now.tags_open[c];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -351,67 +361,121 @@ module gx_rob
     end
   end
 
-  // Issue first, then the grant of this cycle. The state after the issue is
-  // carried on for a checked grant and for a fast one side by side, and the
-  // grant, which comes late with the streams' ready, only picks the result.
-  function automatic room_t room_after_grant(room_t state, logic crit, logic first, logic last,
-                                             logic decerr, acc_t beats);
-    room_t result;
-    acc_t  slots_held;
-    acc_t  tags_held;
-    acc_t  open_beats;
-    acc_t  open_tags;
-    result = state;
-    if (decerr || (first && last)) begin
-      result.slots = state.slots - (decerr ? acc_t'(0) : beats);
-      result.tags  = state.tags - acc_t'(1);
+  // R channel returns enter the counts a cycle after the read, from registers,
+  // which keeps the reader's tag muxes off this path. A beat then counts as
+  // returned when it enters the output queue. A closing grant in between
+  // counted the beat among its own, so it returns to F like any other.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_drain_q  <= 1'b0;
+      issue_finish_q <= 1'b0;
+      issue_open_q   <= 1'b0;
+      issue_class_q  <= 1'b0;
     end else begin
-      slots_held = state.open[crit] ? floor_hold(state.beats[crit]) : acc_t'(0);
-      tags_held  = state.open[crit] ? tag_hold(state.tags_open[crit]) : acc_t'(0);
-      open_beats = state.beats[crit] + beats;
-      open_tags  = state.tags_open[crit] + acc_t'(1);
-      if (last) begin
-        result.slots           = state.slots + slots_held - open_beats;
-        result.tags            = state.tags + tags_held - open_tags;
-        result.open[crit]      = 1'b0;
-        result.beats[crit]     = '0;
-        result.tags_open[crit] = '0;
-      end else begin
-        result.slots           = state.slots + slots_held - floor_hold(open_beats);
-        result.tags            = state.tags + tags_held - tag_hold(open_tags);
-        result.open[crit]      = 1'b1;
-        result.beats[crit]     = open_beats;
-        result.tags_open[crit] = open_tags;
-      end
+      issue_drain_q  <= issue_valid && !issue_decerr;
+      issue_finish_q <= finish_valid;
+      issue_open_q   <= issue_open;
+      issue_class_q  <= tag_crit_q[issue_tag];
     end
-    return result;
-  endfunction
+  end
 
+  assign issue_live = issue_open_q && !grant_close[issue_class_q];
+  assign live_drain = issue_drain_q && issue_live;
+  assign live_finish = issue_finish_q && issue_live;
+
+  // A beat returns to F unless it only grows its burst's floor surplus. F
+  // plus the surplus of a class, the merged count, grows with every return to
+  // F and with every drain of that class.
+  assign slot_return = (issue_drain_q && !issue_live) ||
+      (live_drain && room_now.beats[issue_class_q] > acc_t'(SlotFloor));
+  assign tag_return = (issue_finish_q && !issue_live) ||
+      (live_finish && room_now.tags_open[issue_class_q] > acc_t'(1));
 
   always_comb begin
-    room_issued.slots = room_now.slots + acc_t'(issue_valid && !issue_decerr && !issue_open);
-    room_issued.tags  = room_now.tags + acc_t'(finish_valid && !issue_open);
+    room_issued.slots = room_now.slots + acc_t'(slot_return);
+    room_issued.tags  = room_now.tags + acc_t'(tag_return);
     room_issued.open  = room_now.open;
     for (int c = 0; c < NumClasses; c++) begin
-      logic drain;
-      logic finish;
-      drain = issue_valid && !issue_decerr && issue_open && tag_crit_q[issue_tag] == c[0];
-      finish = finish_valid && issue_open && tag_crit_q[issue_tag] == c[0];
-      room_issued.beats[c] = room_now.beats[c] - acc_t'(drain);
-      room_issued.tags_open[c] = room_now.tags_open[c] - acc_t'(finish);
-      if (room_now.open[c]) begin
-        room_issued.slots = room_issued.slots + floor_hold(room_now.beats[c]) -
-          floor_hold(room_issued.beats[c]);
-        room_issued.tags = room_issued.tags + tag_hold(room_now.tags_open[c]) -
-          tag_hold(room_issued.tags_open[c]);
+      room_issued.beats[c] = room_now.beats[c] - acc_t'(live_drain && issue_class_q == c[0]);
+      room_issued.tags_open[c] = room_now.tags_open[c] -
+          acc_t'(live_finish && issue_class_q == c[0]);
+    end
+  end
+
+  // Counts after a grant for every packet size side by side, from the
+  // registered counts, with the return of this cycle picking one of two
+  // neighbours. A later packet of k beats takes max(0, k - floor_left) slots,
+  // and a last one k - floor_left, where floor_left is what the open burst's
+  // floor holds beyond its beats. The fields then pick a result.
+  for (genvar c = 0; c < NumClasses; c++) begin : g_floor
+    logic drained;
+
+    assign drained = live_drain && issue_class_q == c[0];
+    assign floor_left_now[c] = (room_now.beats[c] < acc_t'(SlotFloor)) ?
+        acc_t'(SlotFloor) - room_now.beats[c] : '0;
+    assign floor_left[c] = !drained ? floor_left_now[c] :
+        (room_now.beats[c] <= acc_t'(SlotFloor)) ? acc_t'(SlotFloor + 1) - room_now.beats[c] : '0;
+    assign merged_slots[c] = room_now.slots + floor_left_now[c];
+    assign merged_return[c] = slot_return || drained;
+
+    for (genvar j = 0; j <= MaxPacketBeats; j++) begin : g_merged
+      assign merged_minus[c][j] = merged_slots[c] - acc_t'(j);
+    end
+
+    for (genvar i = 0; i < MaxPacketBeats; i++) begin : g_less
+      assign merged_less[c][i] = merged_return[c] ? merged_minus[c][i] : merged_minus[c][i+1];
+    end
+  end
+
+  for (genvar j = 0; j <= MaxPacketBeats; j++) begin : g_minus
+    assign slots_minus[j] = room_now.slots - acc_t'(j);
+  end
+
+  for (genvar i = 0; i < MaxPacketBeats; i++) begin : g_single
+    assign slots_less[i] = slot_return ? slots_minus[i] : slots_minus[i+1];
+  end
+
+  assign tags_less = tag_return ? room_now.tags : room_now.tags - acc_t'(1);
+
+  always_comb begin
+    room_checked = room_issued;
+    room_checked.tags = tags_less;
+    if (rd_req_decerr) begin
+      room_checked.slots = room_issued.slots;
+    end else if (rd_req_first && rd_req_last) begin
+      room_checked.slots = slots_less[req_index];
+    end else if (rd_req_first) begin
+      room_checked.slots = slots_less[MaxPacketBeats-1];
+      room_checked.open[req_class] = 1'b1;
+      room_checked.beats[req_class] = req_beats;
+      room_checked.tags_open[req_class] = acc_t'(1);
+    end else begin
+      if (room_issued.tags_open[req_class] == '0) room_checked.tags = room_issued.tags;
+      if (rd_req_last) begin
+        room_checked.slots = merged_less[req_class][req_index];
+        room_checked.open[req_class] = 1'b0;
+        room_checked.beats[req_class] = '0;
+        room_checked.tags_open[req_class] = '0;
+      end else begin
+        room_checked.slots = (req_beats <= floor_left[req_class]) ? room_issued.slots :
+            merged_less[req_class][req_index];
+        room_checked.beats[req_class] = room_issued.beats[req_class] + req_beats;
+        room_checked.tags_open[req_class] = room_issued.tags_open[req_class] + acc_t'(1);
       end
     end
   end
 
-  assign room_checked = room_after_grant(
-    room_issued, rd_req_crit, rd_req_first, rd_req_last, rd_req_decerr, req_beats
-  );
-  assign room_fast = room_after_grant(room_issued, 1'b0, 1'b1, rd_fast_last, 1'b0, fast_beats);
+  // A fast grant is a bulk first packet
+  always_comb begin
+    room_fast = room_issued;
+    room_fast.tags = tags_less;
+    room_fast.slots = slots_less[rd_fast_last?fast_index : PacketBeatsWidth'(MaxPacketBeats-1)];
+    if (!rd_fast_last) begin
+      room_fast.open[0] = 1'b1;
+      room_fast.beats[0] = fast_beats;
+      room_fast.tags_open[0] = acc_t'(1);
+    end
+  end
 
   // Next state, the grant picking one of the results
   always_comb begin
@@ -423,11 +487,11 @@ module gx_rob
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_state_q <= '{
-        slots: acc_t'(NumSlots),
-        tags: acc_t'(NumTags),
-        open: '0,
-        beats: '0,
-        tags_open: '0
+          slots: acc_t'(NumSlots),
+          tags: acc_t'(NumTags),
+          open: '0,
+          beats: '0,
+          tags_open: '0
       };
     end else begin
       room_state_q <= room_next;
@@ -531,6 +595,9 @@ module gx_rob
     .alloc_valid   (pend_q),
     .alloc_id      (pend_id_q),
     .alloc_tag     (pend_tag_q),
+    .alloc_decerr  (pend_decerr_q),
+    .alloc_last    (pend_last_q),
+    .alloc_beats_m1(pend_beats_m1_q),
     .issue_valid   (issue_valid),
     .issue_decerr  (issue_decerr),
     .issue_tag     (issue_tag),
@@ -582,6 +649,14 @@ module gx_rob
   logic       [   NumTags-1:0]               resp_started_q;
   logic       [Cfg.NumIds-1:0]               id_open_q;
 
+  // Tag of the return that the counts take in this cycle
+  tag_t                                      issue_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) issue_tag_q <= '0;
+    else issue_tag_q <= issue_tag;
+  end
+
   // Reference counts rebuilt per tag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -590,7 +665,7 @@ module gx_rob
       resp_started_q <= '0;
       id_open_q      <= '0;
     end else begin
-      if (issue_valid && !issue_decerr) remaining_q[issue_tag] <= remaining_q[issue_tag] - 1'b1;
+      if (issue_drain_q) remaining_q[issue_tag_q] <= remaining_q[issue_tag_q] - 1'b1;
       if (beat_valid) arrived_q[beat_tag] <= arrived_q[beat_tag] + 1'b1;
       if (in_ctl_q.valid && in_ctl_q.head && in_head.msg == MsgReadResp) begin
         resp_started_q[tag_t'(in_head.tag)] <= 1'b1;
@@ -612,7 +687,7 @@ module gx_rob
       model_open_q   <= '0;
       model_crit_q   <= '0;
     end else begin
-      if (finish_valid) model_busy_q[issue_tag] <= 1'b0;
+      if (issue_finish_q) model_busy_q[issue_tag_q] <= 1'b0;
       if (rd_grant && grant_multi && grant_last) begin
         for (int t = 0; t < NumTags; t++) begin
           if (model_crit_q[t] == grant_id_crit) model_open_q[t] <= 1'b0;
@@ -688,7 +763,7 @@ module gx_rob
 
   fast_grant_has_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_fast_valid |-> room_q && new_fits[0][SlotFloor] && tag_room[0] && !rd_req_valid);
+      rd_fast_valid |-> room_q && new_fits[0][MaxPacketBeats-1] && tag_room[0] && !rd_req_valid);
 
   fast_grant_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -716,17 +791,18 @@ module gx_rob
 
   slots_match_reservations :
   assert property (@(posedge clk) disable iff (!rst_n) int'(slots_free) + held_slots(
-    model_busy_q, model_decerr_q, model_open_q, model_crit_q, remaining_q, open_now
+      model_busy_q, model_decerr_q, model_open_q, model_crit_q, remaining_q, open_now
   ) == NumSlots);
 
   tags_match_reservations :
   assert property (@(posedge clk) disable iff (!rst_n) int'(tags_free) + held_tags(
-    model_busy_q, model_open_q, model_crit_q, open_now
+      model_busy_q, model_open_q, model_crit_q, open_now
   ) == NumTags);
 
   model_follows_tables :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !pend_q |-> model_busy_q == tag_busy && model_open_q == tag_open_q);
+      !pend_q |-> model_busy_q == (tag_busy | (issue_finish_q ? NumTags'(1) << issue_tag_q : '0)) &&
+      model_open_q == tag_open_q);
 
   tags_free_within_list :
   assert property (@(posedge clk) disable iff (!rst_n) tags_free <= acc_t'(rd_tags_free));

@@ -4,10 +4,11 @@
 // one per cycle while beats are there and the output queue has room. A tag that
 // is not the last of its burst is followed by the next tag of the same ID, so R
 // never interleaves bursts. Between bursts we start the candidate register, a
-// list front whose first beat is stored, picked a cycle ahead, critical first. The RAM's one-cycle read is hidden by a three-entry
-// output queue, which counts reads in flight against its free entries. The
-// queue shifts towards its head, so R leaves from a register, and each beat
-// takes its AXI ID on the way in.
+// list front whose first beat is stored, picked a cycle ahead, critical first.
+// The RAM's one-cycle read is hidden by a three-entry output queue, which
+// counts reads in flight against its free entries. The queue shifts towards
+// its head, so R leaves from a register, and each beat takes its AXI ID on the
+// way in.
 module gx_rob_rchan
   import gx_pkg::*;
 #(
@@ -36,6 +37,9 @@ module gx_rob_rchan
   input  logic                                        alloc_valid,
   input  logic [ LocalIdWidth-1:0]                    alloc_id,
   input  logic [TagIndexWidth-1:0]                    alloc_tag,
+  input  logic                                        alloc_decerr,
+  input  logic                                        alloc_last,
+  input  logic [   BeatsWidth-1:0]                    alloc_beats_m1,
   // beat leaving the ROB, and its tag finishing
   output logic                                        issue_valid,
   output logic                                        issue_decerr,
@@ -67,12 +71,15 @@ module gx_rob_rchan
     logic [Cfg.FlitWidth-1:0] data;
   } beat_t;
 
-  // Reader state
+  // Reader state, with the loaded tag's attributes copied at load
   logic                   busy_q;
   logic                   wait_q;
   tag_t                   tag_q;
   id_t                    id_q;
-  logic  [BeatsWidth-1:0] beat_q;
+  logic  [BeatsWidth-1:0] left_q;
+  logic  [   NumTags-1:0] cur_onehot_q;
+  logic                   cur_decerr_q;
+  logic                   cur_last_q;
 
   // Read in flight and output queue
   logic                   flight_valid_q;
@@ -92,70 +99,81 @@ module gx_rob_rchan
   logic                   follow_alloc;
   logic                   pick_needed;
   logic  [   NumTags-1:0] tag_ready;
-  logic  [   NumTags-1:0] cur_onehot;
   logic  [   NumTags-1:0] next_onehot;
+  logic  [   NumTags-1:0] follow_onehot;
+  logic  [   NumTags-1:0] alloc_onehot;
   logic  [   NumTags-1:0] next_offer_q;
   logic                   next_offer;
   logic  [   NumTags-1:0] pick_req;
   logic                   pick_valid;
   tag_t                   pick_tag;
   logic                   pick_crit;
+  logic  [   NumTags-1:0] pick_onehot;
   logic                   cand_valid_q;
   logic                   cand_crit_q;
   tag_t                   cand_tag_q;
-  logic  [   NumTags-1:0] cand_onehot;
+  logic  [   NumTags-1:0] cand_onehot_q;
   logic                   cand_take;
   logic                   cand_load;
   logic                   load_valid;
   tag_t                   load_tag;
   id_t                    load_id;
+  logic  [   NumTags-1:0] load_onehot;
+  logic                   load_decerr;
+  logic                   load_last;
+  logic  [BeatsWidth-1:0] load_beats_m1;
+  tag_t                   follow_tag;
   logic                   queue_push;
   logic                   queue_pop;
   beat_t                  queue_in;
 
   // Issue of the loaded tag's next beat
   assign room = !queue_valid_q[QueueDepth-1] && !(queue_valid_q[QueueDepth-2] && flight_valid_q);
-  assign cur_ready = tag_decerr[tag_q] || tag_has_beat[tag_q];
-  assign cur_final = (beat_q == tag_beats_m1[tag_q]);
+  assign cur_ready = cur_decerr_q || (cur_onehot_q & tag_has_beat) != '0;
+  assign cur_final = (left_q == '0);
   assign issue_valid = busy_q && cur_ready && room;
-  assign issue_decerr = tag_decerr[tag_q];
+  assign issue_decerr = cur_decerr_q;
   assign issue_tag = tag_q;
   assign finish_valid = issue_valid && cur_final;
-  assign burst_end = finish_valid && tag_last[tag_q];
+  assign burst_end = finish_valid && cur_last_q;
 
-  assign store_rd_valid = issue_valid && !tag_decerr[tag_q];
+  assign store_rd_valid = issue_valid && !cur_decerr_q;
 
   // Next tag of the same burst, already listed or appended in this cycle
-  assign follow_next = finish_valid && !tag_last[tag_q] && tag_has_next[tag_q];
+  assign follow_next = finish_valid && !cur_last_q && tag_has_next[tag_q];
   assign follow_alloc = alloc_valid && alloc_id == id_q &&
-      ((finish_valid && !tag_last[tag_q] && !tag_has_next[tag_q]) || wait_q);
+      ((finish_valid && !cur_last_q && !tag_has_next[tag_q]) || wait_q);
+  assign follow_tag = tag_next[tag_q];
 
   // Start of a new burst. The next burst of the loaded ID is offered while the
   // last tag of its burst is loaded, which keeps the beat checks out of the
   // picker's request, and the picker moves only when a pick is needed.
-  assign next_offer = busy_q && tag_last[tag_q] && tag_has_next[tag_q];
+  assign next_offer = busy_q && cur_last_q && tag_has_next[tag_q];
 
   for (genvar tag = 0; tag < NumTags; tag++) begin : g_tag
-    assign tag_ready[tag]   = tag_decerr[tag] || tag_has_beat[tag];
-    assign cur_onehot[tag]  = busy_q && tag_q == tag_t'(tag);
-    assign next_onehot[tag] = next_offer && tag_next[tag_q] == tag_t'(tag);
-    assign cand_onehot[tag] = cand_valid_q && cand_tag_q == tag_t'(tag);
+    assign tag_ready[tag]     = tag_decerr[tag] || tag_has_beat[tag];
+    assign follow_onehot[tag] = follow_tag == tag_t'(tag);
+    assign next_onehot[tag]   = next_offer && follow_onehot[tag];
+    assign alloc_onehot[tag]  = alloc_tag == tag_t'(tag);
   end
 
+  // The loaded tag and the candidate are kept one-hot as well, so that the
+  // picker's request comes from registers alone
   assign pick_needed = (!busy_q && !wait_q) || burst_end;
-  assign pick_req    = tag_ready & (tag_head | next_offer_q) & ~cur_onehot & ~cand_onehot;
+  assign pick_req    = tag_ready & (tag_head | next_offer_q) & ~cur_onehot_q & ~cand_onehot_q;
   assign pick_crit   = (pick_req & tag_crit) != '0;
 
   gx_rob_pick #(
     .Width(NumTags)
   ) u_pick (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .req        (pick_req),
-    .prio       (tag_crit),
-    .advance    (cand_load),
-    .grant_valid(pick_valid),
-    .grant_index(pick_tag)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .req         (pick_req),
+    .prio        (tag_crit),
+    .advance     (cand_load),
+    .grant_valid (pick_valid),
+    .grant_index (pick_tag),
+    .grant_onehot(pick_onehot)
   );
 
   // The next burst of the loaded ID is offered from a register, a cycle after
@@ -175,29 +193,44 @@ module gx_rob_rchan
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_valid_q <= 1'b0;
-      cand_crit_q  <= 1'b0;
-      cand_tag_q   <= '0;
+      cand_valid_q  <= 1'b0;
+      cand_crit_q   <= 1'b0;
+      cand_tag_q    <= '0;
+      cand_onehot_q <= '0;
     end else if (cand_load) begin
-      cand_valid_q <= pick_valid;
-      cand_crit_q  <= pick_crit;
-      cand_tag_q   <= pick_tag;
+      cand_valid_q  <= pick_valid;
+      cand_crit_q   <= pick_crit;
+      cand_tag_q    <= pick_tag;
+      cand_onehot_q <= pick_onehot;
     end
   end
 
-  // A tag taken in this cycle has no list entry yet, so its ID comes from the request
+  // A tag taken in this cycle has no list entry or attributes yet, so they
+  // come from the grant
   always_comb begin
-    load_valid = 1'b0;
-    load_tag   = cand_tag_q;
-    load_id    = tag_id[cand_tag_q];
+    load_valid    = 1'b0;
+    load_tag      = cand_tag_q;
+    load_id       = tag_id[cand_tag_q];
+    load_onehot   = cand_onehot_q;
+    load_decerr   = tag_decerr[cand_tag_q];
+    load_last     = tag_last[cand_tag_q];
+    load_beats_m1 = tag_beats_m1[cand_tag_q];
     if (follow_next) begin
-      load_valid = 1'b1;
-      load_tag   = tag_next[tag_q];
-      load_id    = id_q;
+      load_valid    = 1'b1;
+      load_tag      = follow_tag;
+      load_id       = id_q;
+      load_onehot   = follow_onehot;
+      load_decerr   = tag_decerr[follow_tag];
+      load_last     = tag_last[follow_tag];
+      load_beats_m1 = tag_beats_m1[follow_tag];
     end else if (follow_alloc) begin
-      load_valid = 1'b1;
-      load_tag   = alloc_tag;
-      load_id    = alloc_id;
+      load_valid    = 1'b1;
+      load_tag      = alloc_tag;
+      load_id       = alloc_id;
+      load_onehot   = alloc_onehot;
+      load_decerr   = alloc_decerr;
+      load_last     = alloc_last;
+      load_beats_m1 = alloc_beats_m1;
     end else if (cand_take) begin
       load_valid = 1'b1;
     end
@@ -209,20 +242,35 @@ module gx_rob_rchan
       wait_q <= 1'b0;
       tag_q  <= '0;
       id_q   <= '0;
-      beat_q <= '0;
+      left_q <= '0;
     end else begin
-      if (issue_valid) beat_q <= beat_q + 1'b1;
+      if (issue_valid) left_q <= left_q - 1'b1;
 
       if (load_valid) begin
         busy_q <= 1'b1;
         wait_q <= 1'b0;
         tag_q  <= load_tag;
         id_q   <= load_id;
-        beat_q <= '0;
+        left_q <= load_beats_m1;
       end else if (finish_valid) begin
         busy_q <= 1'b0;
-        wait_q <= !tag_last[tag_q];
+        wait_q <= !cur_last_q;
       end
+    end
+  end
+
+  // Copies of the loaded tag's attributes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_onehot_q <= '0;
+      cur_decerr_q <= 1'b0;
+      cur_last_q   <= 1'b0;
+    end else if (load_valid) begin
+      cur_onehot_q <= load_onehot;
+      cur_decerr_q <= load_decerr;
+      cur_last_q   <= load_last;
+    end else if (finish_valid) begin
+      cur_onehot_q <= '0;
     end
   end
 
@@ -236,7 +284,7 @@ module gx_rob_rchan
     end else begin
       flight_valid_q <= issue_valid;
       if (issue_valid) begin
-        flight_decerr_q <= tag_decerr[tag_q];
+        flight_decerr_q <= cur_decerr_q;
         flight_last_q   <= burst_end;
         flight_id_q     <= id_q;
       end
@@ -312,7 +360,7 @@ module gx_rob_rchan
 
   r_payload_stable :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid && !r_ready |=> $stable(
-    {r_id, r_axi_id, r_data, r_resp, r_last}
+      {r_id, r_axi_id, r_data, r_resp, r_last}
   ));
 
   r_no_interleave :
@@ -320,7 +368,7 @@ module gx_rob_rchan
 
   queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
-    queue_valid_q
+      queue_valid_q
   ) + 32'(flight_valid_q) <= QueueDepth);
 
   queue_packed_at_head :
@@ -333,17 +381,29 @@ module gx_rob_rchan
   loaded_tag_is_front :
   assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> tag_head[tag_q]);
 
+  loaded_copy_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy_q |-> cur_onehot_q == NumTags'(1) << tag_q && cur_decerr_q == tag_decerr[tag_q] &&
+      cur_last_q == tag_last[tag_q] && left_q <= tag_beats_m1[tag_q]);
+
+  idle_copy_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy_q |-> cur_onehot_q == '0);
+
+  candidate_copy_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_onehot_q == (cand_valid_q ? NumTags'(1) << cand_tag_q : '0));
+
   burst_stays_on_id :
   assert property (@(posedge clk) disable iff (!rst_n)
       busy_q && !tag_last[tag_q] ##1 busy_q |-> id_q == $past(
-    id_q
+      id_q
   ) && tag_id[tag_q] == id_q);
 
   candidate_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       cand_valid_q |-> tag_ready[cand_tag_q] &&
       (tag_head[cand_tag_q] || next_offer_q[cand_tag_q]) &&
-      !cur_onehot[cand_tag_q]);
+      !cur_onehot_q[cand_tag_q]);
 
   candidate_not_followed :
   assert property (@(posedge clk) disable iff (!rst_n) cand_take |-> !follow_next && !follow_alloc);
