@@ -7,7 +7,8 @@
 // a request straight from a port and one for a request held in a register, so
 // that neither path passes through the other. Accepts and releases are
 // registered and enter the table in the next cycle. A lookup also compares
-// against the registered accept, whose entry counts as busy meanwhile.
+// against the registered accept, whose entry counts as busy meanwhile. The
+// side that can be accepted is given ahead of the accept, which comes late.
 module gx_init_idmap #(
   parameter int unsigned NumIds = 16,
   parameter int unsigned IdWidth = 8,
@@ -22,6 +23,7 @@ module gx_init_idmap #(
   output logic [           1:0]                 lookup_ok,
   output logic [           1:0][LocalWidth-1:0] lookup_local,
   input  logic [           1:0]                 accept,
+  input  logic                                  accept_side,
   // completed bursts
   input  logic                                  release_valid,
   input  logic [LocalWidth-1:0]                 release_local,
@@ -101,7 +103,7 @@ module gx_init_idmap #(
   assign id_table  = id_q;
   assign any_busy  = |busy || rel_q;
   assign take      = |accept;
-  assign take_side = accept[1];
+  assign take_side = accept_side;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,6 +158,9 @@ module gx_init_idmap #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (!(acc_match[0] && table_hit[0]) || table_index[0] == acc_local_q) &&
       (!(acc_match[1] && table_hit[1]) || table_index[1] == acc_local_q));
+
+  accept_on_side :
+  assert property (@(posedge clk) disable iff (!rst_n) !accept[!accept_side]);
 
   accept_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)

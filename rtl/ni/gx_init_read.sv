@@ -138,9 +138,15 @@ module gx_init_read
   logic      [StateWidth-1:0] fits_state;
   logic      [StateWidth-1:0] wide_state;
   logic      [StateWidth-1:0] init_state;
+  logic                       fits_target;
+  piece_t                     fits_piece;
+  piece_t                     wide_piece;
   piece_t                     first_piece;
+  logic      [           9:0] fits_total_beats_m1;
+  logic      [           9:0] wide_total_beats_m1;
   logic      [           9:0] first_total_beats_m1;
-  logic      [StateWidth-1:0] unused_first_next;
+  logic      [StateWidth-1:0] unused_fits_next;
+  logic      [StateWidth-1:0] unused_wide_next;
   entry_t                     port_entry;
   entry_t                     cur;
   burst_t                     new_burst;
@@ -215,21 +221,41 @@ module gx_init_read
     .state      (wide_state)
   );
 
-  assign init_state = (ar_size <= tgt_bytes_log) ? fits_state : wide_state;
+  // The first piece is cut from both states as well, because its size and
+  // last flag reach the reorder buffer's counts in this cycle
+  assign fits_target = ar_size <= tgt_bytes_log;
+  assign init_state = fits_target ? fits_state : wide_state;
 
   gx_init_split #(
     .StateWidth(StateWidth)
-  ) u_first_split (
-    .state         (init_state),
-    .next_state    (unused_first_next),
-    .piece_addr    (first_piece.addr),
-    .piece_beats_m1(first_piece.beats_m1),
-    .piece_size    (first_piece.size),
-    .piece_burst   (first_piece.burst),
-    .piece_first   (first_piece.first),
-    .piece_last    (first_piece.last),
-    .total_beats_m1(first_total_beats_m1)
+  ) u_first_fits (
+    .state         (fits_state),
+    .next_state    (unused_fits_next),
+    .piece_addr    (fits_piece.addr),
+    .piece_beats_m1(fits_piece.beats_m1),
+    .piece_size    (fits_piece.size),
+    .piece_burst   (fits_piece.burst),
+    .piece_first   (fits_piece.first),
+    .piece_last    (fits_piece.last),
+    .total_beats_m1(fits_total_beats_m1)
   );
+
+  gx_init_split #(
+    .StateWidth(StateWidth)
+  ) u_first_wide (
+    .state         (wide_state),
+    .next_state    (unused_wide_next),
+    .piece_addr    (wide_piece.addr),
+    .piece_beats_m1(wide_piece.beats_m1),
+    .piece_size    (wide_piece.size),
+    .piece_burst   (wide_piece.burst),
+    .piece_first   (wide_piece.first),
+    .piece_last    (wide_piece.last),
+    .total_beats_m1(wide_total_beats_m1)
+  );
+
+  assign first_piece = fits_target ? fits_piece : wide_piece;
+  assign first_total_beats_m1 = fits_target ? fits_total_beats_m1 : wide_total_beats_m1;
 
   assign port_entry = '{
       id: ar_id,
@@ -484,7 +510,7 @@ module gx_init_read
 
   // Bits of the splitter outputs that these paths do not use
   logic unused_bits;
-  assign unused_bits = ^{unused_first_next, unused_cont_total, unused_held_total, cur.total_beats_m1, cur.id, cur.hit};
+  assign unused_bits = ^{unused_fits_next, unused_wide_next, unused_cont_total, unused_held_total, cur.total_beats_m1, cur.id, cur.hit};
 
 `ifndef SYNTHESIS
   ar_valid_held :

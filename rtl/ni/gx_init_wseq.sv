@@ -70,7 +70,7 @@ module gx_init_wseq
     gx_coord_t            dst_x;
     gx_coord_t            dst_y;
     gx_port_e             port;
-    logic [2:0]           tgt_bytes_log;
+    logic                 fits_target;
     logic [AddrWidth-1:0] addr;
     logic [7:0]           len;
     logic [2:0]           size;
@@ -165,7 +165,7 @@ module gx_init_wseq
       dst_x: dst_x,
       dst_y: dst_y,
       port: port,
-      tgt_bytes_log: tgt_bytes_log,
+      fits_target: aw_size <= tgt_bytes_log,
       addr: aw_addr,
       len: aw_len,
       size: aw_size,
@@ -199,7 +199,7 @@ module gx_init_wseq
     .ax_len     (aw_front.len),
     .ax_size    (aw_front.size),
     .ax_burst   (aw_front.burst),
-    .fits_target(aw_front.size <= aw_front.tgt_bytes_log),
+    .fits_target(aw_front.fits_target),
     .state      (init_state)
   );
 
