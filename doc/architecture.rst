@@ -47,7 +47,8 @@ field                   large     small     meaning
 ``RespStageSlots``      256       32        target response staging slots (beats)
 ``InitWrStageSlots``    32        32        initiator write staging slots (beats)
 ``WrStageBulk``         34        34        target write staging slots, bulk share (flits)
-``WrStageCrit``         17        17        target write staging slots, critical share
+``WrStageCrit``         96        48        target write staging slots, critical share (beats)
+``CritReadQueue``       48        16        entries of the critical read queue at a target
 ``AxiIdWidth``          8         8         AXI ID bits at every port
 ``InitWidth``           per node  per node  initiator port width code
 ``TgtWidth``            per node  per node  target port width code
@@ -306,19 +307,33 @@ link was a head waiting for its credits. The earlier stream gave the same
 0.830 R beats out per cycle in the four-reader run of CI, because its lost
 cycles fell inside that wait.
 
-A critical read leaves VC 0 as soon as it has its return-ID entry and waits
-for staging room in a critical read queue of ``RetIdShare`` entries, so the
-response staging never holds up VC 0.
+A critical read leaves VC 0 as soon as it has its return-ID entry and the
+critical read queue (``CritReadQueue`` entries) has room. It goes to AR past
+the queue only while the queue is empty, and otherwise waits there in arrival
+order for staging room, so a short read never overtakes a longer one that
+came first and the response staging never holds up VC 0.
 
-A write packet is staged whole in the write staging RAM, one slot per flit
-with the head included, before its AW is presented. A slow write in the mesh
-therefore never holds the W channel, and a critical write never waits for
-bulk flits still in the network. The critical share holds one full packet
-and the bulk share two. The target presents a W beat only once its AW has
-been presented (it does not wait for AWREADY), and it presents a bulk AW only
-when no earlier W burst is unfinished. A critical AW may be presented while a
-bulk W burst runs, so a critical write waits for at most one complete bulk W
-burst.
+A write packet is staged whole in the write staging RAM before its AW is
+presented. A slow write in the mesh therefore never holds the W channel, and
+a critical write never waits for bulk flits still in the network. The bulk
+share (``WrStageBulk``) counts one slot per flit with the head included and
+holds two full packets. The critical share (``WrStageCrit``) counts beats
+only: a critical piece of ``b`` beats takes exactly ``b`` slots from the
+cycle its head leaves VC 0 until each beat is read out for W, one slot per
+beat. A critical write head leaves VC 0 as soon as its return-ID lookup
+succeeds and its beats fit in the free critical slots. It never waits for
+the W channel, a bulk W burst, AWREADY, WREADY or a write tracker, so VC 0
+is held by a write only while the critical share is full. Its AW waits in a
+critical AW queue with one entry per critical slot, because every queued
+write holds at least one slot, and it leaves the queue when it is
+presented.
+
+The target presents a W beat only once its AW has been presented (it does
+not wait for AWREADY), and it presents a bulk AW only when no earlier W burst
+is unfinished. A critical AW may be presented while a bulk W burst runs, so a
+critical write waits for at most one complete bulk W burst, and the staged
+critical writes are presented in arrival order, each after the W burst of
+the one before.
 
 Waiting critical requests go ahead of bulk ones on AR and on AW. The write
 responses of the pieces of one burst are merged into one response packet

@@ -528,11 +528,32 @@ so with fewer than 16 pieces outstanding this needs at least five pieces
 whose BRESP has arrived and whose response packet has not been built, which
 happens only while the response VC of the local link is stalled. Reads are limited by the response staging instead.
 
+Critical requests have staging of their own, so that VC 0 moves while the
+port is slow:
+
+=========================  =========  =========  ==============================================
+resource                   large      small      taken by
+=========================  =========  =========  ==============================================
+critical write staging     96 beats   48 beats   a critical write piece of ``b`` beats takes
+                                                 ``b`` slots when its head leaves VC 0 and frees
+                                                 one as each beat is read out for W
+critical read queue        48 reads   16 reads   a critical read head that cannot go to AR
+=========================  =========  =========  ==============================================
+
+A critical write head leaves VC 0 as soon as its return-ID entry is found
+and its beats fit in the free critical write staging. It never waits for
+the W channel, a bulk W burst, AWREADY, WREADY or a write tracker, so VC 0
+waits for a write only while that staging is full. A critical read head
+leaves VC 0 as soon as its return-ID entry is found and the critical read
+queue has room.
+
 Request order and priority
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * AR and AW are independent. Within a class, pieces are presented in the
-  order they arrived from the network.
+  order they arrived from the network. A critical read waiting in the
+  critical read queue for response staging is therefore presented before
+  every later critical read, even one that would fit.
 * A waiting critical AR or AW is presented before a waiting bulk one. An AR
   or AW already presented is never withdrawn.
 * A W beat is presented only once its AW has been presented. The port never
@@ -946,6 +967,16 @@ are answered the same way at once, so the network never stalls on a port in
 reset. A request counts as outstanding once the target has handed it to
 the port's converter, even if the port has not yet presented it, so a piece
 still in the clock crossing is answered with SLVERR and never presented.
+
+Write pieces are handled by the target itself. Every write piece that is
+staged or waiting for its AW when the port goes into reset, and every one
+that arrives while the port is in reset or its answers are still going out,
+is answered with SLVERR without being presented, also after the reset has
+ended. Its staging slots are freed at once, it waits for no write tracker,
+and its BRESP is merged with the other pieces of its burst as usual. For
+example, with 16 critical writes outstanding and 20 more staged behind them,
+a two-cycle reset answers all 36 with SLVERR, and none of the 20 reaches the
+subordinate after the release. The SLVERR of such a piece is not logged.
 
 At a port narrower than the flit a network read beat is gathered from
 several port beats, and the reset can cut it. The cut beat is answered once,

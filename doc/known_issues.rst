@@ -238,11 +238,6 @@ Weaknesses
        100,500, with bounds 41 to 338 times the measured worst, and does not
        reach 5,000 critical packets, which would take about 1.9 million mesh
        cycles at that load.
-   * - critical write path at a target
-     - The critical write staging holds one write and each critical write can
-       wait for one bulk W burst, so a target takes at most one critical
-       write per ``S_w`` cycles whatever its size. The interface document does
-       not say whether several small critical writes may share the 17 slots.
    * - charges before the timestamp
      - The bound counts one read and one write piece per initiator that took
        tokens before their timestamp. The interface document does not say

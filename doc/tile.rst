@@ -210,6 +210,9 @@ error events                    ``err`` (out, ``gx_err_t``), a one-cycle
 made-up responses               ``r_made``, ``b_made`` (in), high with an R
                                 beat or B that the converter made up for a
                                 port in reset (tied low when unconnected)
+port reset                      ``ep_in_reset`` (in, mesh clock), from the
+                                converter: the port is in reset or its
+                                made-up answers are still going out
 ==============================  ==============================================
 
 An R beat or B marked by ``r_made`` or ``b_made`` goes back to the

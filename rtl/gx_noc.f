@@ -31,6 +31,7 @@ rtl/ni/gx_init_inject.sv
 rtl/ni/gx_initiator.sv
 rtl/ni/gx_tgt_idtable.sv
 rtl/ni/gx_tgt_ring.sv
+rtl/ni/gx_tgt_queue.sv
 rtl/ni/gx_tgt_stream.sv
 rtl/ni/gx_tgt_inject.sv
 rtl/ni/gx_tgt_req.sv

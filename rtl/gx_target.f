@@ -3,6 +3,7 @@ rtl/pkg/gx_axi_pkg.sv
 -f rtl/gx_common.f
 rtl/ni/gx_tgt_idtable.sv
 rtl/ni/gx_tgt_ring.sv
+rtl/ni/gx_tgt_queue.sv
 rtl/ni/gx_tgt_stream.sv
 rtl/ni/gx_tgt_inject.sv
 rtl/ni/gx_tgt_req.sv

@@ -33,6 +33,7 @@ package gx_target_env_pkg;
   localparam int WriteTrackers = 16;
   localparam int WrBulkSlots = Cfg.WrStageBulk;
   localparam int WrCritSlots = Cfg.WrStageCrit;
+  localparam int CritReadQueue = Cfg.CritReadQueue;
   localparam int TgtX = `GX_TGT_X;
   localparam int TgtY = `GX_TGT_Y;
   localparam int TgtNode = TgtY * MeshX + TgtX;
@@ -73,6 +74,7 @@ package gx_target_env_pkg;
     longint ready_cycle;
     int data_sent;
     bit head_shown;
+    bit dropped;
     int serial;
     tgt_piece members[$];
 
@@ -119,6 +121,7 @@ package gx_target_env_pkg;
     logic [1:0] rresp[$];
     int r_taken;
     int flits_out;
+    bit dropped;
     int serial;
   endclass
 

@@ -39,6 +39,9 @@ module gx_target_tb;
   logic [1:0][PayloadBits-1:0] inj_payload;
   logic [1:0] inj_ready;
   gx_err_t err;
+  logic ep_in_reset;
+  logic r_made;
+  logic b_made;
 
   gx_target #(
     .Cfg(Cfg),
@@ -54,6 +57,9 @@ module gx_target_tb;
     .ej_credit,
     .axi_req,
     .axi_rsp,
+    .r_made,
+    .b_made,
+    .ep_in_reset,
     .timestamp,
     .inj_valid,
     .inj_ctl,
@@ -182,6 +188,22 @@ module gx_target_tb;
 
   // Error events
   tgt_err_owed errs_owed[$];
+
+  // Port reset as the converter reports it: the port is down for a while, and
+  // ep_in_reset stays high until every request taken before or during it has
+  // been answered with a made-up SLVERR
+  bit port_down;
+  bit answering;
+  longint er_first;
+  longint er_last;
+  bit r_made_now;
+  bit b_made_now;
+  int dropped_writes;
+  int made_answers;
+  // Units whose return-ID entry the testbench cannot know, because no piece of
+  // theirs was presented, and the cycle until which entries may still be held
+  int loose_units;
+  longint loose_until;
 
   // Statistics
   longint last_progress;
@@ -317,6 +339,12 @@ module gx_target_tb;
     r_last_id = -1;
     writes_out = '{0, 0};
     reads_held.delete();
+    port_down = 0;
+    answering = 0;
+    loose_units = 0;
+    loose_until = 0;
+    er_first = -1;
+    er_last = -1;
     answers.delete();
     errs_owed.delete();
     hold_r.delete();
@@ -605,7 +633,7 @@ module gx_target_tb;
         fail($sformatf("entry %0d of table %0d given to pair (%0d, %0d) while pair %0d has it in flight",
                        e, t, p.src, p.lid, entry_owner[t][e]));
       reuse = e == prev && (entry_units[t][e] > 0 || entry_free_at[t][e] >= p.head_cycle);
-      if (!reuse)
+      if (!reuse && loose_units == 0 && now > loose_until)
         for (int k = 0; k < e; k++)
           if (entry_units[t][k] == 0 && entry_free_at[t][k] < p.head_cycle)
             fail($sformatf("pair (%0d, %0d) took entry %0d of table %0d while entry %0d was free",
@@ -626,16 +654,24 @@ module gx_target_tb;
 
   function automatic void unit_axi_done(tgt_unit u);
     u.ready_cycle = now;
-    entry_axi[u.table_index][u.entry]--;
-    pair_axi[u.table_index][u.src][u.lid]--;
+    if (u.entry >= 0) begin
+      entry_axi[u.table_index][u.entry]--;
+      pair_axi[u.table_index][u.src][u.lid]--;
+    end
     answers[resp_key(u.src, u.write, u.tag)] = u;
   endfunction
 
   function automatic void unit_finished(tgt_unit u);
     int t = u.table_index;
     answers.delete(resp_key(u.src, u.write, u.tag));
-    entry_units[t][u.entry]--;
-    if (entry_units[t][u.entry] == 0) entry_free_at[t][u.entry] = now + FreeMargin;
+    if (u.entry >= 0) begin
+      entry_units[t][u.entry]--;
+      if (entry_units[t][u.entry] == 0) entry_free_at[t][u.entry] = now + FreeMargin;
+    end
+    if (u.dropped) begin
+      loose_units--;
+      loose_until = now + FreeMargin;
+    end
     pair_units[u.src][u.write][u.lid]--;
     if (u.write) wr_tags[u.src].push_back(u.tag);
     else rd_tags[u.src].push_back(u.tag);
@@ -768,6 +804,8 @@ module gx_target_tb;
                     taken);
     if (first) begin
       int open_bulk = 0;
+      if (er_first >= 0 && now >= er_first + 2 && (er_last < 0 || now <= er_last + 2))
+        fail("AW presented from a load while the port was in reset");
       aw_piece = oldest(waiting_writes[id >= Share], id, "AW");
       aw_piece.shown_cycle = now;
       check_ax(aw_piece, axi_req.aw, "AW");
@@ -986,7 +1024,8 @@ module gx_target_tb;
     p.rresp.push_back(axi_rsp.r.resp);
     p.unit.merged = worse(p.unit.merged, axi_rsp.r.resp);
     if (axi_rsp.r.resp == ExOkay) p.unit.exokay = 1;
-    note_error(p, axi_rsp.r.resp);
+    if (r_made_now) made_answers++;
+    else note_error(p, axi_rsp.r.resp);
     p.r_taken++;
     if (axi_rsp.r.last) begin
       void'(sub_reads[int'(axi_rsp.r.id)].pop_front());
@@ -1011,7 +1050,8 @@ module gx_target_tb;
     writes_out[p.crit]--;
     void'(sub_writes[int'(axi_rsp.b.id)].pop_front());
     u.merged = worse(u.merged, axi_rsp.b.resp);
-    note_error(p, axi_rsp.b.resp);
+    if (b_made_now) made_answers++;
+    else note_error(p, axi_rsp.b.resp);
     u.answered++;
     if (u.answered == u.pieces) unit_axi_done(u);
   endfunction
@@ -1028,6 +1068,25 @@ module gx_target_tb;
     data_t d;
     logic [1:0] resp;
     if (r_busy) return;
+    r_made_now = 0;
+    r_made <= 1'b0;
+    if (answering) begin
+      foreach (sub_reads[k]) if (sub_reads[k].size() > 0) ids.push_back(k);
+      if (ids.size() == 0) begin
+        axi_rsp.r_valid <= 1'b0;
+        return;
+      end
+      id = ids[0];
+      p = sub_reads[id][0];
+      r_busy = 1;
+      r_bogus = 0;
+      r_piece = p;
+      r_made_now = 1;
+      r_made <= 1'b1;
+      axi_rsp.r_valid <= 1'b1;
+      axi_rsp.r <= '{id: 8'(id), data: '0, resp: SlvErr, last: p.r_taken == p.beats - 1};
+      return;
+    end
     if (unknown_per_mille > 0 && $urandom_range(999) < unknown_per_mille) begin
       r_busy = 1;
       r_bogus = 1;
@@ -1064,6 +1123,25 @@ module gx_target_tb;
     int id;
     tgt_piece p;
     if (b_busy) return;
+    b_made_now = 0;
+    b_made <= 1'b0;
+    if (answering) begin
+      foreach (sub_writes[k]) if (sub_writes[k].size() > 0 && sub_writes[k][0].w_done) ids.push_back(k);
+      if (ids.size() == 0) begin
+        axi_rsp.b_valid <= 1'b0;
+        return;
+      end
+      id = ids[0];
+      p = sub_writes[id][0];
+      b_busy = 1;
+      b_bogus = 0;
+      b_piece = p;
+      b_made_now = 1;
+      b_made <= 1'b1;
+      axi_rsp.b_valid <= 1'b1;
+      axi_rsp.b <= '{id: 8'(id), resp: SlvErr};
+      return;
+    end
     if (unknown_per_mille > 0 && $urandom_range(999) < unknown_per_mille) begin
       b_busy = 1;
       b_bogus = 1;
@@ -1089,12 +1167,66 @@ module gx_target_tb;
     axi_rsp.b <= '{id: 8'(id), resp: resp_at(p.addr)};
   endfunction
 
+  function automatic bit owed_at_port();
+    foreach (sub_reads[k]) if (sub_reads[k].size() > 0) return 1;
+    foreach (sub_writes[k]) if (sub_writes[k].size() > 0) return 1;
+    return ar_shown || aw_shown || w_order.size() > 0;
+  endfunction
+
   function automatic void drive_subordinate();
-    axi_rsp.ar_ready <= chance(ar_ready_percent);
-    axi_rsp.aw_ready <= chance(aw_ready_percent);
-    axi_rsp.w_ready <= chance(w_ready_percent);
+    if (port_down) answering = 1;
+    else if (answering && !owed_at_port() && !r_busy && !b_busy) answering = 0;
+    ep_in_reset <= answering;
+    if (answering) begin
+      if (er_first < 0 || er_last >= 0) begin
+        er_first = now;
+        er_last = -1;
+      end
+    end else if (er_first >= 0 && er_last < 0) begin
+      er_last = now - 1;
+    end
+    axi_rsp.ar_ready <= answering || chance(ar_ready_percent);
+    axi_rsp.aw_ready <= answering || chance(aw_ready_percent);
+    axi_rsp.w_ready <= answering || chance(w_ready_percent);
     drive_r();
     drive_b();
+  endfunction
+
+  // A write still queued in the target when the port goes into reset, or
+  // queued while it is in reset, is answered with SLVERR and never presented.
+  // ep_in_reset driven at edge c is seen in cycle c, a head taken in cycle c
+  // is credited at edge c + 2, and an AW loaded in cycle c is first seen at
+  // edge c + 2.
+  function automatic void mark_dropped();
+    if (er_first < 0) return;
+    if (now < er_first + 2) return;
+    if (er_last >= 0 && now > er_last + 2) return;
+    for (int c = 0; c < 2; c++) begin
+      tgt_piece kept[$];
+      for (int i = 0; i < waiting_writes[c].size(); i++) begin
+        tgt_piece p = waiting_writes[c][i];
+        if (p.flits_out > 0 && p.shown_cycle == 0) begin
+          tgt_unit u = p.unit;
+          p.dropped = 1;
+          dropped_writes++;
+          if (u.entry < 0 && !u.dropped) begin
+            u.dropped = 1;
+            loose_units++;
+          end
+          u.merged = worse(u.merged, SlvErr);
+          u.answered++;
+          foreach (writes_held[k])
+            if (writes_held[k] == p) begin
+              writes_held.delete(k);
+              break;
+            end
+          if (u.answered == u.pieces) unit_axi_done(u);
+        end else begin
+          kept.push_back(p);
+        end
+      end
+      waiting_writes[c] = kept;
+    end
   endfunction
 
   // ------------------------------------------------------------------
@@ -1254,12 +1386,15 @@ module gx_target_tb;
       int data_in = p.flits_out - 1;
       int sure = data_in - p.w_taken - PrefetchMargin;
       if (sure < 0) sure = 0;
-      if (p.shown_cycle == 0) sure++;
+      if (p.shown_cycle == 0 && !p.crit) sure++;
       staged[p.crit] += sure;
     end
     if (staged[0] > WrBulkSlots)
       fail($sformatf("at least %0d bulk write flits staged, the bulk share is %0d", staged[0],
                      WrBulkSlots));
+    if (staged[1] > WrCritSlots)
+      fail($sformatf("at least %0d critical write beats staged, the critical share is %0d", staged[1],
+                     WrCritSlots));
     if (staged[0] + staged[1] > WrBulkSlots + WrCritSlots)
       fail($sformatf("at least %0d write flits staged, the staging RAM holds %0d",
                      staged[0] + staged[1], WrBulkSlots + WrCritSlots));
@@ -1301,6 +1436,7 @@ module gx_target_tb;
       reset_cycles = 0;
       live_cycles++;
       take_credits();
+      mark_dropped();
       watch_ar();
       watch_aw();
       watch_w();
@@ -1874,15 +2010,18 @@ module gx_target_tb;
     if (writes[1].flits_out != 16)
       fail($sformatf("second bulk write with %0d flits credited, expected all but its tail", writes[1].flits_out));
     if (writes[2].head_cycle != 0) fail("third bulk write sent while the bulk share has no room for it");
-    full_piece(3 % Nodes, 9, 1, 1, 1100, batch);
-    critical = '{batch[0]};
-    full_piece(1, 10, 1, 1, 1101, batch);
-    critical.push_back(batch[0]);
+    // The critical share holds WrStageCrit beats, so one full piece more than fits must wait
+    critical.delete();
+    for (int k = 0; k <= WrCritSlots / 16; k++) begin
+      full_piece((3 + k) % Nodes, 9 + k / Nodes, 1, 1, 1100 + k, batch);
+      critical.push_back(batch[0]);
+    end
     send(critical);
-    wait_staged(critical[0], 500, "critical write beside a full bulk share");
+    for (int k = 0; k < WrCritSlots / 16; k++)
+      wait_staged(critical[k], 500, "critical write beside a full bulk share");
     wait_cycles(100);
-    if (critical[1].head_cycle == 0 || critical[1].flits_out == 17)
-      fail("second full critical write not waiting in the ejection buffer");
+    if (critical[$].head_cycle == 0 || critical[$].flits_out == 17)
+      fail("full critical write beyond the critical share not waiting in the ejection buffer");
     aw_ready_percent = 50;
     w_ready_percent = 50;
     wait_idle();
@@ -1930,6 +2069,206 @@ module gx_target_tb;
     run_random(50);
   endtask
 
+  // Critical writes and reads while a bulk W burst stalls on WREADY. The writes
+  // leave VC 0 into their staging share and the reads reach AR behind them.
+  task automatic test_crit_during_bulk_w();
+    tgt_piece bulk[$];
+    tgt_piece batch[$];
+    tgt_piece writes[$];
+    tgt_piece reads[$];
+    tgt_piece order[$];
+    gap_percent = 0;
+    ar_ready_percent = 100;
+    aw_ready_percent = 100;
+    w_ready_percent = 0;
+    inj_ready_percent = '{100, 100};
+    aw_log.delete();
+    w_log.delete();
+    full_piece(0, 1, 1, 0, 1200, bulk);
+    send(bulk);
+    wait_shown(bulk[0], 500, "bulk AW");
+    for (int k = 0; k < 8; k++) begin
+      burst(k % Nodes, 4, 1, 1, page_addr(1210 + k, 0), log2i(FlitBytes), k % 4, BurstIncr, batch);
+      writes.push_back(batch[0]);
+      send(batch);
+      burst(k % Nodes, 8, 0, 1, page_addr(1230 + k, 0), 3, k % 4, BurstIncr, batch);
+      reads.push_back(batch[0]);
+      send(batch);
+    end
+    foreach (writes[k]) wait_staged(writes[k], 300, "critical write while a bulk W burst stalls");
+    foreach (reads[k]) wait_shown(reads[k], 300, "critical read behind critical writes");
+    if (bulk[0].w_taken != 0) fail("bulk W burst moved while WREADY was low");
+    wait_cycles(50);
+    w_ready_percent = 100;
+    wait_idle();
+    order = '{bulk[0]};
+    foreach (writes[k]) order.push_back(writes[k]);
+    expect_order(aw_log, order, "AW order");
+    expect_order(w_log, order, "W burst order");
+    default_knobs();
+    run_random(60);
+  endtask
+
+  // The critical write staging share filled exactly and drained. With every
+  // critical tracker taken no critical AW is presented, so the share holds
+  // exactly WrStageCrit beats, and the next head waits on VC 0.
+  task automatic test_crit_staging();
+    tgt_piece out[$];
+    tgt_piece staged[$];
+    tgt_piece batch[$];
+    tgt_piece order[$];
+    tgt_piece late;
+    int beats;
+    gap_percent = 0;
+    w_ready_percent = 100;
+    aw_ready_percent = 100;
+    for (int id = Share; id < 2 * Share; id++) hold_b[id] = 1;
+    for (int k = 0; k < WriteTrackers; k++) begin
+      burst(k % Nodes, 1, 1, 1, page_addr(1300 + k, 0), log2i(FlitBytes), 0, BurstIncr, batch);
+      out.push_back(batch[0]);
+      send(batch);
+    end
+    foreach (out[k]) wait_issued(out[k], 1000, "critical write taking a tracker");
+    if (writes_out[1] != WriteTrackers)
+      fail($sformatf("%0d critical writes awaiting BRESP, expected %0d", writes_out[1], WriteTrackers));
+    beats = 0;
+    for (int k = 0; beats < WrCritSlots; k++) begin
+      int n = (WrCritSlots - beats >= 4) ? 4 : WrCritSlots - beats;
+      burst(k % Nodes, 1, 1, 1, page_addr(1400 + k, 0), log2i(FlitBytes), n - 1, BurstIncr, batch);
+      staged.push_back(batch[0]);
+      send(batch);
+      beats += n;
+    end
+    burst(0, 1, 1, 1, page_addr(1500, 0), log2i(FlitBytes), 0, BurstIncr, batch);
+    late = batch[0];
+    send(batch);
+    foreach (staged[k]) wait_staged(staged[k], 1000, "critical write within the critical share");
+    wait_cycles(100);
+    if (late.flits_out != 0)
+      fail($sformatf("critical write beyond a full critical share left VC 0 (%0d flits out)",
+                     late.flits_out));
+    foreach (staged[k]) if (staged[k].shown_cycle != 0) fail("critical AW presented with every tracker taken");
+    hold_b.delete();
+    wait_idle();
+
+    // A presented AW that the subordinate does not take frees its slots as its
+    // W beats go, and the AW queue still has room for a write in every slot.
+    aw_ready_percent = 0;
+    aw_log.delete();
+    staged.delete();
+    for (int k = 0; k < WrCritSlots + 2; k++) begin
+      burst(k % Nodes, 2, 1, 1, page_addr(1600 + k, 0), log2i(FlitBytes), 0, BurstIncr, batch);
+      staged.push_back(batch[0]);
+      send(batch);
+    end
+    late = staged.pop_back();
+    foreach (staged[k]) wait_staged(staged[k], 2000, "one-beat critical write behind an AW held");
+    wait_cycles(100);
+    if (late.flits_out != 0) fail("one-beat critical write beyond a full critical share left VC 0");
+    if (staged[0].w_taken != 1) fail("W beat of the presented critical AW not taken");
+    aw_ready_percent = 100;
+    wait_idle();
+    order = staged;
+    order.push_back(late);
+    expect_order(aw_log, order, "AW order after the share filled");
+    default_knobs();
+    run_random(60);
+  endtask
+
+  // A critical read that waits in the critical read queue for response staging
+  // is presented before later critical reads that would fit, of its own pair too.
+  task automatic test_crit_read_order();
+    tgt_piece first[$];
+    tgt_piece queued[$];
+    tgt_piece batch[$];
+    tgt_piece shorter[$];
+    tgt_piece order[$];
+    gap_percent = 0;
+    ar_ready_percent = 100;
+    inj_ready_percent = '{100, 100};
+    ar_log.delete();
+    burst(0, 3, 0, 1, page_addr(1700, 0), log2i(FlitBytes), 12, BurstIncr, first);
+    hold_r[Share] = 1;
+    send(first);
+    wait_shown(first[0], 200, "critical read of 13 beats");
+    burst(1 % Nodes, 4, 0, 1, page_addr(1701, 0), log2i(FlitBytes), 3, BurstIncr, queued);
+    send(queued);
+    for (int k = 0; k < 6; k++) begin
+      burst((k % 2 == 0) ? 1 % Nodes : (2 + k) % Nodes, 4, 0, 1, page_addr(1710 + k, 0),
+            log2i(FlitBytes), 0, BurstIncr, batch);
+      shorter.push_back(batch[0]);
+      send(batch);
+    end
+    foreach (shorter[k]) wait_staged(shorter[k], 300, "one-beat critical read joining the queue");
+    expect_not_shown(queued[0], 100, "critical read of 4 beats without staging room");
+    foreach (shorter[k]) if (shorter[k].shown_cycle != 0) fail("one-beat critical read overtook a queued one");
+    hold_r.delete();
+    wait_idle();
+    order = '{first[0], queued[0]};
+    foreach (shorter[k]) order.push_back(shorter[k]);
+    expect_order(ar_log, order, "critical AR order");
+    default_knobs();
+    run_random(60);
+  endtask
+
+  // A short port reset with 16 critical writes outstanding and 20 one-beat
+  // critical writes staged behind them. The staged ones are answered with
+  // SLVERR and never presented, and VC 0 keeps moving during the reset.
+  task automatic test_port_reset_writes();
+    tgt_piece out[$];
+    tgt_piece staged[$];
+    tgt_piece during[$];
+    tgt_piece after[$];
+    tgt_piece batch[$];
+    gap_percent = 0;
+    w_ready_percent = 100;
+    aw_ready_percent = 100;
+    ar_ready_percent = 100;
+    inj_ready_percent = '{100, 100};
+    for (int id = Share; id < 2 * Share; id++) hold_b[id] = 1;
+    for (int k = 0; k < WriteTrackers; k++) begin
+      burst(k % Nodes, 5, 1, 1, page_addr(1800 + k, 0), log2i(FlitBytes), 0, BurstIncr, batch);
+      out.push_back(batch[0]);
+      send(batch);
+    end
+    foreach (out[k]) wait_issued(out[k], 1000, "critical write taking a tracker");
+    for (int k = 0; k < 20; k++) begin
+      burst(k % Nodes, 5, 1, 1, page_addr(1900 + k, 0), log2i(FlitBytes), 0, BurstIncr, batch);
+      staged.push_back(batch[0]);
+      send(batch);
+    end
+    foreach (staged[k]) wait_staged(staged[k], 1000, "critical write waiting for a tracker");
+    dropped_writes = 0;
+    @(posedge clk);
+    port_down = 1;
+    wait_cycles(2);
+    port_down = 0;
+    for (int k = 0; k < 4; k++) begin
+      burst(k % Nodes, 5, 1, 1, page_addr(1950 + k, 0), log2i(FlitBytes), 0, BurstIncr, batch);
+      during.push_back(batch[0]);
+      burst(k % Nodes, 7, 0, 1, page_addr(1960 + k, 0), 3, 0, BurstIncr, batch);
+      during.push_back(batch[0]);
+    end
+    send(during);
+    foreach (during[k]) wait_staged(during[k], 12 + 3 * k, "critical request while the port is in reset");
+    while (answering) @(posedge clk);
+    foreach (staged[k])
+      if (!staged[k].dropped) fail($sformatf("staged critical write %0d not dropped at the port reset", k));
+    if (dropped_writes < 20) fail($sformatf("%0d writes dropped, expected at least 20", dropped_writes));
+    hold_b.delete();
+
+    // Requests right after the reset ends go to the subordinate as usual
+    burst(0, 8, 1, 1, page_addr(1970, 0), log2i(FlitBytes), 1, BurstIncr, batch);
+    after.push_back(batch[0]);
+    burst(1 % Nodes, 8, 0, 0, page_addr(1971, 0), 3, 1, BurstIncr, batch);
+    after.push_back(batch[0]);
+    send(after);
+    foreach (after[k]) wait_shown(after[k], 200, "request after the port reset");
+    wait_idle();
+    default_knobs();
+    run_random(60);
+  endtask
+
   task automatic finish_test();
     bursts_left = 0;
     wait_idle();
@@ -1949,6 +2288,7 @@ module gx_target_tb;
              wr_staged_peak[0], wr_staged_peak[1]);
     $display("write pieces awaiting BRESP at most %0d bulk %0d critical", writes_out_peak[0],
              writes_out_peak[1]);
+    $display("writes dropped at a port reset %0d, made-up answers %0d", dropped_writes, made_answers);
     $display("TEST PASSED");
     $finish;
   endtask
@@ -1970,12 +2310,17 @@ module gx_target_tb;
     wr_staged_peak = '{0, 0};
     writes_out_peak = '{0, 0};
     foreach (pieces_seen[i, j]) pieces_seen[i][j] = 0;
+    dropped_writes = 0;
+    made_answers = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 200000;
     if (!$value$plusargs("bursts=%d", bursts)) bursts = 300;
     ej_ctl = '0;
     ej_payload = '0;
     axi_rsp = '0;
+    ep_in_reset = 1'b0;
+    r_made = 1'b0;
+    b_made = 1'b0;
     inj_allow = '0;
     inj_prefer = 1'b0;
     timestamp = '0;
@@ -1999,6 +2344,10 @@ module gx_target_tb;
       "staging_full": test_staging_full();
       "reset": test_reset();
       "errors": test_errors();
+      "crit_during_bulk_w": test_crit_during_bulk_w();
+      "crit_staging": test_crit_staging();
+      "crit_read_order": test_crit_read_order();
+      "port_reset_writes": test_port_reset_writes();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

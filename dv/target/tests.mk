@@ -27,6 +27,14 @@ TARGET_TESTS := \
   target_reset_large \
   target_errors \
   target_errors_large \
+  target_crit_during_bulk_w \
+  target_crit_during_bulk_w_large \
+  target_crit_staging \
+  target_crit_staging_large \
+  target_crit_read_order \
+  target_crit_read_order_large \
+  target_port_reset_writes \
+  target_port_reset_writes_large \
   target_read_rate_large
 
 TESTS += $(TARGET_TESTS)
@@ -87,3 +95,23 @@ target_read_rate: check-test-target_read_rate_large
 	@grep -h "^read rate:" build/tests/target_read_rate_large.log
 test-target_read_rate_large:
 	$(call target_sim,target_read_rate_large,12,read_rate,$(TARGET_LARGE) +per_source=96 +latency=100)
+
+# Critical class: writes beside a stalled bulk W burst, the critical staging
+# share filled and drained, critical read order through the queue, and writes
+# dropped at a port reset
+test-target_crit_during_bulk_w:
+	$(call target_sim,target_crit_during_bulk_w,22,crit_during_bulk_w)
+test-target_crit_during_bulk_w_large:
+	$(call target_sim,target_crit_during_bulk_w_large,23,crit_during_bulk_w,$(TARGET_LARGE))
+test-target_crit_staging:
+	$(call target_sim,target_crit_staging,24,crit_staging)
+test-target_crit_staging_large:
+	$(call target_sim,target_crit_staging_large,25,crit_staging,$(TARGET_LARGE))
+test-target_crit_read_order:
+	$(call target_sim,target_crit_read_order,26,crit_read_order)
+test-target_crit_read_order_large:
+	$(call target_sim,target_crit_read_order_large,27,crit_read_order,$(TARGET_LARGE))
+test-target_port_reset_writes:
+	$(call target_sim,target_port_reset_writes,28,port_reset_writes)
+test-target_port_reset_writes_large:
+	$(call target_sim,target_port_reset_writes_large,29,port_reset_writes,$(TARGET_LARGE))

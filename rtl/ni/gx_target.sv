@@ -29,6 +29,8 @@ module gx_target
   // converter makes any up
   input  logic                                                r_made = 1'b0,
   input  logic                                                b_made = 1'b0,
+  // the converter's port is in reset or still answering for one
+  input  logic                                                ep_in_reset,
   // mesh timestamp
   input  logic         [TimestampWidth-1:0]                   timestamp,
   // response streams, VC 2 and 3
@@ -80,6 +82,8 @@ module gx_target
   logic                   [     EntryWidth-1:0]                     wr_alloc_entry;
   gx_head_t                                                         wr_alloc_head;
   logic                   [                1:0]                     wr_tracker_free;
+  logic                                                             wr_alloc_drop;
+  logic                   [                1:0]                     wr_drop_free;
 
   // Response side to tables
   logic                   [                1:0]                     rd_append;
@@ -95,6 +99,9 @@ module gx_target
   logic                   [     EntryWidth-1:0]                     wr_front_entry;
   logic                   [                1:0]                     wr_front_valid;
   logic                   [                1:0][   WrSlotWidth-1:0] wr_front_tracker;
+  logic                   [     EntryWidth-1:0]                     wr_peek_entry;
+  logic                   [                1:0]                     wr_peek_valid;
+  logic                   [                1:0][   WrSlotWidth-1:0] wr_peek_tracker;
   logic                   [                1:0]                     wr_retire;
   logic                   [                1:0]                     wr_retire_resp;
   logic                                                             wr_retire_last;
@@ -102,6 +109,8 @@ module gx_target
   logic                   [                1:0][      EntryWidth:0] rd_used;
   logic                   [                1:0][               1:0] rd_merged_unused;
   logic                   [                1:0][      EntryWidth:0] wr_used;
+  logic                   [                1:0]                     rd_peek_unused;
+  logic                   [                1:0][ RespSlotWidth-1:0] rd_peek_tracker_unused;
 
   // AXI channels
   gx_axi_pkg::gx_axi_ax_t                                           ar;
@@ -141,6 +150,9 @@ module gx_target
     .wr_alloc_entry (wr_alloc_entry),
     .wr_alloc_head  (wr_alloc_head),
     .wr_tracker_free(wr_tracker_free),
+    .wr_alloc_drop  (wr_alloc_drop),
+    .wr_drop_free   (wr_drop_free),
+    .ep_in_reset    (ep_in_reset),
     .ar             (ar),
     .ar_valid       (ar_valid),
     .ar_ready       (axi_rsp.ar_ready),
@@ -177,6 +189,9 @@ module gx_target
       .front_entry   (rd_front_entry),
       .front_valid   (rd_front_valid[cls]),
       .front_tracker (rd_front_tracker[cls]),
+      .peek_entry    ('0),
+      .peek_valid    (rd_peek_unused[cls]),
+      .peek_tracker  (rd_peek_tracker_unused[cls]),
       .retire        (rd_retire[cls]),
       .retire_resp   (2'b00),
       .retire_last   (1'b1),
@@ -205,6 +220,9 @@ module gx_target
       .front_entry   (wr_front_entry),
       .front_valid   (wr_front_valid[cls]),
       .front_tracker (wr_front_tracker[cls]),
+      .peek_entry    (wr_peek_entry),
+      .peek_valid    (wr_peek_valid[cls]),
+      .peek_tracker  (wr_peek_tracker[cls]),
       .retire        (wr_retire[cls]),
       .retire_resp   (wr_retire_resp),
       .retire_last   (wr_retire_last),
@@ -241,6 +259,8 @@ module gx_target
     .wr_alloc_entry   (wr_alloc_entry),
     .wr_alloc_head    (wr_alloc_head),
     .wr_tracker_free  (wr_tracker_free),
+    .wr_alloc_drop    (wr_alloc_drop),
+    .wr_drop_free     (wr_drop_free),
     .rd_append        (rd_append),
     .rd_append_entry  (rd_append_entry),
     .rd_append_tracker(rd_append_tracker),
@@ -254,6 +274,9 @@ module gx_target
     .wr_front_entry   (wr_front_entry),
     .wr_front_valid   (wr_front_valid),
     .wr_front_tracker (wr_front_tracker),
+    .wr_peek_entry    (wr_peek_entry),
+    .wr_peek_valid    (wr_peek_valid),
+    .wr_peek_tracker  (wr_peek_tracker),
     .wr_retire        (wr_retire),
     .wr_retire_resp   (wr_retire_resp),
     .wr_retire_last   (wr_retire_last),

@@ -35,6 +35,10 @@ module gx_tgt_idtable
   input  logic [  EntryWidth-1:0] front_entry,
   output logic                    front_valid,
   output logic [TrackerWidth-1:0] front_tracker,
+  // oldest tracker of another ID, read alone
+  input  logic [  EntryWidth-1:0] peek_entry,
+  output logic                    peek_valid,
+  output logic [TrackerWidth-1:0] peek_tracker,
   // last response of that tracker
   input  logic                    retire,
   input  logic [             1:0] retire_resp,
@@ -96,6 +100,8 @@ module gx_tgt_idtable
   // Front of the named ID
   assign front_valid   = listed_q[front_entry];
   assign front_tracker = head_q[front_entry];
+  assign peek_valid    = listed_q[peek_entry];
+  assign peek_tracker  = head_q[peek_entry];
 
   // DECERR over SLVERR over OKAY, with the codes in that order
   function automatic logic [1:0] worst(logic [1:0] a, logic [1:0] b);

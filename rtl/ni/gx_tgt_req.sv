@@ -3,10 +3,12 @@
 // Each request VC has an ejection buffer whose front is decoded in place. One
 // flit a cycle is dispatched, critical first: a read head takes its return-ID
 // entry and goes straight into the AR register, or for a critical read into
-// the critical read queue when the register or the critical staging share is
-// busy. A write head reserves its staging slots and queues its AW, and the data
-// flits that follow are written into the write staging RAM. An AW is presented
-// once its piece is staged whole, and the W beats follow from the RAM.
+// the critical read queue when that queue is not empty or the register or the
+// critical staging share is busy. A write head reserves its staging slots and
+// queues its AW, and the data flits that follow are written into the write
+// staging RAM. An AW is presented once its piece is staged whole, and the W
+// beats follow from the RAM. Writes still queued when the port goes into
+// reset are answered without being presented.
 module gx_tgt_req
   import gx_pkg::*;
 #(
@@ -43,6 +45,10 @@ module gx_tgt_req
   output logic                   [     EntryWidth-1:0]                   wr_alloc_entry,
   output gx_head_t                                                       wr_alloc_head,
   input  logic                   [                1:0]                   wr_tracker_free,
+  output logic                                                           wr_alloc_drop,
+  input  logic                   [                1:0]                   wr_drop_free,
+  // port in reset, from the converter
+  input  logic                                                           ep_in_reset,
   // AXI AR, AW and W at the flit width
   output gx_axi_pkg::gx_axi_ax_t                                         ar,
   output logic                                                           ar_valid,
@@ -65,12 +71,19 @@ module gx_tgt_req
   localparam int unsigned ShareWidth = $clog2(StageSlots + 1);
   localparam int unsigned BeatsWidth = $clog2(MaxPacketBeats + 1);
   localparam int unsigned AwQueueBulk = (Cfg.WrStageBulk + 1) / 2;
-  localparam int unsigned AwQueueCrit = (Cfg.WrStageCrit + 1) / 2;
+  localparam int unsigned AwQueueCrit = Cfg.WrStageCrit;
   localparam int unsigned PendingWidth = 2;
   localparam int unsigned WFifoDepth = 3;
 
-  if (Cfg.WrStageCrit < MaxPacketFlits || Cfg.WrStageBulk < MaxPacketFlits) begin : g_share_check
-    $error("Each write staging share must hold a %0d-flit packet", MaxPacketFlits);
+  // A bulk write also holds a slot for its head until its AW is presented
+  if (Cfg.WrStageBulk < MaxPacketFlits) begin : g_bulk_share_check
+    $error("The bulk write staging share must hold a %0d-flit packet", MaxPacketFlits);
+  end
+  if (Cfg.WrStageCrit < MaxPacketBeats) begin : g_crit_share_check
+    $error("The critical write staging share must hold a %0d-beat piece", MaxPacketBeats);
+  end
+  if (Cfg.CritReadQueue < Cfg.RetIdShare) begin : g_crq_check
+    $error("CritReadQueue %0d is below RetIdShare %0d", Cfg.CritReadQueue, Cfg.RetIdShare);
   end
 
   typedef logic [StageWidth-1:0] stage_t;
@@ -78,9 +91,22 @@ module gx_tgt_req
   typedef logic [BeatsWidth-1:0] beats_t;
   typedef logic [EntryWidth-1:0] entry_t;
 
+  // The head fields that a request needs after the ejection buffer
   typedef struct packed {
-    gx_head_t head;
-    entry_t   entry;
+    logic [AddrWidth-1:0]    addr;
+    logic [2:0]              size;
+    logic [1:0]              burst;
+    logic [3:0]              cache;
+    logic [2:0]              prot;
+    logic [3:0]              qos;
+    logic                    split_first;
+    logic                    split_last;
+    logic [3:0]              beats_m1;
+    logic [TagWidth-1:0]     tag;
+    logic [LocalIdWidth-1:0] local_id;
+    gx_coord_t               src_x;
+    gx_coord_t               src_y;
+    entry_t                  entry;
   } request_t;
 
   typedef struct packed {
@@ -112,6 +138,45 @@ module gx_tgt_req
     ax.qos = head.qos;
     return ax;
   endfunction
+
+  function automatic request_t request_of(gx_head_t head, entry_t entry);
+    request_t request;
+    request.addr        = head.addr;
+    request.size        = head.size;
+    request.burst       = head.burst;
+    request.cache       = head.cache;
+    request.prot        = head.prot;
+    request.qos         = head.qos;
+    request.split_first = head.split_first;
+    request.split_last  = head.split_last;
+    request.beats_m1    = head.beats_m1;
+    request.tag         = head.tag;
+    request.local_id    = head.local_id;
+    request.src_x       = head.src_x;
+    request.src_y       = head.src_y;
+    request.entry       = entry;
+    return request;
+  endfunction
+
+  function automatic gx_head_t head_of(request_t request);
+    gx_head_t head;
+    head             = '0;
+    head.addr        = request.addr;
+    head.size        = request.size;
+    head.burst       = request.burst;
+    head.cache       = request.cache;
+    head.prot        = request.prot;
+    head.qos         = request.qos;
+    head.split_first = request.split_first;
+    head.split_last  = request.split_last;
+    head.beats_m1    = request.beats_m1;
+    head.tag         = request.tag;
+    head.local_id    = request.local_id;
+    head.src_x       = request.src_x;
+    head.src_y       = request.src_y;
+    head.msg         = MsgReadReq;
+    return head;
+  endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   // Ejection buffers, [class]
@@ -139,7 +204,7 @@ module gx_tgt_req
       .push_data({ej_ctl.head, ej_ctl.tail, ej_payload}),
       .pop      (ej_pop[cls]),
       .front    (front[cls]),
-      .valid(front_valid[cls]),
+      .valid    (front_valid[cls]),
       .full     (ej_full[cls]),
       .count    (ej_count[cls])
     );
@@ -207,62 +272,106 @@ module gx_tgt_req
     assign is_write[cls]    = front_valid[cls] && data_left_q[cls] == '0 &&
         front_head[cls].msg == MsgWriteReq;
     assign front_beats[cls] = beats_t'(front_head[cls].beats_m1) + 1'b1;
-    assign stage_fits[cls] = 32'(stage_used_q[cls]) + 32'(front_beats[cls]) + 1 <= Share;
+    assign stage_fits[cls] = 32'(stage_used_q[cls]) + 32'(front_beats[cls]) +
+        ((cls == Crit) ? 0 : 1) <= Share;
     assign read_fits[cls] = RoomWidth'(front_beats[cls]) <= rd_room[cls];
   end
 
   // Critical read queue
-  logic                             crq_push;
-  logic                             crq_pop;
-  request_t                         crq_front;
-  logic                             crq_valid;
-  logic                             crq_full;
-  logic     [$clog2(Entries+1)-1:0] crq_count;
+  logic                                       crq_push;
+  logic                                       crq_pop;
+  request_t                                   crq_front;
+  logic                                       crq_valid;
+  logic                                       crq_full;
+  logic     [$clog2(Cfg.CritReadQueue+1)-1:0] crq_count;
 
-  gx_fifo #(
-    .Depth(Entries),
+  gx_tgt_queue #(
+    .Depth(Cfg.CritReadQueue),
     .Width($bits(request_t))
   ) u_crit_reads (
     .clk      (clk),
     .rst_n    (rst_n),
     .push     (crq_push),
-    .push_data({front_head[Crit], rd_lookup_entry[Crit]}),
+    .push_data(request_of(front_head[Crit], rd_lookup_entry[Crit])),
     .pop      (crq_pop),
     .front    (crq_front),
-    .valid(crq_valid),
+    .valid    (crq_valid),
     .full     (crq_full),
     .count    (crq_count)
   );
 
-  // AW queues, [class]
-  logic     [1:0] awq_push;
-  logic     [1:0] awq_pop;
-  request_t [1:0] awq_front;
-  logic     [1:0] awq_valid;
-  logic     [1:0] awq_full;
+  // AW queues, [class]. The critical one has an entry for every write that its
+  // staging share can hold, since each takes at least one slot until its AW is
+  // presented, so a critical write head never waits for it.
+  localparam int unsigned AwCountWidth = $clog2(AwQueueCrit + 1);
+
+  typedef logic [AwCountWidth-1:0] aw_count_t;
+
+  logic      [1:0] awq_push;
+  logic      [1:0] awq_pop;
+  request_t  [1:0] awq_front;
+  logic      [1:0] awq_valid;
+  logic      [1:0] awq_full;
+  aw_count_t [1:0] awq_count;
 
   for (genvar cls = 0; cls < 2; cls++) begin : g_awq
-    localparam int unsigned Depth = (cls == Crit) ? AwQueueCrit : AwQueueBulk;
-    logic [$clog2(Depth+1)-1:0] awq_count;
-    logic unused_count;
+    if (cls == Crit) begin : g_deep
+      gx_tgt_queue #(
+        .Depth(AwQueueCrit),
+        .Width($bits(request_t))
+      ) u_awq (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (awq_push[cls]),
+        .push_data(request_of(front_head[cls], wr_lookup_entry[cls])),
+        .pop      (awq_pop[cls]),
+        .front    (awq_front[cls]),
+        .valid    (awq_valid[cls]),
+        .full     (awq_full[cls]),
+        .count    (awq_count[cls])
+      );
+    end else begin : g_flops
+      logic [$clog2(AwQueueBulk+1)-1:0] count;
 
-    assign unused_count = ^awq_count;
+      gx_fifo #(
+        .Depth(AwQueueBulk),
+        .Width($bits(request_t))
+      ) u_awq (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (awq_push[cls]),
+        .push_data(request_of(front_head[cls], wr_lookup_entry[cls])),
+        .pop      (awq_pop[cls]),
+        .front    (awq_front[cls]),
+        .valid    (awq_valid[cls]),
+        .full     (awq_full[cls]),
+        .count    (count)
+      );
 
-    gx_fifo #(
-      .Depth(Depth),
-      .Width($bits(request_t))
-    ) u_awq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (awq_push[cls]),
-      .push_data({front_head[cls], wr_lookup_entry[cls]}),
-      .pop      (awq_pop[cls]),
-      .front    (awq_front[cls]),
-      .valid(awq_valid[cls]),
-      .full     (awq_full[cls]),
-      .count    (awq_count)
-    );
+      assign awq_count[cls] = aw_count_t'(count);
+    end
   end
+
+  // Writes queued at a port reset, counted from the queue front. They and every
+  // write queued while the port is in reset are dropped instead of presented.
+  aw_count_t [1:0] doomed_q;
+  logic      [1:0] front_doomed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      doomed_q <= '0;
+    end else begin
+      for (int cls = 0; cls < 2; cls++) begin
+        if (ep_in_reset) begin
+          doomed_q[cls] <= awq_count[cls] + aw_count_t'(awq_push[cls]) - aw_count_t'(awq_pop[cls]);
+        end else if (awq_pop[cls] && front_doomed[cls]) begin
+          doomed_q[cls] <= doomed_q[cls] - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign front_doomed = {doomed_q[Crit] != '0, doomed_q[Bulk] != '0};
 
   // AR decisions
   logic ar_valid_q;
@@ -274,7 +383,7 @@ module gx_tgt_req
   logic crq_fits;
 
   assign ar_free      = !ar_valid_q || ar_ready;
-  assign crq_fits     = RoomWidth'(beats_t'(crq_front.head.beats_m1) + 1'b1) <= rd_room[Crit];
+  assign crq_fits     = RoomWidth'(beats_t'(crq_front.beats_m1) + 1'b1) <= rd_room[Crit];
   assign crq_go       = crq_valid && ar_free && crq_fits;
   assign crit_direct  = !crq_valid && ar_free && read_fits[Crit];
   assign crit_read_go = is_read[Crit] && rd_lookup_ok[Crit] && (crit_direct || !crq_full);
@@ -287,8 +396,8 @@ module gx_tgt_req
   logic       crit_go;
 
   for (genvar cls = 0; cls < 2; cls++) begin : g_go
-    assign write_go[cls] = is_write[cls] && wr_lookup_ok[cls] && stage_fits[cls] && !awq_full[cls] &&
-        (cls == Crit || !crit_go);
+    assign write_go[cls] = is_write[cls] && wr_lookup_ok[cls] && stage_fits[cls] &&
+        (cls == Crit || (!awq_full[cls] && !crit_go));
     assign data_go[cls] = is_data[cls] && (cls == Crit || !crit_go);
   end
 
@@ -312,7 +421,7 @@ module gx_tgt_req
     rd_alloc_crit  = crq_go || (crit_read_go && crit_direct);
     if (crq_go) begin
       rd_alloc_entry = crq_front.entry;
-      rd_alloc_head  = crq_front.head;
+      rd_alloc_head  = head_of(crq_front);
     end else if (crit_read_go && crit_direct) begin
       rd_alloc_entry = rd_lookup_entry[Crit];
       rd_alloc_head  = front_head[Crit];
@@ -355,26 +464,43 @@ module gx_tgt_req
   logic                                      w_done_crit;
   logic                                      crit_aw_go;
   logic                                      bulk_aw_go;
+  logic                   [             1:0] w_idle;
+  logic                   [             1:0] drop_go;
+  logic                                      aw_load;
   gx_axi_pkg::gx_axi_ax_t                    aw_q;
 
   assign aw_free = !aw_valid_q || aw_ready;
-  assign crit_aw_go = aw_free && awq_valid[Crit] && staged_q[Crit] &&
+  assign crit_aw_go = aw_free && !ep_in_reset && awq_valid[Crit] && !front_doomed[Crit] &&
+      staged_q[Crit] &&
       (crit_w_pending_q == '0 || (crit_w_pending_q == PendingWidth'(1) && w_done_crit)) &&
       wr_tracker_free[Crit];
-  assign bulk_aw_go = aw_free && !crit_aw_go && awq_valid[Bulk] && staged_q[Bulk] &&
+  assign bulk_aw_go = aw_free && !ep_in_reset && !crit_aw_go && !drop_go[Crit] &&
+      awq_valid[Bulk] && !front_doomed[Bulk] && staged_q[Bulk] &&
       (w_pending_q == '0 || (w_pending_q == PendingWidth'(1) && w_done)) && wr_tracker_free[Bulk];
 
-  assign awq_pop = {crit_aw_go, bulk_aw_go};
-  assign wr_alloc_valid = crit_aw_go || bulk_aw_go;
-  assign wr_alloc_crit = crit_aw_go;
-  assign wr_alloc_entry = crit_aw_go ? awq_front[Crit].entry : awq_front[Bulk].entry;
-  assign wr_alloc_head = crit_aw_go ? awq_front[Crit].head : awq_front[Bulk].head;
+  // A dropped write takes a write slot for its response but no tracker. Its
+  // staging slots are freed at once, which keeps them in ring order only when
+  // no W burst of its class is still being read out.
+  assign w_idle[Crit] = crit_w_pending_q == '0;
+  assign w_idle[Bulk] = w_pending_q == crit_w_pending_q;
+  assign drop_go[Crit] = awq_valid[Crit] && front_doomed[Crit] && staged_q[Crit] && w_idle[Crit] &&
+      wr_drop_free[Crit] && !crit_aw_go;
+  assign drop_go[Bulk] = awq_valid[Bulk] && front_doomed[Bulk] && staged_q[Bulk] && w_idle[Bulk] &&
+      wr_drop_free[Bulk] && !crit_aw_go && !drop_go[Crit];
+
+  assign aw_load = crit_aw_go || bulk_aw_go;
+  assign awq_pop = {crit_aw_go || drop_go[Crit], bulk_aw_go || drop_go[Bulk]};
+  assign wr_alloc_valid = aw_load || |drop_go;
+  assign wr_alloc_crit = crit_aw_go || drop_go[Crit];
+  assign wr_alloc_drop = |drop_go;
+  assign wr_alloc_entry = wr_alloc_crit ? awq_front[Crit].entry : awq_front[Bulk].entry;
+  assign wr_alloc_head = head_of(wr_alloc_crit ? awq_front[Crit] : awq_front[Bulk]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_valid_q <= 1'b0;
       aw_q       <= '0;
-    end else if (wr_alloc_valid) begin
+    end else if (aw_load) begin
       aw_valid_q <= 1'b1;
       aw_q       <= ax_of(wr_alloc_head, wr_alloc_crit, wr_alloc_entry);
     end else if (aw_ready) begin
@@ -410,11 +536,11 @@ module gx_tgt_req
   ) u_worder (
     .clk      (clk),
     .rst_n    (rst_n),
-    .push     (wr_alloc_valid),
+    .push     (aw_load),
     .push_data({wr_alloc_crit, wr_alloc_head.beats_m1}),
     .pop      (worder_pop),
     .front    (worder_front),
-    .valid(worder_valid),
+    .valid    (worder_valid),
     .full     (worder_full),
     .count    (worder_count)
   );
@@ -462,7 +588,7 @@ module gx_tgt_req
     .push_data({w_inflight_crit_q, w_inflight_last_q, stage_rdata}),
     .pop      (w_pop),
     .front    (wfifo_front),
-    .valid(wfifo_valid),
+    .valid    (wfifo_valid),
     .full     (wfifo_full),
     .count    (wfifo_count)
   );
@@ -480,7 +606,7 @@ module gx_tgt_req
       w_pending_q      <= '0;
       crit_w_pending_q <= '0;
     end else begin
-      w_pending_q <= w_pending_q + PendingWidth'(wr_alloc_valid) - PendingWidth'(w_done);
+      w_pending_q <= w_pending_q + PendingWidth'(aw_load) - PendingWidth'(w_done);
       crit_w_pending_q <= crit_w_pending_q + PendingWidth'(crit_aw_go) - PendingWidth'(w_done_crit);
     end
   end
@@ -493,16 +619,21 @@ module gx_tgt_req
   // Staging pointers and counts, [class]
   for (genvar cls = 0; cls < 2; cls++) begin : g_stage
     localparam int unsigned Share = (cls == Crit) ? Cfg.WrStageCrit : Cfg.WrStageBulk;
+    localparam int unsigned HeadSlots = (cls == Crit) ? 0 : 1;
     logic                       data_in;
     logic                       data_out;
     logic [     ShareWidth-1:0] beats_in;
+    logic [     ShareWidth-1:0] beats_dropped;
+    logic [       StageWidth:0] skip_sum;
     logic [$clog2(Share+1)-1:0] staged_count_q;
 
     assign data_in = data_go[cls];
     assign data_out = w_read && w_read_cls == cls[0];
-    assign beats_in = write_go[cls] ? ShareWidth'(front_beats[cls]) + 1'b1 : '0;
-    assign stage_used_next[cls] = stage_used_q[cls] + beats_in - share_t'(awq_pop[cls]) -
-        share_t'(data_out);
+    assign beats_in = write_go[cls] ? ShareWidth'(front_beats[cls]) + ShareWidth'(HeadSlots) : '0;
+    assign beats_dropped = drop_go[cls] ? ShareWidth'(awq_front[cls].beats_m1) + 1'b1 : '0;
+    assign stage_used_next[cls] = stage_used_q[cls] + beats_in -
+        share_t'(awq_pop[cls] && HeadSlots != 0) - share_t'(data_out) - beats_dropped;
+    assign skip_sum = (StageWidth + 1)'(stage_rd_q[cls]) + (StageWidth + 1)'(beats_dropped);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -518,13 +649,16 @@ module gx_tgt_req
         end
         if (data_out) begin
           stage_rd_q[cls] <= (stage_rd_q[cls] == stage_t'(Share - 1)) ? '0 : stage_rd_q[cls] + 1'b1;
+        end else if (drop_go[cls]) begin
+          stage_rd_q[cls] <= (skip_sum >= (StageWidth + 1)'(Share)) ?
+              stage_t'(skip_sum - (StageWidth + 1)'(Share)) : stage_t'(skip_sum);
         end
         if (write_go[cls]) data_left_q[cls] <= front_beats[cls];
         else if (data_in) data_left_q[cls] <= data_left_q[cls] - 1'b1;
         staged_count_q <= staged_count_q + ($clog2(
-            Share + 1
+          Share + 1
         ))'(data_in && data_left_q[cls] == beats_t'(1)) - ($clog2(
-            Share + 1
+          Share + 1
         ))'(awq_pop[cls]);
       end
     end
@@ -548,31 +682,38 @@ module gx_tgt_req
     assert property (@(posedge clk) disable iff (!rst_n) is_read[cls] |-> front[cls].tail);
     a_ej_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n) ej_push[cls] |-> !ej_full[cls] || ej_pop[cls]);
+    a_drop_no_read :
+    assert property (@(posedge clk) disable iff (!rst_n) drop_go[cls] |-> !data_out);
+    a_doomed_range :
+    assert property (@(posedge clk) disable iff (!rst_n) doomed_q[cls] <= awq_count[cls]);
+    // Every write in the AW queue holds at least one slot of its share
+    a_awq_within_share :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(awq_count[cls]) <= 32'(stage_used_q[cls]));
 `endif
   end
 
   // Occupancy seen only by the checks below
   logic unused_counts;
-  assign unused_counts = ^{ej_count, crq_count, worder_count, wfifo_full};
+  assign unused_counts = ^{ej_count, crq_count, worder_count, wfifo_full, awq_count};
 
 `ifndef SYNTHESIS
   a_ej_request_vc :
   assert property (@(posedge clk) disable iff (!rst_n) ej_ctl.valid |-> !ej_ctl.vc[1]);
   a_one_ar_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {crq_go, crit_read_go && crit_direct, bulk_read_go}
+    {crq_go, crit_read_go && crit_direct, bulk_read_go}
   ));
   a_ar_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n) ar_valid && !ar_ready |=> ar_valid && $stable(
-      ar
+    ar
   ));
   a_aw_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n) aw_valid && !aw_ready |=> aw_valid && $stable(
-      aw
+    aw
   ));
   a_w_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(
-      {w_data, w_strb, w_last}
+    {w_data, w_strb, w_last}
   ));
   a_ar_no_lock :
   assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> !ar.lock);
@@ -585,7 +726,18 @@ module gx_tgt_req
   a_worder_room :
   assert property (@(posedge clk) disable iff (!rst_n) wr_alloc_valid |-> !worder_full);
   a_crq_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(crq_count) <= Entries);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(crq_count) <= Cfg.CritReadQueue);
+  // Critical reads reach AR in arrival order, so one goes past the queue only while it is empty
+  a_crit_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n) crit_read_go && crit_direct |-> !crq_valid);
+  a_crit_write_awq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) write_go[Crit] |-> !awq_full[Crit] || awq_pop[Crit]);
+  a_all_doomed_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+    ep_in_reset
+  ) |-> doomed_q == awq_count);
+  a_no_aw_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_load |-> !ep_in_reset);
   a_one_dispatch :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ej_pop));
   a_owed_buffer_empty :

@@ -5,7 +5,9 @@
 // tracker. B responses retire their tracker and merge the BRESP of split
 // pieces. Finished responses queue per class and direction, and a two-stage
 // head builder reads the request's attributes back and hands each response
-// packet to its class stream, which reads its data from the staging RAM.
+// packet to its class stream, which reads its data from the staging RAM. A
+// write dropped at a port reset gets a made-up SLVERR B of its own, slipped
+// into the B register once its tracker is the oldest of its ID.
 module gx_tgt_rsp
   import gx_pkg::*;
 #(
@@ -20,59 +22,64 @@ module gx_tgt_rsp
   localparam int unsigned WrSlots = WrTrackers + 4,
   localparam int unsigned WrSlotWidth = $clog2(WrSlots)
 ) (
-  input  logic                                                  clk,
-  input  logic                                                  rst_n,
+  input  logic                                                 clk,
+  input  logic                                                 rst_n,
   // AXI R and B at the flit width
-  output logic                                                  resp_ready,
-  input  logic                                                  r_valid,
-  input  logic         [Cfg.AxiIdWidth-1:0]                     r_id,
-  input  logic         [ Cfg.FlitWidth-1:0]                     r_data,
-  input  logic         [               1:0]                     r_resp,
-  input  logic                                                  r_last,
-  input  logic                                                  r_made,
-  input  logic                                                  b_valid,
-  input  logic         [Cfg.AxiIdWidth-1:0]                     b_id,
-  input  logic         [               1:0]                     b_resp,
-  input  logic                                                  b_made,
+  output logic                                                 resp_ready,
+  input  logic                                                 r_valid,
+  input  logic         [Cfg.AxiIdWidth-1:0]                    r_id,
+  input  logic         [ Cfg.FlitWidth-1:0]                    r_data,
+  input  logic         [               1:0]                    r_resp,
+  input  logic                                                 r_last,
+  input  logic                                                 r_made,
+  input  logic                                                 b_valid,
+  input  logic         [Cfg.AxiIdWidth-1:0]                    b_id,
+  input  logic         [               1:0]                    b_resp,
+  input  logic                                                 b_made,
   // reads presented at the port
-  input  logic                                                  rd_alloc_valid,
-  input  logic                                                  rd_alloc_crit,
-  input  logic         [    EntryWidth-1:0]                     rd_alloc_entry,
-  input  gx_head_t                                              rd_alloc_head,
-  output logic         [               1:0][     RoomWidth-1:0] rd_room,
+  input  logic                                                 rd_alloc_valid,
+  input  logic                                                 rd_alloc_crit,
+  input  logic         [    EntryWidth-1:0]                    rd_alloc_entry,
+  input  gx_head_t                                             rd_alloc_head,
+  output logic         [               1:0][    RoomWidth-1:0] rd_room,
   // writes presented at the port
-  input  logic                                                  wr_alloc_valid,
-  input  logic                                                  wr_alloc_crit,
-  input  logic         [    EntryWidth-1:0]                     wr_alloc_entry,
-  input  gx_head_t                                              wr_alloc_head,
-  output logic         [               1:0]                     wr_tracker_free,
+  input  logic                                                 wr_alloc_valid,
+  input  logic                                                 wr_alloc_crit,
+  input  logic         [    EntryWidth-1:0]                    wr_alloc_entry,
+  input  gx_head_t                                             wr_alloc_head,
+  output logic         [               1:0]                    wr_tracker_free,
+  input  logic                                                 wr_alloc_drop,
+  output logic         [               1:0]                    wr_drop_free,
   // read tables, [class] with 0 for bulk
-  output logic         [               1:0]                     rd_append,
-  output logic         [    EntryWidth-1:0]                     rd_append_entry,
-  output logic         [ RespSlotWidth-1:0]                     rd_append_tracker,
-  output logic         [    EntryWidth-1:0]                     rd_front_entry,
-  input  logic         [               1:0]                     rd_front_valid,
-  input  logic         [               1:0][ RespSlotWidth-1:0] rd_front_tracker,
-  output logic         [               1:0]                     rd_retire,
+  output logic         [               1:0]                    rd_append,
+  output logic         [    EntryWidth-1:0]                    rd_append_entry,
+  output logic         [ RespSlotWidth-1:0]                    rd_append_tracker,
+  output logic         [    EntryWidth-1:0]                    rd_front_entry,
+  input  logic         [               1:0]                    rd_front_valid,
+  input  logic         [               1:0][RespSlotWidth-1:0] rd_front_tracker,
+  output logic         [               1:0]                    rd_retire,
   // write tables
-  output logic         [               1:0]                     wr_append,
-  output logic         [    EntryWidth-1:0]                     wr_append_entry,
-  output logic         [   WrSlotWidth-1:0]                     wr_append_tracker,
-  output logic         [    EntryWidth-1:0]                     wr_front_entry,
-  input  logic         [               1:0]                     wr_front_valid,
-  input  logic         [               1:0][   WrSlotWidth-1:0] wr_front_tracker,
-  output logic         [               1:0]                     wr_retire,
-  output logic         [               1:0]                     wr_retire_resp,
-  output logic                                                  wr_retire_last,
-  input  logic         [               1:0][               1:0] wr_merged_resp,
+  output logic         [               1:0]                    wr_append,
+  output logic         [    EntryWidth-1:0]                    wr_append_entry,
+  output logic         [   WrSlotWidth-1:0]                    wr_append_tracker,
+  output logic         [    EntryWidth-1:0]                    wr_front_entry,
+  input  logic         [               1:0]                    wr_front_valid,
+  input  logic         [               1:0][  WrSlotWidth-1:0] wr_front_tracker,
+  output logic         [    EntryWidth-1:0]                    wr_peek_entry,
+  input  logic         [               1:0]                    wr_peek_valid,
+  input  logic         [               1:0][  WrSlotWidth-1:0] wr_peek_tracker,
+  output logic         [               1:0]                    wr_retire,
+  output logic         [               1:0]                    wr_retire_resp,
+  output logic                                                 wr_retire_last,
+  input  logic         [               1:0][              1:0] wr_merged_resp,
   // response streams, index 0 critical on VC 2 and index 1 bulk on VC 3
-  input  logic         [TimestampWidth-1:0]                     timestamp,
-  output logic         [               1:0]                     inj_valid,
-  output gx_flit_ctl_t [               1:0]                     inj_ctl,
-  output logic         [               1:0][  PayloadWidth-1:0] inj_payload,
-  input  logic         [               1:0]                     inj_ready,
+  input  logic         [TimestampWidth-1:0]                    timestamp,
+  output logic         [               1:0]                    inj_valid,
+  output gx_flit_ctl_t [               1:0]                    inj_ctl,
+  output logic         [               1:0][ PayloadWidth-1:0] inj_payload,
+  input  logic         [               1:0]                    inj_ready,
   // error events
-  output gx_err_t                                               err
+  output gx_err_t                                              err
 );
 
   localparam int unsigned Entries = Cfg.RetIdShare;
@@ -95,7 +102,7 @@ module gx_tgt_rsp
 
   if (BulkSlots < MaxPacketBeats) begin : g_slots_check
     $error(
-        "RespStageSlots %0d leaves no bulk share beside %0d critical slots", RespSlots, CritSlots
+      "RespStageSlots %0d leaves no bulk share beside %0d critical slots", RespSlots, CritSlots
     );
   end
 
@@ -181,6 +188,9 @@ module gx_tgt_rsp
   logic [Cfg.AxiIdWidth-1:0] b_id_q;
   logic [               1:0] b_resp_q;
   logic                      b_made_q;
+  logic                      b_drop_q;
+  logic                      drop_b_go;
+  logic [Cfg.AxiIdWidth-1:0] drop_b_id;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,9 +203,11 @@ module gx_tgt_rsp
       b_id_q    <= '0;
       b_resp_q  <= '0;
       b_made_q  <= 1'b0;
+      b_drop_q  <= 1'b0;
     end else begin
       r_valid_q <= r_valid && resp_ready;
-      b_valid_q <= b_valid && resp_ready;
+      b_valid_q <= (b_valid && resp_ready) || drop_b_go;
+      b_drop_q  <= drop_b_go;
       if (r_valid && resp_ready) begin
         r_id_q   <= r_id;
         r_resp_q <= r_resp;
@@ -206,6 +218,10 @@ module gx_tgt_rsp
         b_id_q   <= b_id;
         b_resp_q <= b_resp;
         b_made_q <= b_made;
+      end else if (drop_b_go) begin
+        b_id_q   <= drop_b_id;
+        b_resp_q <= RespSlverr;
+        b_made_q <= 1'b1;
       end
     end
   end
@@ -285,6 +301,7 @@ module gx_tgt_rsp
   // burst of this one.
   logic   wr_new_valid_q;
   logic   wr_new_crit_q;
+  logic   wr_new_drop_q;
   entry_t wr_new_entry_q;
   logic   wr_new_last_q;
   info_t  wr_new_info_q;
@@ -293,12 +310,14 @@ module gx_tgt_rsp
     if (!rst_n) begin
       wr_new_valid_q <= 1'b0;
       wr_new_crit_q  <= 1'b0;
+      wr_new_drop_q  <= 1'b0;
       wr_new_entry_q <= '0;
       wr_new_last_q  <= 1'b0;
     end else begin
       wr_new_valid_q <= wr_alloc_valid;
       if (wr_alloc_valid) begin
         wr_new_crit_q  <= wr_alloc_crit;
+        wr_new_drop_q  <= wr_alloc_drop;
         wr_new_entry_q <= wr_alloc_entry;
         wr_new_last_q  <= wr_alloc_head.split_last;
       end
@@ -311,12 +330,12 @@ module gx_tgt_rsp
 
   // Write slots, a pool per class. What is read by slot number spans all 32
   // numbers so that no read can pass its end, though only 20 are handed out.
-  logic     [1:0][     WrSlots-1:0] wr_busy_q;
+  logic     [1:0][      WrSlots-1:0] wr_busy_q;
   logic     [1:0][WrSlotNumbers-1:0] wr_last_q;
-  wr_slot_t [1:0]                   wr_free_index;
-  logic     [1:0]                   wr_slot_free;
-  logic     [1:0]                   wr_free_release;
-  wr_slot_t                         wr_release_tracker;
+  wr_slot_t [1:0]                    wr_free_index;
+  logic     [1:0]                    wr_slot_free;
+  logic     [1:0]                    wr_free_release;
+  wr_slot_t                          wr_release_tracker;
 
   always_comb begin
     wr_free_index = '0;
@@ -349,6 +368,46 @@ module gx_tgt_rsp
   assign wr_append         = {wr_new_valid_q && wr_new_crit_q, wr_new_valid_q && !wr_new_crit_q};
   assign wr_append_entry   = wr_new_entry_q;
   assign wr_append_tracker = wr_free_index[wr_new_crit_q];
+
+  // Dropped writes waiting for their made-up B, in drop order
+  typedef struct packed {
+    logic     crit;
+    entry_t   entry;
+    wr_slot_t tracker;
+  } drop_t;
+
+  localparam int unsigned DropDepth = 2 * WrSlots;
+
+  logic                              drop_push;
+  logic                              drop_valid;
+  drop_t                             drop_front;
+  logic                              drop_full;
+  logic  [$clog2(DropDepth + 1)-1:0] drop_count;
+
+  assign drop_push = wr_new_valid_q && wr_new_drop_q;
+
+  gx_fifo #(
+    .Depth(DropDepth),
+    .Width($bits(drop_t))
+  ) u_drops (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (drop_push),
+    .push_data({wr_new_crit_q, wr_new_entry_q, wr_append_tracker}),
+    .pop      (drop_b_go),
+    .valid    (drop_valid),
+    .front    (drop_front),
+    .full     (drop_full),
+    .count    (drop_count)
+  );
+
+  // The made-up B waits until the older writes of its ID are answered and no B
+  // comes from the port in this cycle, so the B register is free for it
+  assign wr_peek_entry = drop_front.entry;
+  assign drop_b_go = drop_valid && !b_valid && wr_peek_valid[drop_front.crit] &&
+      wr_peek_tracker[drop_front.crit] == drop_front.tracker;
+  assign drop_b_id = drop_front.crit ? Cfg.AxiIdWidth'(Entries) + Cfg.AxiIdWidth'(drop_front.entry)
+                                     : Cfg.AxiIdWidth'(drop_front.entry);
 
   // Attribute RAMs
   logic info_rd_req;
@@ -421,13 +480,14 @@ module gx_tgt_rsp
   logic                                       r_write;
   logic                                       r_done;
 
-  assign r_tracker    = rd_front_tracker[r_crit];
-  assign r_beat       = beat_q[r_crit][r_entry];
+  assign r_tracker = rd_front_tracker[r_crit];
+  assign r_beat = beat_q[r_crit][r_entry];
   assign r_resp_fixed = (r_resp_q == RespExokay) ? RespOkay : r_resp_q;
-  assign r_worst      = worst(r_acc_q[r_crit][r_entry], r_resp_fixed);
-  assign r_log_worst  = r_made_q ? r_log_acc_q[r_crit][r_entry] :
-      worst(r_log_acc_q[r_crit][r_entry], r_resp_fixed);
-  assign r_exokay     = r_exokay_q[r_crit][r_entry] || r_resp_q == RespExokay;
+  assign r_worst = worst(r_acc_q[r_crit][r_entry], r_resp_fixed);
+  assign r_log_worst = r_made_q ? r_log_acc_q[r_crit][r_entry] : worst(
+    r_log_acc_q[r_crit][r_entry], r_resp_fixed
+  );
+  assign r_exokay = r_exokay_q[r_crit][r_entry] || r_resp_q == RespExokay;
 
   // Beat slot, wrapped inside the class ring
   always_comb begin
@@ -489,7 +549,8 @@ module gx_tgt_rsp
       wr_out_q <= '0;
     end else begin
       for (int cls = 0; cls < 2; cls++) begin
-        wr_out_q[cls] <= wr_out_q[cls] + wr_count_t'(wr_append[cls]) - wr_count_t'(wr_retire[cls]);
+        wr_out_q[cls] <= wr_out_q[cls] + wr_count_t'(wr_append[cls] && !wr_new_drop_q) -
+            wr_count_t'(wr_retire[cls] && !b_drop_q);
       end
     end
   end
@@ -500,9 +561,9 @@ module gx_tgt_rsp
   // A class waits while its last decision is still being taken up, so that the
   // count and the pool it sees are whole.
   for (genvar cls = 0; cls < 2; cls++) begin : g_tracker_free
-    assign wr_tracker_free[cls] = wr_slot_free[cls] &&
-        !(wr_new_valid_q && wr_new_crit_q == cls[0]) &&
-        (wr_out_q[cls] != wr_count_t'(WrTrackers) || wr_retire[cls]);
+    assign wr_drop_free[cls] = wr_slot_free[cls] && !(wr_new_valid_q && wr_new_crit_q == cls[0]);
+    assign wr_tracker_free[cls] = wr_drop_free[cls] &&
+        (wr_out_q[cls] != wr_count_t'(WrTrackers) || (wr_retire[cls] && !b_drop_q));
   end
 
   // Finished responses per class
@@ -519,18 +580,18 @@ module gx_tgt_rsp
 
   // Made-up responses go back to the manager but are kept out of the error log
   assign rd_done_new = '{
-          tracker: r_tracker,
-          resp: r_worst,
-          log_resp: r_log_worst,
-          exokay: r_exokay
-      };
+      tracker: r_tracker,
+      resp: r_worst,
+      log_resp: r_log_worst,
+      exokay: r_exokay
+    };
   assign wr_done_new = '{
-          tracker: b_tracker,
-          piece_resp: b_made_q ? RespOkay : b_resp_fixed,
-          merged_resp: wr_merged_resp[b_crit],
-          exokay: b_resp_q == RespExokay,
-          last: b_last
-      };
+      tracker: b_tracker,
+      piece_resp: b_made_q ? RespOkay : b_resp_fixed,
+      merged_resp: wr_merged_resp[b_crit],
+      exokay: b_resp_q == RespExokay,
+      last: b_last
+    };
 
   for (genvar cls = 0; cls < 2; cls++) begin : g_done
     logic [$clog2(((cls == Crit) ? CritSlots : BulkSlots) + 1)-1:0] rd_done_count;
@@ -549,7 +610,7 @@ module gx_tgt_rsp
       .push_data(rd_done_new),
       .pop      (rd_done_pop[cls]),
       .front    (rd_done_front[cls]),
-      .valid(rd_done_valid[cls]),
+      .valid    (rd_done_valid[cls]),
       .full     (rd_done_full[cls]),
       .count    (rd_done_count)
     );
@@ -564,7 +625,7 @@ module gx_tgt_rsp
       .push_data(wr_done_new),
       .pop      (wr_done_pop[cls]),
       .front    (wr_done_front[cls]),
-      .valid(wr_done_valid[cls]),
+      .valid    (wr_done_valid[cls]),
       .full     (wr_done_full[cls]),
       .count    (wr_done_count)
     );
@@ -593,12 +654,12 @@ module gx_tgt_rsp
     assign reserved = build_valid_q && build_packet_q && build_crit_q == cls[0];
     assign rd_ok[cls] = rd_done_valid[cls] && stream_free[cls] && !reserved &&
         (event_free || err_kind(
-        rd_done_front[cls].log_resp, rd_done_front[cls].exokay
+      rd_done_front[cls].log_resp, rd_done_front[cls].exokay
     ) == ErrNone);
     assign wr_ok[cls] = wr_done_valid[cls] &&
         (!wr_done_front[cls].last || (stream_free[cls] && !reserved)) &&
         (event_free || err_kind(
-        wr_done_front[cls].piece_resp, wr_done_front[cls].exokay
+      wr_done_front[cls].piece_resp, wr_done_front[cls].exokay
     ) == ErrNone);
   end
 
@@ -644,7 +705,7 @@ module gx_tgt_rsp
         build_packet_q <= 1'b1;
         build_resp_q <= rd_done_front[rd_pick[Crit]].resp;
         build_kind_q <= err_kind(
-            rd_done_front[rd_pick[Crit]].log_resp, rd_done_front[rd_pick[Crit]].exokay
+          rd_done_front[rd_pick[Crit]].log_resp, rd_done_front[rd_pick[Crit]].exokay
         );
         build_tracker_q <= rd_done_front[rd_pick[Crit]].tracker;
       end else if (|wr_pick) begin
@@ -653,7 +714,7 @@ module gx_tgt_rsp
         build_packet_q <= wr_done_front[wr_pick[Crit]].last;
         build_resp_q <= wr_done_front[wr_pick[Crit]].merged_resp;
         build_kind_q <= err_kind(
-            wr_done_front[wr_pick[Crit]].piece_resp, wr_done_front[wr_pick[Crit]].exokay
+          wr_done_front[wr_pick[Crit]].piece_resp, wr_done_front[wr_pick[Crit]].exokay
         );
         build_tracker_q <= slot_t'(wr_done_front[wr_pick[Crit]].tracker);
       end
@@ -683,7 +744,7 @@ module gx_tgt_rsp
     head_new.dst_x = build_info.src_x;
     head_new.dst_y = build_info.src_y;
     head_new.port =
-        gx_xy_route(gx_coord_t'(MyX), gx_coord_t'(MyY), build_info.src_x, build_info.src_y);
+      gx_xy_route(gx_coord_t'(MyX), gx_coord_t'(MyY), build_info.src_x, build_info.src_y);
   end
 
   assign head_beats = build_write_q ? '0 : beats_t'(build_info.beats_m1) + 1'b1;
@@ -808,12 +869,21 @@ module gx_tgt_rsp
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(wr_out_q[0]) <= WrTrackers && 32'(wr_out_q[1]) <= WrTrackers);
   a_wr_out_retire :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n) !b_drop_q |->
       !(wr_retire[0] && wr_out_q[0] == '0) && !(wr_retire[1] && wr_out_q[1] == '0));
   // An AW at the tracker limit goes only beside a BRESP of its class
   a_wr_wake_on_bresp :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_alloc_valid && 32'(wr_out_q[wr_alloc_crit]) == WrTrackers |-> wr_retire[wr_alloc_crit]);
+      wr_alloc_valid && !wr_alloc_drop && 32'(wr_out_q[wr_alloc_crit]) == WrTrackers |->
+      wr_retire[wr_alloc_crit] && !b_drop_q);
+  a_drop_room :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_push |-> !drop_full);
+  a_drop_b_retires :
+  assert property (@(posedge clk) disable iff (!rst_n) b_drop_q |-> b_done && b_tracker == $past(
+    drop_front.tracker
+  ));
+  a_drop_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(drop_count) <= DropDepth);
   a_wr_release_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
       |wr_free_release |-> wr_busy_q[build_crit_q][wr_release_tracker]);

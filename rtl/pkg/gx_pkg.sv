@@ -56,6 +56,7 @@ package gx_pkg;
     int unsigned InitWrStageSlots;
     int unsigned WrStageBulk;
     int unsigned WrStageCrit;
+    int unsigned CritReadQueue;
     int unsigned AxiIdWidth;
     logic [MaxNodes-1:0][1:0] InitWidth;
     logic [MaxNodes-1:0][1:0] TgtWidth;
@@ -94,7 +95,8 @@ package gx_pkg;
     RespStageSlots: 256,
     InitWrStageSlots: 32,
     WrStageBulk: 34,
-    WrStageCrit: 17,
+    WrStageCrit: 96,
+    CritReadQueue: 48,
     AxiIdWidth: 8,
     InitWidth: LargeInitWidth,
     TgtWidth: LargeTgtWidth,
@@ -117,7 +119,8 @@ package gx_pkg;
     RespStageSlots: 32,
     InitWrStageSlots: 32,
     WrStageBulk: 34,
-    WrStageCrit: 17,
+    WrStageCrit: 48,
+    CritReadQueue: 16,
     AxiIdWidth: 8,
     InitWidth: SmallInitWidth,
     TgtWidth: SmallTgtWidth,

@@ -244,10 +244,10 @@ module gx_tile
   );
 
   // Target converter. It answers for a subordinate in reset by itself and
-  // marks those answers, so the target has no use for its reset indication.
+  // marks those answers.
   axi_req_t tgt_axi_req;
   axi_rsp_t tgt_axi_rsp;
-  logic     unused_tgt_in_reset;
+  logic     tgt_in_reset;
   logic     tgt_r_made;
   logic     tgt_b_made;
 
@@ -268,7 +268,7 @@ module gx_tile
     .port_rsp   (tgt_rsp),
     .axi_req    (tgt_axi_req),
     .axi_rsp    (tgt_axi_rsp),
-    .ep_in_reset(unused_tgt_in_reset),
+    .ep_in_reset(tgt_in_reset),
     .r_made     (tgt_r_made),
     .b_made     (tgt_b_made)
   );
@@ -298,6 +298,7 @@ module gx_tile
     .axi_rsp    (tgt_axi_rsp),
     .r_made     (tgt_r_made),
     .b_made     (tgt_b_made),
+    .ep_in_reset(tgt_in_reset),
     .timestamp  (timestamp),
     .inj_valid  (tgt_inj_valid),
     .inj_ctl    (tgt_inj_ctl),
