@@ -254,6 +254,13 @@ starve the first piece of another source. Separate tables for reads and
 writes keep partly delivered writes from taking the entries that a read needs
 and then blocking their own later pieces on VC 1.
 
+A read head that finds its VC's ejection buffer empty is decoded straight
+off the ejection link and loaded into the AR output buffer in the cycle it
+arrives, which is the target's one cycle of the zero-load figure. Every
+other request is decoded at the front of its ejection buffer. AR, AW and W
+leave from output buffers whose head registers face the port, and the port's
+READY signals only pop them.
+
 A read is presented only once the response staging RAM has room for all its
 beats. RREADY can then stay high even when the subordinate interleaves IDs,
 and each response packet is injected whole. 16 slots are reserved for

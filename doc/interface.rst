@@ -555,14 +555,16 @@ Request order and priority
   critical read queue for response staging is therefore presented before
   every later critical read, even one that would fit.
 * A waiting critical AR or AW is presented before a waiting bulk one. An AR
-  or AW already presented is never withdrawn.
+  or AW already presented is never withdrawn. Behind a presented bulk AR or AW
+  a critical one waits for that one only, and a bulk one is presented only
+  once the one before it has been taken.
 * A W beat is presented only once its AW has been presented. The port never
   waits for AWREADY before raising WVALID.
 * A bulk AW is presented only when every earlier W burst is complete. A
   critical AW may be presented while one bulk W burst is still running, and
   its W beats then follow that burst.
 * Every write piece is staged whole before its AW, so once WVALID rises the
-  port presents the beats of the burst back to back.
+  port presents the beats of the burst back to back while WREADY is high.
 * RREADY and BREADY are high whenever the port is out of reset. Room for
   every response is reserved before a request is presented. The one
   exception is RREADY at an asynchronous port clocked above the mesh clock
@@ -968,8 +970,10 @@ reset. A request counts as outstanding once the target has handed it to
 the port's converter, even if the port has not yet presented it, so a piece
 still in the clock crossing is answered with SLVERR and never presented.
 
-Write pieces are handled by the target itself. Every write piece that is
-staged or waiting for its AW when the port goes into reset, and every one
+Write pieces are handled by the target itself. A write whose AW already
+waits in the target's AW buffer behind the presented one counts as handed to
+the converter. Every other write piece that is staged or waiting for its AW
+when the port goes into reset, and every one
 that arrives while the port is in reset or its answers are still going out,
 is answered with SLVERR without being presented, also after the reset has
 ended. Its staging slots are freed at once, it waits for no write tracker,

@@ -203,6 +203,9 @@ ejected requests                ``ej_ctl`` (in, ``gx_flit_ctl_t``, VC 0 and 1
                                 ``NumVcs`` bits, only bits 0 and 1 used)
 AXI master at the flit width    ``axi_req`` (out, ``axi_req_t``) and ``axi_rsp``
                                 (in, ``axi_rsp_t``)
+converter room                  ``ar_room``, ``aw_room`` (in, from registers of
+                                the converter), high when the converter can
+                                take one more AR or AW
 timestamp                       ``timestamp`` (in, 16 bits)
 packet streams                  ``inj_*[2]`` as above, VC 2 and 3
 error events                    ``err`` (out, ``gx_err_t``), a one-cycle
@@ -219,25 +222,65 @@ An R beat or B marked by ``r_made`` or ``b_made`` goes back to the
 manager like any other response, but it is neither logged nor counted as an
 error event.
 
+The parameter ``PortWidth`` (``gx_ep_width_e``) is the width in which the
+target presents AR and AW. Where it is narrower than the flit, the target
+loads each piece into its AR or AW buffer already in port beats (AxSIZE of
+the port, AxLEN in port beats) with ``port_shape`` of ``gx_conv_pkg``, so the
+converter adds nothing on AR and AW. It defaults to the flit width.
+
 The ejection port is a downstream buffer of ``VcDepth`` flits per VC in the
 router's sense. The target raises one credit per flit that leaves its
-ejection buffer, with one exception. The credit of a VC 1 tail is held back
-while the bulk write staging share has no room for a whole 17-flit packet,
-and raised in the first cycle that it has. Because the router grants a head
-only with every credit back, the next bulk request is then sent only when
-its packet can stream into the staging at one flit a cycle. Without this, a
-write head would wait in the ejection buffer for a narrow port to drain an
-earlier packet, with its flits stalled on every link behind it. The head of a read request is in that buffer at the start
-of the cycle after it crossed the link, and ARVALID rises at the start of
-the cycle after that, which is the target's one cycle in the zero-load
-budget.
+ejection buffer or passes it, from a register, with one exception. The
+credit of a VC 1 tail is held back while the bulk write staging share has no
+room for a whole 17-flit packet, and raised in the first cycle that it has.
+Because the router grants a head only with every credit back, the next bulk
+request is then sent only when its packet can stream into the staging at one
+flit a cycle. Without this, a write head would wait in the ejection buffer
+for a narrow port to drain an earlier packet, with its flits stalled on every
+link behind it.
 
-The AW decision depends on AWREADY and WREADY in the same cycle, so the
-target takes the write's tracker, its return-ID list entry and its
-attribute word a cycle later, from a register. A class makes no AW decision
-in the cycle that its previous one is taken up, which costs nothing because
-its next AW waits for the W burst of the previous one anyway. The AW itself
-is not delayed.
+AR, AW and W leave the target from output buffers whose head registers are
+what the port sees: AR and AW have two entries, W three. The target loads
+them only from its own registered state and the converter's ``ar_room`` and
+``aw_room``, and ARREADY, AWREADY and WREADY only pop them. A bulk AR or AW
+is loaded only into an empty buffer and a critical one into any free entry,
+so a waiting critical request is presented before a waiting bulk one and
+waits behind at most one presented bulk request. The W beats of a burst are
+read into the W buffer as soon as its AW is loaded, and WVALID rises only
+once that AW has reached the head of the AW buffer, so a W beat is never
+presented ahead of its AW. With WREADY high the beats of a burst go back to
+back.
+
+The zero-load cycle of the target is the ejection bypass. A read head that
+crosses the ejection link in a cycle in which all of these hold is loaded
+straight into the AR buffer in that cycle, and ARVALID rises in the next:
+
+* its VC's ejection buffer is empty, and for VC 0 the critical read queue too;
+* the AR buffer can take it (for a bulk read, the buffer is empty) and
+  ``ar_room`` is high;
+* nothing else is dispatched in that cycle, and for a bulk head no critical
+  read goes to AR;
+* its return-ID lookup succeeds (the tables look up the link head while the
+  buffer is empty, and allocate the entry the buffered path would);
+* the response staging has room for its beats;
+* ``ep_in_reset`` is low.
+
+Its credit is raised in the next cycle as for any flit. Otherwise the head
+is written into the ejection buffer and goes to AR one cycle later at the
+earliest. The bypass is a listed timing exception: the router and local link
+take 60% of the period up to the ejection link and the target 38% from it to
+the AR buffer.
+
+A read loaded into the AR buffer and a write head dispatched take their
+return-ID entries a cycle later from a register, and the tables compare a
+lookup with that register as well, so a pair dispatched in one cycle finds
+its entry in the next. The response side likewise takes a read's staging
+slots and tracker a cycle after the load, and the room a read decision
+compares with already leaves out the read taken up in that cycle. A write's
+tracker, its return-ID list entry and its attribute word are taken a cycle
+after its AW is loaded. A class makes no AW decision in the cycle that its
+previous one is taken up, which costs nothing because its next AW waits for
+the W burst of the previous one anyway.
 
 Configuration wires
 -------------------

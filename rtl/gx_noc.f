@@ -1,5 +1,6 @@
 rtl/pkg/gx_pkg.sv
 rtl/pkg/gx_axi_pkg.sv
+rtl/conv/gx_conv_pkg.sv
 rtl/common/gx_ram_1r1w.sv
 rtl/common/gx_sync.sv
 rtl/common/gx_rst_sync.sv
@@ -32,13 +33,15 @@ rtl/ni/gx_initiator.sv
 rtl/ni/gx_tgt_idtable.sv
 rtl/ni/gx_tgt_ring.sv
 rtl/ni/gx_tgt_queue.sv
+rtl/ni/gx_tgt_outbuf.sv
 rtl/ni/gx_tgt_stream.sv
 rtl/ni/gx_tgt_inject.sv
+rtl/ni/gx_tgt_build.sv
+rtl/ni/gx_tgt_wr.sv
 rtl/ni/gx_tgt_req.sv
 rtl/ni/gx_tgt_rsp.sv
 rtl/ni/gx_target.sv
 rtl/ni/gx_local_link.sv
-rtl/conv/gx_conv_pkg.sv
 rtl/conv/gx_conv_walk.sv
 rtl/conv/gx_conv_track.sv
 rtl/conv/gx_conv_wconv.sv

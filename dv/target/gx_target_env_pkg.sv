@@ -122,6 +122,7 @@ package gx_target_env_pkg;
     int r_taken;
     int flits_out;
     bit dropped;
+    longint doomed_at;
     int serial;
   endclass
 

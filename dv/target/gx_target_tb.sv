@@ -40,11 +40,14 @@ module gx_target_tb;
   logic [1:0] inj_ready;
   gx_err_t err;
   logic ep_in_reset;
+  logic ar_room;
+  logic aw_room;
   logic r_made;
   logic b_made;
 
   gx_target #(
     .Cfg(Cfg),
+    .PortWidth(gx_ep_width_e'(Cfg.TgtWidth[TgtNode])),
     .MyX(TgtX),
     .MyY(TgtY),
     .axi_req_t(axi_req_t),
@@ -60,6 +63,8 @@ module gx_target_tb;
     .r_made,
     .b_made,
     .ep_in_reset,
+    .ar_room,
+    .aw_room,
     .timestamp,
     .inj_valid,
     .inj_ctl,
@@ -92,6 +97,9 @@ module gx_target_tb;
   int ar_ready_percent;
   int aw_ready_percent;
   int w_ready_percent;
+  int room_percent;
+  // The subordinate takes an AW only after the last W beat of its burst
+  bit aw_after_wlast;
   int r_valid_percent;
   int b_valid_percent;
   int inj_ready_percent[2];
@@ -204,6 +212,8 @@ module gx_target_tb;
   // theirs was presented, and the cycle until which entries may still be held
   int loose_units;
   longint loose_until;
+  bit hidden_allowed;
+  tgt_unit open_writes[int];
 
   // Statistics
   longint last_progress;
@@ -341,6 +351,8 @@ module gx_target_tb;
     reads_held.delete();
     port_down = 0;
     answering = 0;
+    hidden_allowed = 0;
+    open_writes.delete();
     loose_units = 0;
     loose_until = 0;
     er_first = -1;
@@ -358,6 +370,8 @@ module gx_target_tb;
     ar_ready_percent = 70;
     aw_ready_percent = 70;
     w_ready_percent = 80;
+    room_percent = 100;
+    aw_after_wlast = 0;
     r_valid_percent = 80;
     b_valid_percent = 80;
     inj_ready_percent[0] = 80;
@@ -410,6 +424,7 @@ module gx_target_tb;
         unit.pieces = write ? cut.size() : 1;
         unit.entry = -1;
         unit.table_index = table_of(write, crit);
+        if (write) open_writes[resp_key(src, write, unit.tag)] = unit;
         unit.merged = Okay;
         unit.serial = serial++;
         units_open++;
@@ -664,6 +679,7 @@ module gx_target_tb;
   function automatic void unit_finished(tgt_unit u);
     int t = u.table_index;
     answers.delete(resp_key(u.src, u.write, u.tag));
+    if (u.write) open_writes.delete(resp_key(u.src, u.write, u.tag));
     if (u.entry >= 0) begin
       entry_units[t][u.entry]--;
       if (entry_units[t][u.entry] == 0) entry_free_at[t][u.entry] = now + FreeMargin;
@@ -687,14 +703,14 @@ module gx_target_tb;
   // ------------------------------------------------------------------
   // AXI master side
 
-  // A port narrower than the network beat may also see the network-beat form,
-  // which leaves the split to the converter.
+  // The target presents every piece in the port's beats, also at a port
+  // narrower than the network beat
   function automatic void check_ax(tgt_piece p, ax_t ax, string channel);
     bit port_form = ax.len === p.axlen && ax.size === p.axsize;
     bit beat_form = !p.fixed && (1 << p.size) > TgtBytes && ax.len === 8'(p.beats - 1) &&
                     ax.size === 3'(p.size);
     if (beat_form) beat_form_seen++;
-    if (ax.addr !== p.addr || !(port_form || beat_form) ||
+    if (ax.addr !== p.addr || !port_form ||
         ax.burst !== p.axburst || ax.lock !== 1'b0 || ax.cache !== p.cache ||
         ax.prot !== p.prot || ax.qos !== p.qos)
       fail($sformatf({"%s of piece %0d: seen addr %h len %0d size %0d burst %0d lock %0d cache %h ",
@@ -757,7 +773,7 @@ module gx_target_tb;
       ar_piece = oldest(waiting_reads[id >= Share], id, "AR");
       ar_piece.shown_cycle = now;
       check_ax(ar_piece, axi_req.ar, "AR");
-      if (now < ar_piece.head_cycle + 2)
+      if (now < ar_piece.head_cycle + 1)
         fail($sformatf("AR of piece %0d presented %0d cycles after its head crossed the link",
                        ar_piece.serial, now - ar_piece.head_cycle));
       claim_id(ar_piece, id);
@@ -796,6 +812,30 @@ module gx_target_tb;
     end
   endfunction
 
+  // The oldest write of the class that a port reset did not catch. Only the
+  // one that was waiting behind the presented AW may still come during it.
+  function automatic tgt_piece next_aw(int id);
+    bit crit = id >= Share;
+    bit window = er_first >= 0 && now >= er_first + 2 && (er_last < 0 || now <= er_last + 2);
+    tgt_piece p;
+    if (waiting_writes[crit].size() == 0) return oldest(waiting_writes[crit], id, "AW");
+    if (window) begin
+      if (!hidden_allowed)
+        fail($sformatf("AW with ID %0d presented while the port was in reset", id));
+      hidden_allowed = 0;
+      return waiting_writes[crit].pop_front();
+    end
+    for (int i = 0; i < waiting_writes[crit].size(); i++) begin
+      p = waiting_writes[crit][i];
+      if (p.doomed_at == 0) begin
+        waiting_writes[crit].delete(i);
+        return p;
+      end
+    end
+    fail($sformatf("AW with ID %0d presented, every waiting write of its class was queued in a port reset", id));
+    return null;
+  endfunction
+
   function automatic void watch_aw();
     int id = int'(axi_req.aw.id);
     bit first;
@@ -804,9 +844,7 @@ module gx_target_tb;
                     taken);
     if (first) begin
       int open_bulk = 0;
-      if (er_first >= 0 && now >= er_first + 2 && (er_last < 0 || now <= er_last + 2))
-        fail("AW presented from a load while the port was in reset");
-      aw_piece = oldest(waiting_writes[id >= Share], id, "AW");
+      aw_piece = next_aw(id);
       aw_piece.shown_cycle = now;
       check_ax(aw_piece, axi_req.aw, "AW");
       if (aw_piece.tail_cycle == 0 || now < aw_piece.tail_cycle + 2)
@@ -1181,13 +1219,17 @@ module gx_target_tb;
       if (er_first < 0 || er_last >= 0) begin
         er_first = now;
         er_last = -1;
+        hidden_allowed = 1;
       end
     end else if (er_first >= 0 && er_last < 0) begin
       er_last = now - 1;
     end
     axi_rsp.ar_ready <= answering || chance(ar_ready_percent);
-    axi_rsp.aw_ready <= answering || chance(aw_ready_percent);
+    axi_rsp.aw_ready <= answering ||
+        (chance(aw_ready_percent) && (!aw_after_wlast || (aw_shown && aw_piece.w_done)));
     axi_rsp.w_ready <= answering || chance(w_ready_percent);
+    ar_room <= chance(room_percent);
+    aw_room <= chance(room_percent);
     drive_r();
     drive_b();
   endfunction
@@ -1196,37 +1238,62 @@ module gx_target_tb;
   // queued while it is in reset, is answered with SLVERR and never presented.
   // ep_in_reset driven at edge c is seen in cycle c, a head taken in cycle c
   // is credited at edge c + 2, and an AW loaded in cycle c is first seen at
-  // edge c + 2.
-  function automatic void mark_dropped();
+  // edge c + 2. A write already waiting behind the presented AW in the
+  // two-entry AW buffer was handed over before the reset and is presented, so
+  // one write of the window may still be shown. The others are taken as
+  // dropped once their response arrives.
+  function automatic void mark_doomed();
     if (er_first < 0) return;
     if (now < er_first + 2) return;
     if (er_last >= 0 && now > er_last + 2) return;
-    for (int c = 0; c < 2; c++) begin
-      tgt_piece kept[$];
+    for (int c = 0; c < 2; c++)
       for (int i = 0; i < waiting_writes[c].size(); i++) begin
         tgt_piece p = waiting_writes[c][i];
-        if (p.flits_out > 0 && p.shown_cycle == 0) begin
-          tgt_unit u = p.unit;
-          p.dropped = 1;
-          dropped_writes++;
-          if (u.entry < 0 && !u.dropped) begin
-            u.dropped = 1;
+        if (p.flits_out > 0 && p.shown_cycle == 0 && p.doomed_at == 0) begin
+          p.doomed_at = now;
+          if (p.unit.entry < 0 && !p.unit.dropped) begin
+            p.unit.dropped = 1;
             loose_units++;
           end
-          u.merged = worse(u.merged, SlvErr);
-          u.answered++;
-          foreach (writes_held[k])
-            if (writes_held[k] == p) begin
-              writes_held.delete(k);
-              break;
-            end
-          if (u.answered == u.pieces) unit_axi_done(u);
-        end else begin
-          kept.push_back(p);
         end
       end
-      waiting_writes[c] = kept;
+  endfunction
+
+  // A response for a write with pieces never presented: every one of those
+  // must have been queued during a port reset
+  function automatic tgt_unit take_dropped(int key);
+    tgt_unit u;
+    longint due = 0;
+    if (!open_writes.exists(key)) return null;
+    u = open_writes[key];
+    foreach (u.members[i]) begin
+      tgt_piece p = u.members[i];
+      if (p.shown_cycle != 0 || p.dropped) continue;
+      if (p.doomed_at == 0) return null;
     end
+    foreach (u.members[i]) begin
+      tgt_piece p = u.members[i];
+      if (p.shown_cycle != 0 || p.dropped) continue;
+      p.dropped = 1;
+      dropped_writes++;
+      if (p.doomed_at - 2 > due) due = p.doomed_at - 2;
+      u.merged = worse(u.merged, SlvErr);
+      u.answered++;
+      for (int k = 0; k < waiting_writes[p.crit].size(); k++)
+        if (waiting_writes[p.crit][k] == p) begin
+          waiting_writes[p.crit].delete(k);
+          break;
+        end
+      foreach (writes_held[k])
+        if (writes_held[k] == p) begin
+          writes_held.delete(k);
+          break;
+        end
+    end
+    if (u.answered != u.pieces) return null;
+    unit_axi_done(u);
+    u.ready_cycle = due;
+    return u;
   endfunction
 
   // ------------------------------------------------------------------
@@ -1305,7 +1372,7 @@ module gx_target_tb;
         int src = int'(h.dst_y) * MeshX + int'(h.dst_x);
         int key = src * 256 + int'(h.msg) * 64 + int'(h.tag);
         if (!ctl.head) fail($sformatf("stream %0d: packet starts without a head", c));
-        if (!answers.exists(key))
+        if (!answers.exists(key) && take_dropped(key) == null)
           fail($sformatf("stream %0d: response head (dst node %0d msg %0d tag %0d) with nothing answered for it",
                          c, src, h.msg, h.tag));
         u = answers[key];
@@ -1436,7 +1503,7 @@ module gx_target_tb;
       reset_cycles = 0;
       live_cycles++;
       take_credits();
-      mark_dropped();
+      mark_doomed();
       watch_ar();
       watch_aw();
       watch_w();
@@ -1589,8 +1656,8 @@ module gx_target_tb;
       send(pieces);
       wait_idle();
       foreach (pieces[i])
-        if (pieces[i].first && pieces[i].shown_cycle - pieces[i].head_cycle != 2)
-          fail($sformatf("zero load: ARVALID %0d cycles after the head crossed the link, expected 2",
+        if (pieces[i].first && pieces[i].shown_cycle - pieces[i].head_cycle != 1)
+          fail($sformatf("zero load: ARVALID %0d cycles after the head crossed the link, expected 1",
                          pieces[i].shown_cycle - pieces[i].head_cycle));
       wait_cycles(5);
     end
@@ -2043,6 +2110,17 @@ module gx_target_tb;
       reset_dut(4 + round);
       default_knobs();
     end
+
+    // Port resets alone, in mid-traffic, with an access right after each
+    for (int round = 0; round < 3; round++) begin
+      bursts_left = 1000;
+      wait_cycles($urandom_range(800, 200));
+      port_down = 1;
+      wait_cycles(2 + 3 * round);
+      port_down = 0;
+      while (answering) @(posedge clk);
+    end
+    bursts_left = 0;
     run_random(150);
   endtask
 
@@ -2151,12 +2229,14 @@ module gx_target_tb;
     hold_b.delete();
     wait_idle();
 
-    // A presented AW that the subordinate does not take frees its slots as its
-    // W beats go, and the AW queue still has room for a write in every slot.
+    // With AWREADY low the first AW is presented and its W beat taken, the
+    // second waits in the AW buffer with its beat read out into the W buffer
+    // but not shown, and the third waits for that W burst. Both freed their
+    // slots, and the AW queue still has room for a write in every slot.
     aw_ready_percent = 0;
     aw_log.delete();
     staged.delete();
-    for (int k = 0; k < WrCritSlots + 2; k++) begin
+    for (int k = 0; k < WrCritSlots + 3; k++) begin
       burst(k % Nodes, 2, 1, 1, page_addr(1600 + k, 0), log2i(FlitBytes), 0, BurstIncr, batch);
       staged.push_back(batch[0]);
       send(batch);
@@ -2166,6 +2246,7 @@ module gx_target_tb;
     wait_cycles(100);
     if (late.flits_out != 0) fail("one-beat critical write beyond a full critical share left VC 0");
     if (staged[0].w_taken != 1) fail("W beat of the presented critical AW not taken");
+    if (staged[1].w_taken != 0 || w_shown) fail("W beat shown before its AW reached the head");
     aw_ready_percent = 100;
     wait_idle();
     order = staged;
@@ -2252,10 +2333,11 @@ module gx_target_tb;
     send(during);
     foreach (during[k]) wait_staged(during[k], 12 + 3 * k, "critical request while the port is in reset");
     while (answering) @(posedge clk);
+    hold_b.delete();
+    wait_idle();
     foreach (staged[k])
       if (!staged[k].dropped) fail($sformatf("staged critical write %0d not dropped at the port reset", k));
     if (dropped_writes < 20) fail($sformatf("%0d writes dropped, expected at least 20", dropped_writes));
-    hold_b.delete();
 
     // Requests right after the reset ends go to the subordinate as usual
     burst(0, 8, 1, 1, page_addr(1970, 0), log2i(FlitBytes), 1, BurstIncr, batch);
@@ -2267,6 +2349,40 @@ module gx_target_tb;
     wait_idle();
     default_knobs();
     run_random(60);
+  endtask
+
+  // A subordinate that takes an AW only after its W burst, with several AWs
+  // waiting in the target. A W beat must never come before its AW is shown.
+  task automatic test_w_before_aw();
+    tgt_piece batch[$];
+    tgt_piece order[$];
+    gap_percent = 0;
+    aw_after_wlast = 1;
+    aw_ready_percent = 100;
+    w_ready_percent = 100;
+    aw_log.delete();
+    w_log.delete();
+    for (int k = 0; k < 2; k++) begin
+      burst(k, 3, 1, 0, page_addr(2000 + k, 0), log2i(FlitBytes), 3, BurstIncr, batch);
+      order.push_back(batch[0]);
+      send(batch);
+    end
+    burst(2 % Nodes, 4, 1, 1, page_addr(2010, 0), log2i(FlitBytes), 1, BurstIncr, batch);
+    send(batch);
+    wait_idle();
+    if (aw_log.size() != 3) fail($sformatf("%0d AWs taken, expected 3", aw_log.size()));
+    expect_order(w_log, aw_log, "W bursts in AW order");
+    write_percent = 80;
+    aw_ready_percent = 60;
+    w_ready_percent = 70;
+    bursts_left = 1000;
+    wait_cycles(600);
+    port_down = 1;
+    wait_cycles(3);
+    port_down = 0;
+    wait_cycles(600);
+    bursts_left = 0;
+    run_random(80);
   endtask
 
   task automatic finish_test();
@@ -2319,6 +2435,8 @@ module gx_target_tb;
     ej_payload = '0;
     axi_rsp = '0;
     ep_in_reset = 1'b0;
+    ar_room = 1'b1;
+    aw_room = 1'b1;
     r_made = 1'b0;
     b_made = 1'b0;
     inj_allow = '0;
@@ -2330,6 +2448,7 @@ module gx_target_tb;
     reset_dut(5);
     case (test_name)
       "random": begin
+        room_percent = 85;
         err_per_mille = 20;
         exokay_per_mille = 5;
         unknown_per_mille = 1;
@@ -2348,6 +2467,7 @@ module gx_target_tb;
       "crit_staging": test_crit_staging();
       "crit_read_order": test_crit_read_order();
       "port_reset_writes": test_port_reset_writes();
+      "w_before_aw": test_w_before_aw();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

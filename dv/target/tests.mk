@@ -35,6 +35,8 @@ TARGET_TESTS := \
   target_crit_read_order_large \
   target_port_reset_writes \
   target_port_reset_writes_large \
+  target_w_before_aw \
+  target_w_before_aw_large \
   target_read_rate_large
 
 TESTS += $(TARGET_TESTS)
@@ -115,3 +117,9 @@ test-target_port_reset_writes:
 	$(call target_sim,target_port_reset_writes,28,port_reset_writes)
 test-target_port_reset_writes_large:
 	$(call target_sim,target_port_reset_writes_large,29,port_reset_writes,$(TARGET_LARGE))
+
+# A subordinate that takes each AW only after its W burst, with a port reset
+test-target_w_before_aw:
+	$(call target_sim,target_w_before_aw,30,w_before_aw)
+test-target_w_before_aw_large:
+	$(call target_sim,target_w_before_aw_large,31,w_before_aw,$(TARGET_LARGE))

@@ -75,4 +75,28 @@ package gx_conv_pkg;
   endfunction
   // verilator lint_on WIDTHEXPAND
 
+  // A piece of network beats in beats of 2**port_log bytes, for a target port
+  // narrower than its beats. A FIXED piece is left as it is.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic gx_conv_shape_t port_shape(logic [11:0] addr, logic [7:0] len,
+                                                logic [2:0] size, logic [1:0] burst,
+                                                int unsigned port_log);
+    gx_conv_shape_t shape;
+    logic [2:0] port_size;
+    logic [11:0] beats;
+    logic [11:0] lead;
+
+    port_size = 3'(port_log);
+    beats     = (12'(len) + 12'd1) << (size - port_size);
+    lead      = (addr & ((12'd1 << size) - 12'd1)) >> port_size;
+    shape     = '{pack: 1'b0, addr: addr, len: len, size: size, burst: burst};
+    if (size > port_size && burst != BurstFixed) begin
+      shape.pack = 1'b1;
+      shape.len  = 8'(beats - lead - 12'd1);
+      shape.size = port_size;
+    end
+    return shape;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
 endpackage

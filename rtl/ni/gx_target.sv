@@ -10,6 +10,9 @@ module gx_target
   import gx_pkg::*;
 #(
   parameter gx_cfg_t Cfg = GxCfgSmall,
+  // the width in which AR and AW are presented, narrower than the flit only
+  // where the converter takes them in port beats
+  parameter gx_ep_width_e PortWidth = gx_ep_width_e'($clog2(Cfg.FlitWidth / 64)),
   parameter int unsigned MyX = 0,
   parameter int unsigned MyY = 0,
   parameter type axi_req_t = gx_axi_pkg::gx_axi_req128_t,
@@ -31,6 +34,9 @@ module gx_target
   input  logic                                                b_made = 1'b0,
   // the converter's port is in reset or still answering for one
   input  logic                                                ep_in_reset,
+  // the converter can take one more AR or AW
+  input  logic                                                ar_room,
+  input  logic                                                aw_room,
   // mesh timestamp
   input  logic         [TimestampWidth-1:0]                   timestamp,
   // response streams, VC 2 and 3
@@ -124,7 +130,8 @@ module gx_target
   logic                                                             resp_ready;
 
   gx_tgt_req #(
-    .Cfg(Cfg)
+    .Cfg      (Cfg),
+    .PortWidth(PortWidth)
   ) u_req (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -156,9 +163,11 @@ module gx_target
     .ar             (ar),
     .ar_valid       (ar_valid),
     .ar_ready       (axi_rsp.ar_ready),
+    .ar_room        (ar_room),
     .aw             (aw),
     .aw_valid       (aw_valid),
     .aw_ready       (axi_rsp.aw_ready),
+    .aw_room        (aw_room),
     .w_data         (w_data),
     .w_strb         (w_strb),
     .w_last         (w_last),

@@ -5,7 +5,9 @@
 // the lowest free one when it is dispatched, and later appends its tracker to
 // the entry's list, which the in-order responses of that ID retire from the
 // front. For writes the entry also stays open from the first piece of a split
-// burst to its last, and merges the BRESP of the pieces.
+// burst to its last, and merges the BRESP of the pieces. A dispatch takes its
+// entry a cycle later from a register, and the lookup compares with that
+// register too, so a pair dispatched in one cycle finds its entry in the next.
 module gx_tgt_idtable
   import gx_pkg::*;
 #(
@@ -66,8 +68,16 @@ module gx_tgt_idtable
   tracker_t [ Entries-1:0]                   tail_q;
   tracker_t [Trackers-1:0]                   next_q;
 
+  // Dispatch waiting to be taken up
+  logic                                      pend_valid_q;
+  entry_t                                    pend_entry_q;
+  logic     [ SourceWidth-1:0]               pend_source_q;
+  logic     [LocalIdWidth-1:0]               pend_id_q;
+  logic                                      pend_last_q;
+
   // Lookup
   logic     [ Entries-1:0]                   hit;
+  logic                                      pend_hit;
   logic                                      any_hit;
   logic                                      any_free;
   entry_t                                    hit_entry;
@@ -79,6 +89,7 @@ module gx_tgt_idtable
     any_free   = 1'b0;
     hit_entry  = '0;
     free_entry = '0;
+    pend_hit   = pend_valid_q && pend_source_q == lookup_source && pend_id_q == lookup_id;
     for (int entry = 0; entry < Entries; entry++) begin
       hit[entry] = valid_q[entry] && source_q[entry] == lookup_source && id_q[entry] == lookup_id;
       if (hit[entry]) begin
@@ -86,10 +97,32 @@ module gx_tgt_idtable
         hit_entry = entry_t'(entry);
       end
     end
+    if (pend_hit) begin
+      any_hit   = 1'b1;
+      hit_entry = pend_entry_q;
+    end
     for (int entry = Entries - 1; entry >= 0; entry--) begin
-      if (!valid_q[entry]) begin
+      if (!valid_q[entry] && !(pend_valid_q && pend_entry_q == entry_t'(entry))) begin
         any_free   = 1'b1;
         free_entry = entry_t'(entry);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid_q  <= 1'b0;
+      pend_entry_q  <= '0;
+      pend_source_q <= '0;
+      pend_id_q     <= '0;
+      pend_last_q   <= 1'b0;
+    end else begin
+      pend_valid_q <= alloc;
+      if (alloc) begin
+        pend_entry_q  <= lookup_entry;
+        pend_source_q <= lookup_source;
+        pend_id_q     <= lookup_id;
+        pend_last_q   <= alloc_last;
       end
     end
   end
@@ -125,17 +158,17 @@ module gx_tgt_idtable
         logic   done;
         count_t count_next;
         logic   open_next;
-        take       = alloc && lookup_entry == entry_t'(entry);
+        take       = pend_valid_q && pend_entry_q == entry_t'(entry);
         done       = retire && front_entry == entry_t'(entry);
         count_next = count_q[entry] + count_t'(take) - count_t'(done);
         open_next  = open_q[entry];
-        if (Write && take) open_next = !alloc_last;
+        if (Write && take) open_next = !pend_last_q;
         count_q[entry] <= count_next;
         open_q[entry]  <= open_next;
         if (take) begin
           valid_q[entry]  <= 1'b1;
-          source_q[entry] <= lookup_source;
-          id_q[entry]     <= lookup_id;
+          source_q[entry] <= pend_source_q;
+          id_q[entry]     <= pend_id_q;
         end else if (count_next == '0 && !open_next) begin
           valid_q[entry] <= 1'b0;
         end
@@ -190,7 +223,7 @@ module gx_tgt_idtable
   assert property (@(posedge clk) disable iff (!rst_n) retire |-> front_valid);
   a_append_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      append |-> valid_q[append_entry] || (alloc && lookup_entry == append_entry));
+      append |-> valid_q[append_entry] || (pend_valid_q && pend_entry_q == append_entry));
   a_used_range :
   assert property (@(posedge clk) disable iff (!rst_n) used <= (EntryWidth + 1)'(Entries));
   a_tracker_range :
@@ -198,6 +231,8 @@ module gx_tgt_idtable
       append |-> 32'(append_tracker) < (1 << IndexWidth));
   a_one_entry_per_pair :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit));
+  a_pend_same_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_hit && |hit |-> hit[pend_entry_q]);
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_check
     a_count_range :
@@ -207,7 +242,7 @@ module gx_tgt_idtable
         retire && front_entry == entry_t'(entry) |-> count_q[entry] != '0);
     a_count_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-        alloc && lookup_entry == entry_t'(entry) |-> count_q[entry] < count_t'(MaxCount));
+        pend_valid_q && pend_entry_q == entry_t'(entry) |-> count_q[entry] < count_t'(MaxCount));
     a_listed_valid :
     assert property (@(posedge clk) disable iff (!rst_n) listed_q[entry] |-> valid_q[entry]);
   end

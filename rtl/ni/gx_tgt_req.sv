@@ -1,18 +1,19 @@
 // Request side of the target interface
 //
-// Each request VC has an ejection buffer whose front is decoded in place. One
-// flit a cycle is dispatched, critical first: a read head takes its return-ID
-// entry and goes straight into the AR register, or for a critical read into
-// the critical read queue when that queue is not empty or the register or the
-// critical staging share is busy. A write head reserves its staging slots and
-// queues its AW, and the data flits that follow are written into the write
-// staging RAM. An AW is presented once its piece is staged whole, and the W
-// beats follow from the RAM. Writes still queued when the port goes into
-// reset are answered without being presented.
+// Each request VC has an ejection buffer whose front is decoded in place, and
+// one flit a cycle is dispatched, critical first. A read head that finds its
+// VC's buffer empty is decoded straight off the ejection link and can go into
+// the AR output buffer in the cycle it arrives. Otherwise a read goes from the
+// buffer front into the AR output buffer, or for a critical read into the
+// critical read queue, which keeps critical reads in arrival order. Write
+// heads and their data go to the write side, which stages them and drives AW
+// and W.
 module gx_tgt_req
   import gx_pkg::*;
+  import gx_conv_pkg::*;
 #(
   parameter gx_cfg_t Cfg = GxCfgSmall,
+  parameter gx_ep_width_e PortWidth = EpWidth128,
   localparam int unsigned PayloadWidth = gx_payload_width(Cfg),
   localparam int unsigned EntryWidth = (Cfg.RetIdShare > 1) ? $clog2(Cfg.RetIdShare) : 1,
   localparam int unsigned RoomWidth = $clog2(Cfg.RespStageSlots + 1),
@@ -24,6 +25,8 @@ module gx_tgt_req
   input  gx_flit_ctl_t                                                   ej_ctl,
   input  logic                   [   PayloadWidth-1:0]                   ej_payload,
   output logic                   [         NumVcs-1:0]                   ej_credit,
+  // port in reset, from the converter
+  input  logic                                                           ep_in_reset,
   // return-ID tables, [class] with 0 for bulk
   output logic                   [                1:0][ SourceWidth-1:0] lookup_source,
   output logic                   [                1:0][LocalIdWidth-1:0] lookup_id,
@@ -34,28 +37,29 @@ module gx_tgt_req
   output logic                   [                1:0]                   rd_table_alloc,
   output logic                   [                1:0]                   wr_table_alloc,
   output logic                   [                1:0]                   wr_table_last,
-  // reads and writes presented at the port
+  // reads loaded into the AR buffer, a cycle later
   output logic                                                           rd_alloc_valid,
   output logic                                                           rd_alloc_crit,
   output logic                   [     EntryWidth-1:0]                   rd_alloc_entry,
   output gx_head_t                                                       rd_alloc_head,
   input  logic                   [                1:0][   RoomWidth-1:0] rd_room,
+  // writes loaded into the AW buffer or dropped
   output logic                                                           wr_alloc_valid,
   output logic                                                           wr_alloc_crit,
+  output logic                                                           wr_alloc_drop,
   output logic                   [     EntryWidth-1:0]                   wr_alloc_entry,
   output gx_head_t                                                       wr_alloc_head,
   input  logic                   [                1:0]                   wr_tracker_free,
-  output logic                                                           wr_alloc_drop,
   input  logic                   [                1:0]                   wr_drop_free,
-  // port in reset, from the converter
-  input  logic                                                           ep_in_reset,
-  // AXI AR, AW and W at the flit width
+  // AXI AR, AW and W
   output gx_axi_pkg::gx_axi_ax_t                                         ar,
   output logic                                                           ar_valid,
   input  logic                                                           ar_ready,
+  input  logic                                                           ar_room,
   output gx_axi_pkg::gx_axi_ax_t                                         aw,
   output logic                                                           aw_valid,
   input  logic                                                           aw_ready,
+  input  logic                                                           aw_room,
   output logic                   [  Cfg.FlitWidth-1:0]                   w_data,
   output logic                   [Cfg.FlitWidth/8-1:0]                   w_strb,
   output logic                                                           w_last,
@@ -66,32 +70,21 @@ module gx_tgt_req
   localparam int unsigned Entries = Cfg.RetIdShare;
   localparam int unsigned Bulk = 0;
   localparam int unsigned Crit = 1;
-  localparam int unsigned StageSlots = Cfg.WrStageBulk + Cfg.WrStageCrit;
-  localparam int unsigned StageWidth = $clog2(StageSlots);
-  localparam int unsigned ShareWidth = $clog2(StageSlots + 1);
   localparam int unsigned BeatsWidth = $clog2(MaxPacketBeats + 1);
-  localparam int unsigned AwQueueBulk = (Cfg.WrStageBulk + 1) / 2;
-  localparam int unsigned AwQueueCrit = Cfg.WrStageCrit;
-  localparam int unsigned PendingWidth = 2;
-  localparam int unsigned WFifoDepth = 3;
+  localparam int unsigned ArDepth = 2;
+  localparam int unsigned FlitLog = $clog2(Cfg.FlitWidth / 8);
+  localparam int unsigned PortLog = port_bytes_log(PortWidth);
+  localparam bit Narrow = PortLog < FlitLog;
 
-  // A bulk write also holds a slot for its head until its AW is presented
-  if (Cfg.WrStageBulk < MaxPacketFlits) begin : g_bulk_share_check
-    $error("The bulk write staging share must hold a %0d-flit packet", MaxPacketFlits);
-  end
-  if (Cfg.WrStageCrit < MaxPacketBeats) begin : g_crit_share_check
-    $error("The critical write staging share must hold a %0d-beat piece", MaxPacketBeats);
-  end
   if (Cfg.CritReadQueue < Cfg.RetIdShare) begin : g_crq_check
     $error("CritReadQueue %0d is below RetIdShare %0d", Cfg.CritReadQueue, Cfg.RetIdShare);
   end
 
-  typedef logic [StageWidth-1:0] stage_t;
-  typedef logic [ShareWidth-1:0] share_t;
   typedef logic [BeatsWidth-1:0] beats_t;
   typedef logic [EntryWidth-1:0] entry_t;
+  typedef logic [RoomWidth-1:0] room_t;
 
-  // The head fields that a request needs after the ejection buffer
+  // The head fields that a read needs after the ejection buffer
   typedef struct packed {
     logic [AddrWidth-1:0]    addr;
     logic [2:0]              size;
@@ -115,30 +108,8 @@ module gx_tgt_req
     logic [PayloadWidth-1:0] payload;
   } flit_t;
 
-  typedef struct packed {
-    logic                    crit;
-    logic                    last;
-    logic [PayloadWidth-1:0] payload;
-  } beat_t;
-
-  // The request fields of the head are read, the routing fields are not
+  // The routing fields of the head are not needed past the ejection buffer
   // verilator lint_off UNUSEDSIGNAL
-  function automatic gx_axi_pkg::gx_axi_ax_t ax_of(gx_head_t head, logic crit, entry_t entry);
-    gx_axi_pkg::gx_axi_ax_t ax;
-    ax = '0;
-    ax.id    = crit ? gx_axi_pkg::IdWidth'(Entries) + gx_axi_pkg::IdWidth'(entry)
-                    : gx_axi_pkg::IdWidth'(entry);
-    ax.addr = head.addr;
-    ax.len = 8'(head.beats_m1);
-    ax.size = head.size;
-    ax.burst = head.burst;
-    ax.lock = 1'b0;
-    ax.cache = head.cache;
-    ax.prot = head.prot;
-    ax.qos = head.qos;
-    return ax;
-  endfunction
-
   function automatic request_t request_of(gx_head_t head, entry_t entry);
     request_t request;
     request.addr        = head.addr;
@@ -177,22 +148,51 @@ module gx_tgt_req
     head.msg         = MsgReadReq;
     return head;
   endfunction
+
+  // AR of a read, in port beats at a port narrower than the flit
+  function automatic gx_axi_pkg::gx_axi_ax_t ar_of(request_t request, logic crit);
+    gx_axi_pkg::gx_axi_ax_t ax;
+    gx_conv_shape_t         shape;
+    ax = '0;
+    ax.id    = crit ? gx_axi_pkg::IdWidth'(Entries) + gx_axi_pkg::IdWidth'(request.entry)
+                    : gx_axi_pkg::IdWidth'(request.entry);
+    ax.addr = request.addr;
+    ax.len = 8'(request.beats_m1);
+    ax.size = request.size;
+    ax.burst = request.burst;
+    ax.cache = request.cache;
+    ax.prot = request.prot;
+    ax.qos = request.qos;
+    if (Narrow) begin
+      shape   = port_shape(request.addr[11:0], ax.len, ax.size, ax.burst, PortLog);
+      ax.len  = shape.len;
+      ax.size = shape.size;
+    end
+    return ax;
+  endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   // Ejection buffers, [class]
+  gx_head_t                                  link_head;
+  logic     [1:0]                            link_here;
+  logic     [1:0]                            bypass;
   logic     [1:0]                            ej_push;
   logic     [1:0]                            ej_pop;
   flit_t    [1:0]                            front;
   logic     [1:0]                            front_valid;
   gx_head_t [1:0]                            front_head;
-  logic     [1:0]                            ej_pop_q;
+  gx_head_t [1:0]                            cand_head;
   logic     [1:0]                            ej_full;
   logic     [1:0][$clog2(Cfg.VcDepth+1)-1:0] ej_count;
+
+  assign link_head = gx_head_t'(ej_payload[HeadWidth-1:0]);
 
   for (genvar cls = 0; cls < 2; cls++) begin : g_ej
     localparam gx_vc_t Vc = (cls == Crit) ? VcReqCrit : VcReqBulk;
 
-    assign ej_push[cls] = ej_ctl.valid && ej_ctl.vc == Vc;
+    // A read head taken off the link does not enter the buffer
+    assign link_here[cls] = ej_ctl.valid && ej_ctl.vc == Vc;
+    assign ej_push[cls]   = link_here[cls] && !bypass[cls];
 
     gx_fifo #(
       .Depth(Cfg.VcDepth),
@@ -209,72 +209,44 @@ module gx_tgt_req
       .count    (ej_count[cls])
     );
 
+    // The tables look up the link head while the buffer is empty
     assign front_head[cls]    = gx_head_t'(front[cls].payload[HeadWidth-1:0]);
-    assign lookup_source[cls] = {front_head[cls].src_x, front_head[cls].src_y};
-    assign lookup_id[cls]     = front_head[cls].local_id;
+    assign cand_head[cls]     = front_valid[cls] ? front_head[cls] : link_head;
+    assign lookup_source[cls] = {cand_head[cls].src_x, cand_head[cls].src_y};
+    assign lookup_id[cls]     = cand_head[cls].local_id;
   end
 
-  // One credit per flit that leaves a buffer
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ej_pop_q <= '0;
-    else ej_pop_q <= ej_pop;
-  end
+  // Front and link decode, [class]
+  beats_t   [1:0] data_left_q;
+  logic     [1:0] is_data;
+  logic     [1:0] is_read;
+  logic     [1:0] is_write;
+  logic     [1:0] link_read;
+  logic     [1:0] read_fits;
+  beats_t   [1:0] cand_beats;
+  room_t    [1:0] room;
 
-  // We keep back the credit of a bulk tail while the bulk staging share has no room for a
-  // whole packet, so the router grants the next bulk head only once its packet can stream in.
-  // Otherwise that head waits in the ejection buffer with its packet stalled across the mesh.
-  logic bulk_tail_q;
-  logic bulk_room_q;
-  logic bulk_owed_q;
-  logic bulk_credit;
+  // A read loaded in the last cycle is taken up by the response side in this
+  // one, so its beats are not yet out of the room it reports
+  logic           alloc_valid_q;
+  logic           alloc_crit_q;
+  request_t       alloc_request_q;
+  beats_t         alloc_beats;
 
-  assign bulk_credit = (ej_pop_q[Bulk] && (!bulk_tail_q || bulk_room_q)) ||
-      (bulk_owed_q && bulk_room_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bulk_tail_q <= 1'b0;
-      bulk_owed_q <= 1'b0;
-    end else begin
-      bulk_tail_q <= ej_pop[Bulk] && front[Bulk].tail;
-      if (ej_pop_q[Bulk] && bulk_tail_q && !bulk_room_q) bulk_owed_q <= 1'b1;
-      else if (bulk_room_q) bulk_owed_q <= 1'b0;
-    end
-  end
-
-  always_comb begin
-    ej_credit            = '0;
-    ej_credit[VcReqCrit] = ej_pop_q[Crit];
-    ej_credit[VcReqBulk] = bulk_credit;
-  end
-
-  // Write staging accounting, [class]
-  share_t [1:0] stage_used_q;
-  share_t [1:0] stage_used_next;
-  stage_t [1:0] stage_wr_q;
-  stage_t [1:0] stage_rd_q;
-  beats_t [1:0] data_left_q;
-  logic   [1:0] staged_q;
-
-  // Front decode
-  logic   [1:0] is_data;
-  logic   [1:0] is_read;
-  logic   [1:0] is_write;
-  beats_t [1:0] front_beats;
-  logic   [1:0] stage_fits;
-  logic   [1:0] read_fits;
+  assign alloc_beats = beats_t'(alloc_request_q.beats_m1) + 1'b1;
 
   for (genvar cls = 0; cls < 2; cls++) begin : g_decode
-    localparam int unsigned Share = (cls == Crit) ? Cfg.WrStageCrit : Cfg.WrStageBulk;
     assign is_data[cls] = front_valid[cls] && data_left_q[cls] != '0;
-    assign is_read[cls]     = front_valid[cls] && data_left_q[cls] == '0 &&
+    assign is_read[cls] = front_valid[cls] && data_left_q[cls] == '0 &&
         front_head[cls].msg == MsgReadReq;
-    assign is_write[cls]    = front_valid[cls] && data_left_q[cls] == '0 &&
+    assign is_write[cls] = front_valid[cls] && data_left_q[cls] == '0 &&
         front_head[cls].msg == MsgWriteReq;
-    assign front_beats[cls] = beats_t'(front_head[cls].beats_m1) + 1'b1;
-    assign stage_fits[cls] = 32'(stage_used_q[cls]) + 32'(front_beats[cls]) +
-        ((cls == Crit) ? 0 : 1) <= Share;
-    assign read_fits[cls] = RoomWidth'(front_beats[cls]) <= rd_room[cls];
+    assign link_read[cls] = !front_valid[cls] && link_here[cls] && ej_ctl.head &&
+        link_head.msg == MsgReadReq;
+    assign cand_beats[cls] = beats_t'(cand_head[cls].beats_m1) + 1'b1;
+    assign room[cls] = rd_room[cls] -
+        ((alloc_valid_q && alloc_crit_q == cls[0]) ? RoomWidth'(alloc_beats) : '0);
+    assign read_fits[cls] = RoomWidth'(cand_beats[cls]) <= room[cls];
   end
 
   // Critical read queue
@@ -300,377 +272,216 @@ module gx_tgt_req
     .count    (crq_count)
   );
 
-  // AW queues, [class]. The critical one has an entry for every write that its
-  // staging share can hold, since each takes at least one slot until its AW is
-  // presented, so a critical write head never waits for it.
-  localparam int unsigned AwCountWidth = $clog2(AwQueueCrit + 1);
+  // AR buffer places. A bulk read loads only into an empty buffer, so a
+  // critical read that comes later waits behind one presented bulk read at most.
+  logic [$clog2(ArDepth+1)-1:0] ar_count;
+  logic [$clog2(ArDepth+1)-1:0] ar_count_next;
+  logic [                  1:0] ar_take;
 
-  typedef logic [AwCountWidth-1:0] aw_count_t;
+  assign ar_take[Crit] = ar_room && 32'(ar_count) < ArDepth;
+  assign ar_take[Bulk] = ar_room && ar_count == '0;
 
-  logic      [1:0] awq_push;
-  logic      [1:0] awq_pop;
-  request_t  [1:0] awq_front;
-  logic      [1:0] awq_valid;
-  logic      [1:0] awq_full;
-  aw_count_t [1:0] awq_count;
-
-  for (genvar cls = 0; cls < 2; cls++) begin : g_awq
-    if (cls == Crit) begin : g_deep
-      gx_tgt_queue #(
-        .Depth(AwQueueCrit),
-        .Width($bits(request_t))
-      ) u_awq (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .push     (awq_push[cls]),
-        .push_data(request_of(front_head[cls], wr_lookup_entry[cls])),
-        .pop      (awq_pop[cls]),
-        .front    (awq_front[cls]),
-        .valid    (awq_valid[cls]),
-        .full     (awq_full[cls]),
-        .count    (awq_count[cls])
-      );
-    end else begin : g_flops
-      logic [$clog2(AwQueueBulk+1)-1:0] count;
-
-      gx_fifo #(
-        .Depth(AwQueueBulk),
-        .Width($bits(request_t))
-      ) u_awq (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .push     (awq_push[cls]),
-        .push_data(request_of(front_head[cls], wr_lookup_entry[cls])),
-        .pop      (awq_pop[cls]),
-        .front    (awq_front[cls]),
-        .valid    (awq_valid[cls]),
-        .full     (awq_full[cls]),
-        .count    (count)
-      );
-
-      assign awq_count[cls] = aw_count_t'(count);
-    end
-  end
-
-  // Writes queued at a port reset, counted from the queue front. They and every
-  // write queued while the port is in reset are dropped instead of presented.
-  aw_count_t [1:0] doomed_q;
-  logic      [1:0] front_doomed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      doomed_q <= '0;
-    end else begin
-      for (int cls = 0; cls < 2; cls++) begin
-        if (ep_in_reset) begin
-          doomed_q[cls] <= awq_count[cls] + aw_count_t'(awq_push[cls]) - aw_count_t'(awq_pop[cls]);
-        end else if (awq_pop[cls] && front_doomed[cls]) begin
-          doomed_q[cls] <= doomed_q[cls] - 1'b1;
-        end
-      end
-    end
-  end
-
-  assign front_doomed = {doomed_q[Crit] != '0, doomed_q[Bulk] != '0};
-
-  // AR decisions
-  logic ar_valid_q;
-  logic ar_free;
+  // Read decisions. A read off the link needs the port out of reset, and a
+  // critical one also an empty critical read queue, like any critical read
+  // that goes to AR directly.
+  logic port_open;
+  logic crq_empty;
+  logic crq_fits;
   logic crq_go;
   logic crit_direct;
   logic crit_read_go;
   logic bulk_read_go;
-  logic crq_fits;
 
-  assign ar_free      = !ar_valid_q || ar_ready;
-  assign crq_fits     = RoomWidth'(beats_t'(crq_front.beats_m1) + 1'b1) <= rd_room[Crit];
-  assign crq_go       = crq_valid && ar_free && crq_fits;
-  assign crit_direct  = !crq_valid && ar_free && read_fits[Crit];
-  assign crit_read_go = is_read[Crit] && rd_lookup_ok[Crit] && (crit_direct || !crq_full);
-  assign crq_push     = crit_read_go && !crit_direct;
-  assign crq_pop      = crq_go;
+  assign port_open = !ep_in_reset;
+  assign crq_empty = crq_count == '0;
+  assign crq_fits = RoomWidth'(beats_t'(crq_front.beats_m1) + 1'b1) <= room[Crit];
+  assign crq_go = crq_valid && ar_take[Crit] && crq_fits;
+  assign crit_direct = crq_empty && ar_take[Crit] && read_fits[Crit] && rd_lookup_ok[Crit] &&
+      (is_read[Crit] || (link_read[Crit] && port_open));
+  assign crq_push = is_read[Crit] && rd_lookup_ok[Crit] && !crit_direct && !crq_full;
+  assign crq_pop = crq_go;
+  assign crit_read_go = crit_direct || crq_push;
 
-  // Dispatch, one flit a cycle and critical first
+  // Dispatch, one request a cycle and critical first
   logic [1:0] write_go;
   logic [1:0] data_go;
+  logic [1:0] data_tail;
+  logic [1:0] stage_fits;
+  logic [1:0] awq_full;
   logic       crit_go;
 
   for (genvar cls = 0; cls < 2; cls++) begin : g_go
     assign write_go[cls] = is_write[cls] && wr_lookup_ok[cls] && stage_fits[cls] &&
         (cls == Crit || (!awq_full[cls] && !crit_go));
     assign data_go[cls] = is_data[cls] && (cls == Crit || !crit_go);
+    assign data_tail[cls] = data_go[cls] && data_left_q[cls] == beats_t'(1);
   end
 
   assign crit_go = crit_read_go || write_go[Crit] || data_go[Crit];
-  assign bulk_read_go = !crit_go && is_read[Bulk] && rd_lookup_ok[Bulk] && read_fits[Bulk] &&
-      ar_free && !crq_go;
+  assign bulk_read_go = !crit_go && !crq_go && ar_take[Bulk] && read_fits[Bulk] &&
+      rd_lookup_ok[Bulk] && (is_read[Bulk] || (link_read[Bulk] && port_open));
 
-  assign ej_pop[Crit] = crit_go;
-  assign ej_pop[Bulk] = bulk_read_go || write_go[Bulk] || data_go[Bulk];
+  assign bypass = {crit_direct && link_read[Crit], bulk_read_go && link_read[Bulk]};
+  assign ej_pop[Crit] = crit_go && !bypass[Crit];
+  assign ej_pop[Bulk] = (bulk_read_go && !bypass[Bulk]) || write_go[Bulk] || data_go[Bulk];
 
   assign rd_table_alloc = {crit_read_go, bulk_read_go};
   assign wr_table_alloc = write_go;
   assign wr_table_last = {front_head[Crit].split_last, front_head[Bulk].split_last};
-  assign awq_push = write_go;
 
-  // AR register
-  gx_axi_pkg::gx_axi_ax_t ar_q;
-
-  always_comb begin
-    rd_alloc_valid = crq_go || (crit_read_go && crit_direct) || bulk_read_go;
-    rd_alloc_crit  = crq_go || (crit_read_go && crit_direct);
-    if (crq_go) begin
-      rd_alloc_entry = crq_front.entry;
-      rd_alloc_head  = head_of(crq_front);
-    end else if (crit_read_go && crit_direct) begin
-      rd_alloc_entry = rd_lookup_entry[Crit];
-      rd_alloc_head  = front_head[Crit];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_left_q <= '0;
     end else begin
-      rd_alloc_entry = rd_lookup_entry[Bulk];
-      rd_alloc_head  = front_head[Bulk];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_valid_q <= 1'b0;
-      ar_q       <= '0;
-    end else if (rd_alloc_valid) begin
-      ar_valid_q <= 1'b1;
-      ar_q       <= ax_of(rd_alloc_head, rd_alloc_crit, rd_alloc_entry);
-    end else if (ar_ready) begin
-      ar_valid_q <= 1'b0;
-    end
-  end
-
-  assign ar       = ar_q;
-  assign ar_valid = ar_valid_q;
-
-  // Write data into the staging RAM
-  logic   stage_we;
-  stage_t stage_waddr;
-  logic   data_cls;
-
-  assign data_cls = data_go[Crit];
-  assign stage_we = |data_go;
-  assign stage_waddr = stage_wr_q[data_cls] + ((data_cls == 1'b1) ? stage_t'(Cfg.WrStageBulk) : '0);
-
-  // AW decisions
-  logic                                      aw_valid_q;
-  logic                                      aw_free;
-  logic                   [PendingWidth-1:0] w_pending_q;
-  logic                   [PendingWidth-1:0] crit_w_pending_q;
-  logic                                      w_done;
-  logic                                      w_done_crit;
-  logic                                      crit_aw_go;
-  logic                                      bulk_aw_go;
-  logic                   [             1:0] w_idle;
-  logic                   [             1:0] drop_go;
-  logic                                      aw_load;
-  gx_axi_pkg::gx_axi_ax_t                    aw_q;
-
-  assign aw_free = !aw_valid_q || aw_ready;
-  assign crit_aw_go = aw_free && !ep_in_reset && awq_valid[Crit] && !front_doomed[Crit] &&
-      staged_q[Crit] &&
-      (crit_w_pending_q == '0 || (crit_w_pending_q == PendingWidth'(1) && w_done_crit)) &&
-      wr_tracker_free[Crit];
-  assign bulk_aw_go = aw_free && !ep_in_reset && !crit_aw_go && !drop_go[Crit] &&
-      awq_valid[Bulk] && !front_doomed[Bulk] && staged_q[Bulk] &&
-      (w_pending_q == '0 || (w_pending_q == PendingWidth'(1) && w_done)) && wr_tracker_free[Bulk];
-
-  // A dropped write takes a write slot for its response but no tracker. Its
-  // staging slots are freed at once, which keeps them in ring order only when
-  // no W burst of its class is still being read out.
-  assign w_idle[Crit] = crit_w_pending_q == '0;
-  assign w_idle[Bulk] = w_pending_q == crit_w_pending_q;
-  assign drop_go[Crit] = awq_valid[Crit] && front_doomed[Crit] && staged_q[Crit] && w_idle[Crit] &&
-      wr_drop_free[Crit] && !crit_aw_go;
-  assign drop_go[Bulk] = awq_valid[Bulk] && front_doomed[Bulk] && staged_q[Bulk] && w_idle[Bulk] &&
-      wr_drop_free[Bulk] && !crit_aw_go && !drop_go[Crit];
-
-  assign aw_load = crit_aw_go || bulk_aw_go;
-  assign awq_pop = {crit_aw_go || drop_go[Crit], bulk_aw_go || drop_go[Bulk]};
-  assign wr_alloc_valid = aw_load || |drop_go;
-  assign wr_alloc_crit = crit_aw_go || drop_go[Crit];
-  assign wr_alloc_drop = |drop_go;
-  assign wr_alloc_entry = wr_alloc_crit ? awq_front[Crit].entry : awq_front[Bulk].entry;
-  assign wr_alloc_head = head_of(wr_alloc_crit ? awq_front[Crit] : awq_front[Bulk]);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_valid_q <= 1'b0;
-      aw_q       <= '0;
-    end else if (aw_load) begin
-      aw_valid_q <= 1'b1;
-      aw_q       <= ax_of(wr_alloc_head, wr_alloc_crit, wr_alloc_entry);
-    end else if (aw_ready) begin
-      aw_valid_q <= 1'b0;
-    end
-  end
-
-  assign aw       = aw_q;
-  assign aw_valid = aw_valid_q;
-
-  // W bursts in AW order
-  logic                      worder_valid;
-  logic                      worder_full;
-  logic   [             1:0] worder_count;
-  logic                      worder_pop;
-  logic   [             4:0] worder_front;
-  logic                      w_read;
-  logic                      w_read_cls;
-  beats_t                    w_beat_q;
-  logic                      w_inflight_q;
-  logic                      w_inflight_crit_q;
-  logic                      w_inflight_last_q;
-  logic   [             1:0] wfifo_count;
-  beat_t                     wfifo_front;
-  logic                      wfifo_valid;
-  logic                      wfifo_full;
-  logic                      w_pop;
-  logic   [PayloadWidth-1:0] stage_rdata;
-
-  gx_fifo #(
-    .Depth(2),
-    .Width(5)
-  ) u_worder (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push     (aw_load),
-    .push_data({wr_alloc_crit, wr_alloc_head.beats_m1}),
-    .pop      (worder_pop),
-    .front    (worder_front),
-    .valid    (worder_valid),
-    .full     (worder_full),
-    .count    (worder_count)
-  );
-
-  assign w_read_cls = worder_front[4];
-  assign w_read     = worder_valid && 32'(wfifo_count) + 32'(w_inflight_q) < WFifoDepth;
-  assign worder_pop = w_read && w_beat_q == beats_t'(worder_front[3:0]);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_beat_q          <= '0;
-      w_inflight_q      <= 1'b0;
-      w_inflight_crit_q <= 1'b0;
-      w_inflight_last_q <= 1'b0;
-    end else begin
-      w_inflight_q      <= w_read;
-      w_inflight_crit_q <= w_read_cls;
-      w_inflight_last_q <= worder_pop;
-      if (worder_pop) w_beat_q <= '0;
-      else if (w_read) w_beat_q <= w_beat_q + 1'b1;
-    end
-  end
-
-  gx_ram_1r1w #(
-    .Depth(StageSlots),
-    .Width(PayloadWidth)
-  ) u_stage (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .wr_en  (stage_we),
-    .wr_addr(stage_waddr),
-    .wr_data(front[data_cls].payload),
-    .rd_en  (w_read),
-    .rd_addr(stage_rd_q[w_read_cls] + (w_read_cls ? stage_t'(Cfg.WrStageBulk) : '0)),
-    .rd_data(stage_rdata)
-  );
-
-  gx_fifo #(
-    .Depth(WFifoDepth),
-    .Width($bits(beat_t))
-  ) u_wfifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push     (w_inflight_q),
-    .push_data({w_inflight_crit_q, w_inflight_last_q, stage_rdata}),
-    .pop      (w_pop),
-    .front    (wfifo_front),
-    .valid    (wfifo_valid),
-    .full     (wfifo_full),
-    .count    (wfifo_count)
-  );
-
-  assign w_valid     = wfifo_valid;
-  assign w_data      = wfifo_front.payload[Cfg.FlitWidth-1:0];
-  assign w_strb      = wfifo_front.payload[Cfg.FlitWidth+:Cfg.FlitWidth/8];
-  assign w_last      = wfifo_front.last;
-  assign w_pop       = wfifo_valid && w_ready;
-  assign w_done      = w_pop && wfifo_front.last;
-  assign w_done_crit = w_done && wfifo_front.crit;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_pending_q      <= '0;
-      crit_w_pending_q <= '0;
-    end else begin
-      w_pending_q <= w_pending_q + PendingWidth'(aw_load) - PendingWidth'(w_done);
-      crit_w_pending_q <= crit_w_pending_q + PendingWidth'(crit_aw_go) - PendingWidth'(w_done_crit);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) bulk_room_q <= 1'b1;
-    else bulk_room_q <= 32'(stage_used_next[Bulk]) + MaxPacketFlits <= Cfg.WrStageBulk;
-  end
-
-  // Staging pointers and counts, [class]
-  for (genvar cls = 0; cls < 2; cls++) begin : g_stage
-    localparam int unsigned Share = (cls == Crit) ? Cfg.WrStageCrit : Cfg.WrStageBulk;
-    localparam int unsigned HeadSlots = (cls == Crit) ? 0 : 1;
-    logic                       data_in;
-    logic                       data_out;
-    logic [     ShareWidth-1:0] beats_in;
-    logic [     ShareWidth-1:0] beats_dropped;
-    logic [       StageWidth:0] skip_sum;
-    logic [$clog2(Share+1)-1:0] staged_count_q;
-
-    assign data_in = data_go[cls];
-    assign data_out = w_read && w_read_cls == cls[0];
-    assign beats_in = write_go[cls] ? ShareWidth'(front_beats[cls]) + ShareWidth'(HeadSlots) : '0;
-    assign beats_dropped = drop_go[cls] ? ShareWidth'(awq_front[cls].beats_m1) + 1'b1 : '0;
-    assign stage_used_next[cls] = stage_used_q[cls] + beats_in -
-        share_t'(awq_pop[cls] && HeadSlots != 0) - share_t'(data_out) - beats_dropped;
-    assign skip_sum = (StageWidth + 1)'(stage_rd_q[cls]) + (StageWidth + 1)'(beats_dropped);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        stage_used_q[cls] <= '0;
-        stage_wr_q[cls]   <= '0;
-        stage_rd_q[cls]   <= '0;
-        data_left_q[cls]  <= '0;
-        staged_count_q    <= '0;
-      end else begin
-        stage_used_q[cls] <= stage_used_next[cls];
-        if (data_in) begin
-          stage_wr_q[cls] <= (stage_wr_q[cls] == stage_t'(Share - 1)) ? '0 : stage_wr_q[cls] + 1'b1;
-        end
-        if (data_out) begin
-          stage_rd_q[cls] <= (stage_rd_q[cls] == stage_t'(Share - 1)) ? '0 : stage_rd_q[cls] + 1'b1;
-        end else if (drop_go[cls]) begin
-          stage_rd_q[cls] <= (skip_sum >= (StageWidth + 1)'(Share)) ?
-              stage_t'(skip_sum - (StageWidth + 1)'(Share)) : stage_t'(skip_sum);
-        end
-        if (write_go[cls]) data_left_q[cls] <= front_beats[cls];
-        else if (data_in) data_left_q[cls] <= data_left_q[cls] - 1'b1;
-        staged_count_q <= staged_count_q + ($clog2(
-          Share + 1
-        ))'(data_in && data_left_q[cls] == beats_t'(1)) - ($clog2(
-          Share + 1
-        ))'(awq_pop[cls]);
+      for (int cls = 0; cls < 2; cls++) begin
+        if (write_go[cls]) data_left_q[cls] <= beats_t'(front_head[cls].beats_m1) + 1'b1;
+        else if (data_go[cls]) data_left_q[cls] <= data_left_q[cls] - 1'b1;
       end
     end
+  end
 
-    assign staged_q[cls] = staged_count_q != '0;
+  // AR buffer
+  logic     ar_load;
+  logic     ar_load_crit;
+  request_t ar_request;
+
+  assign ar_load = crq_go || crit_direct || bulk_read_go;
+  assign ar_load_crit = crq_go || crit_direct;
+
+  always_comb begin
+    if (crq_go) ar_request = crq_front;
+    else if (crit_direct) ar_request = request_of(cand_head[Crit], rd_lookup_entry[Crit]);
+    else ar_request = request_of(cand_head[Bulk], rd_lookup_entry[Bulk]);
+  end
+
+  gx_tgt_outbuf #(
+    .Depth(ArDepth),
+    .Width($bits(gx_axi_pkg::gx_axi_ax_t))
+  ) u_ar (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .load      (ar_load),
+    .load_data (ar_of(ar_request, ar_load_crit)),
+    .pop       (ar_valid && ar_ready),
+    .valid     (ar_valid),
+    .head      (ar),
+    .count     (ar_count),
+    .count_next(ar_count_next)
+  );
+
+  // The response side takes the read up from a register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_valid_q <= 1'b0;
+      alloc_crit_q  <= 1'b0;
+    end else begin
+      alloc_valid_q <= ar_load;
+      if (ar_load) alloc_crit_q <= ar_load_crit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) alloc_request_q <= ar_request;
+  end
+
+  assign rd_alloc_valid = alloc_valid_q;
+  assign rd_alloc_crit  = alloc_crit_q;
+  assign rd_alloc_entry = alloc_request_q.entry;
+  assign rd_alloc_head  = head_of(alloc_request_q);
+
+  // Write side
+  logic bulk_room_next;
+
+  gx_tgt_wr #(
+    .Cfg      (Cfg),
+    .PortWidth(PortWidth)
+  ) u_wr (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ep_in_reset    (ep_in_reset),
+    .write_go       (write_go),
+    .write_head     (front_head),
+    .write_entry    (wr_lookup_entry),
+    .data_go        (data_go),
+    .data_tail      (data_tail),
+    .data_payload   (front[data_go[Crit]].payload),
+    .stage_fits     (stage_fits),
+    .awq_full       (awq_full),
+    .bulk_room_next (bulk_room_next),
+    .wr_alloc_valid (wr_alloc_valid),
+    .wr_alloc_crit  (wr_alloc_crit),
+    .wr_alloc_drop  (wr_alloc_drop),
+    .wr_alloc_entry (wr_alloc_entry),
+    .wr_alloc_head  (wr_alloc_head),
+    .wr_tracker_free(wr_tracker_free),
+    .wr_drop_free   (wr_drop_free),
+    .aw             (aw),
+    .aw_valid       (aw_valid),
+    .aw_ready       (aw_ready),
+    .aw_room        (aw_room),
+    .w_data         (w_data),
+    .w_strb         (w_strb),
+    .w_last         (w_last),
+    .w_valid        (w_valid),
+    .w_ready        (w_ready)
+  );
+
+  // Credits, one per flit that leaves a buffer or passes it, from a register.
+  // We keep back the credit of a bulk tail while the bulk write staging has no
+  // room for a whole packet, so the router grants the next bulk head only once
+  // its packet can stream in. Otherwise that head waits in the ejection buffer
+  // with its packet stalled across the mesh.
+  logic       bulk_pop;
+  logic       bulk_tail;
+  logic       bulk_pop_q;
+  logic       bulk_tail_q;
+  logic       bulk_room_q;
+  logic       bulk_owed_q;
+  logic       bulk_owed_next;
+  logic [1:0] credit_q;
+
+  assign bulk_pop  = ej_pop[Bulk] || bypass[Bulk];
+  assign bulk_tail = bypass[Bulk] || (ej_pop[Bulk] && front[Bulk].tail);
+
+  always_comb begin
+    bulk_owed_next = bulk_owed_q;
+    if (bulk_pop_q && bulk_tail_q && !bulk_room_q) bulk_owed_next = 1'b1;
+    else if (bulk_room_q) bulk_owed_next = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bulk_pop_q  <= 1'b0;
+      bulk_tail_q <= 1'b0;
+      bulk_room_q <= 1'b1;
+      bulk_owed_q <= 1'b0;
+      credit_q    <= '0;
+    end else begin
+      bulk_pop_q <= bulk_pop;
+      bulk_tail_q <= bulk_tail;
+      bulk_room_q <= bulk_room_next;
+      bulk_owed_q <= bulk_owed_next;
+      credit_q[Crit] <= ej_pop[Crit] || bypass[Crit];
+      credit_q[Bulk] <= (bulk_pop && (!bulk_tail || bulk_room_next)) ||
+          (bulk_owed_next && bulk_room_next);
+    end
+  end
+
+  always_comb begin
+    ej_credit            = '0;
+    ej_credit[VcReqCrit] = credit_q[Crit];
+    ej_credit[VcReqBulk] = credit_q[Bulk];
+  end
+
+  // Occupancy seen only by the checks below
+  logic unused_counts;
+  assign unused_counts = ^{ej_count, crq_count, ar_count_next};
 
 `ifndef SYNTHESIS
-    a_stage_used_range :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(stage_used_q[cls]) <= Share);
+  for (genvar cls = 0; cls < 2; cls++) begin : g_check
     a_data_tail :
     assert property (@(posedge clk) disable iff (!rst_n)
-        data_in |-> !front[cls].head && front[cls].tail == (data_left_q[cls] == beats_t'(1)));
+        data_go[cls] |-> !front[cls].head && front[cls].tail == (data_left_q[cls] == beats_t'(1)));
     a_head_position :
     assert property (@(posedge clk) disable iff (!rst_n)
         front_valid[cls] && data_left_q[cls] == '0 |-> front[cls].head);
@@ -681,65 +492,41 @@ module gx_tgt_req
     a_read_one_flit :
     assert property (@(posedge clk) disable iff (!rst_n) is_read[cls] |-> front[cls].tail);
     a_ej_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n) ej_push[cls] |-> !ej_full[cls] || ej_pop[cls]);
-    a_drop_no_read :
-    assert property (@(posedge clk) disable iff (!rst_n) drop_go[cls] |-> !data_out);
-    a_doomed_range :
-    assert property (@(posedge clk) disable iff (!rst_n) doomed_q[cls] <= awq_count[cls]);
-    // Every write in the AW queue holds at least one slot of its share
-    a_awq_within_share :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(awq_count[cls]) <= 32'(stage_used_q[cls]));
-`endif
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ej_push[cls] |-> !ej_full[cls] || ej_pop[cls]);
+    // Order within a VC: the link passes the buffer only while it is empty
+    a_bypass_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bypass[cls] |-> !front_valid[cls] && link_read[cls] && ej_ctl.tail && port_open);
+    // The room seen by a decision never goes below zero
+    a_room_covered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid_q && alloc_crit_q == cls[0] |-> RoomWidth'(alloc_beats) <= rd_room[cls]);
   end
 
-  // Occupancy seen only by the checks below
-  logic unused_counts;
-  assign unused_counts = ^{ej_count, crq_count, worder_count, wfifo_full, awq_count};
-
-`ifndef SYNTHESIS
   a_ej_request_vc :
   assert property (@(posedge clk) disable iff (!rst_n) ej_ctl.valid |-> !ej_ctl.vc[1]);
   a_one_ar_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-    {crq_go, crit_read_go && crit_direct, bulk_read_go}
+    {crq_go, crit_direct, bulk_read_go}
   ));
   a_ar_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && !ar_ready |=> ar_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid && !ar_ready |=> ar_valid && $stable(
     ar
-  ));
-  a_aw_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid && !aw_ready |=> aw_valid && $stable(
-    aw
-  ));
-  a_w_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(
-    {w_data, w_strb, w_last}
   ));
   a_ar_no_lock :
   assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> !ar.lock);
-  a_aw_no_lock :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> !aw.lock);
-  a_w_pending_range :
-  assert property (@(posedge clk) disable iff (!rst_n) w_pending_q <= 2 && crit_w_pending_q <= 1);
-  a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_pending_q != '0);
-  a_worder_room :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_alloc_valid |-> !worder_full);
   a_crq_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(crq_count) <= Cfg.CritReadQueue);
   // Critical reads reach AR in arrival order, so one goes past the queue only while it is empty
   a_crit_read_order :
-  assert property (@(posedge clk) disable iff (!rst_n) crit_read_go && crit_direct |-> !crq_valid);
-  a_crit_write_awq_room :
-  assert property (@(posedge clk) disable iff (!rst_n) write_go[Crit] |-> !awq_full[Crit] || awq_pop[Crit]);
-  a_all_doomed_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-    ep_in_reset
-  ) |-> doomed_q == awq_count);
-  a_no_aw_in_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_load |-> !ep_in_reset);
+  assert property (@(posedge clk) disable iff (!rst_n) crit_direct |-> crq_empty);
+  // A bulk read never waits unpresented in the AR buffer
+  a_bulk_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) bulk_read_go |-> ar_count == '0);
   a_one_dispatch :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ej_pop));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ej_pop | bypass));
   a_owed_buffer_empty :
   assert property (@(posedge clk) disable iff (!rst_n) bulk_owed_q |-> !front_valid[Bulk]);
   a_bulk_head_fits :

@@ -91,14 +91,12 @@ module gx_tgt_rsp
   localparam int unsigned BeatsWidth = $clog2(MaxPacketBeats + 1);
   localparam int unsigned CritSlotWidth = $clog2(CritSlots);
   localparam int unsigned BulkSlotWidth = $clog2(BulkSlots);
-  localparam int unsigned MyNode = MyY * Cfg.MeshX + MyX;
   localparam int unsigned Bulk = 0;
   localparam int unsigned Crit = 1;
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespExokay = 2'b01;
   localparam logic [1:0] RespSlverr = 2'b10;
-  localparam logic [1:0] RespDecerr = 2'b11;
 
   if (BulkSlots < MaxPacketBeats) begin : g_slots_check
     $error(
@@ -159,13 +157,6 @@ module gx_tgt_rsp
     return info;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
-
-  function automatic gx_err_kind_e err_kind(logic [1:0] resp, logic exokay);
-    if (resp == RespDecerr) return ErrDecerr;
-    if (resp == RespSlverr) return ErrSlverr;
-    if (exokay) return ErrExokay;
-    return ErrNone;
-  endfunction
 
   // Ready once out of reset
   logic run_q;
@@ -294,11 +285,9 @@ module gx_tgt_rsp
   assign rd_append_entry   = rd_alloc_entry;
   assign rd_append_tracker = rd_tracker_new;
 
-  // Write allocation, taken up a cycle after the AW decision. The decision
-  // waits on WREADY and AWREADY of the port, so we register it to keep the
-  // port inputs out of the return-ID table and the slot pool. The same class
-  // never decides in two cycles running, because its next AW waits for the W
-  // burst of this one.
+  // Write allocation, taken up a cycle after the AW decision, from a register.
+  // The same class never decides in two cycles running, because its next AW
+  // waits for the W burst of this one.
   logic   wr_new_valid_q;
   logic   wr_new_crit_q;
   logic   wr_new_drop_q;
@@ -566,17 +555,10 @@ module gx_tgt_rsp
         (wr_out_q[cls] != wr_count_t'(WrTrackers) || (wr_retire[cls] && !b_drop_q));
   end
 
-  // Finished responses per class
-  logic     [1:0] rd_done_pop;
-  rd_done_t [1:0] rd_done_front;
-  logic     [1:0] rd_done_valid;
-  logic     [1:0] wr_done_pop;
-  wr_done_t [1:0] wr_done_front;
-  logic     [1:0] wr_done_valid;
-  logic     [1:0] rd_done_full;
-  logic     [1:0] wr_done_full;
+  // Finished responses
   rd_done_t       rd_done_new;
   wr_done_t       wr_done_new;
+  logic     [1:0] rd_done_valid;
 
   // Made-up responses go back to the manager but are kept out of the error log
   assign rd_done_new = '{
@@ -593,169 +575,53 @@ module gx_tgt_rsp
       last: b_last
     };
 
-  for (genvar cls = 0; cls < 2; cls++) begin : g_done
-    logic [$clog2(((cls == Crit) ? CritSlots : BulkSlots) + 1)-1:0] rd_done_count;
-    logic [$clog2(WrSlots + 1)-1:0] wr_done_count;
-    logic unused_counts;
+  // Head builder and error events
+  logic     [1:0] stream_free;
+  logic     [1:0] stream_load;
+  gx_head_t       head_new;
+  beats_t         head_beats;
+  slot_t          head_slot;
+  logic           r_unknown;
+  logic           b_unknown;
 
-    assign unused_counts = ^{rd_done_count, wr_done_count};
+  // An unknown ID is logged once per burst, on its last beat
+  assign r_unknown = r_valid_q && !r_known && r_last_q;
 
-    gx_fifo #(
-      .Depth((cls == Crit) ? CritSlots : BulkSlots),
-      .Width($bits(rd_done_t))
-    ) u_rd_done (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (rd_retire[cls]),
-      .push_data(rd_done_new),
-      .pop      (rd_done_pop[cls]),
-      .front    (rd_done_front[cls]),
-      .valid    (rd_done_valid[cls]),
-      .full     (rd_done_full[cls]),
-      .count    (rd_done_count)
-    );
+  // Finished reads waiting, seen only by the testbench's probes
+  logic unused_done;
+  assign unused_done = ^rd_done_valid;
+  assign b_unknown   = b_valid_q && !b_known;
 
-    gx_fifo #(
-      .Depth(WrSlots),
-      .Width($bits(wr_done_t))
-    ) u_wr_done (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (wr_retire[cls]),
-      .push_data(wr_done_new),
-      .pop      (wr_done_pop[cls]),
-      .front    (wr_done_front[cls]),
-      .valid    (wr_done_valid[cls]),
-      .full     (wr_done_full[cls]),
-      .count    (wr_done_count)
-    );
-  end
-
-  // Head builder, first stage picks a finished response and reads its attributes
-  logic         [1:0] stream_free;
-  logic         [1:0] stream_load;
-  logic         [1:0] rd_pick;
-  logic         [1:0] wr_pick;
-  logic         [1:0] rd_ok;
-  logic         [1:0] wr_ok;
-  logic         [1:0] prefer_write_q;
-  logic               event_free;
-  logic               build_valid_q;
-  logic               build_crit_q;
-  logic               build_write_q;
-  logic               build_packet_q;
-  logic         [1:0] build_resp_q;
-  gx_err_kind_e       build_kind_q;
-  slot_t              build_tracker_q;
-  gx_err_t            build_err_q;
-
-  for (genvar cls = 0; cls < 2; cls++) begin : g_pick
-    logic reserved;
-    assign reserved = build_valid_q && build_packet_q && build_crit_q == cls[0];
-    assign rd_ok[cls] = rd_done_valid[cls] && stream_free[cls] && !reserved &&
-        (event_free || err_kind(
-      rd_done_front[cls].log_resp, rd_done_front[cls].exokay
-    ) == ErrNone);
-    assign wr_ok[cls] = wr_done_valid[cls] &&
-        (!wr_done_front[cls].last || (stream_free[cls] && !reserved)) &&
-        (event_free || err_kind(
-      wr_done_front[cls].piece_resp, wr_done_front[cls].exokay
-    ) == ErrNone);
-  end
-
-  assign event_free = !build_err_q.valid && !(build_valid_q && build_kind_q != ErrNone);
-
-  always_comb begin
-    rd_pick = '0;
-    wr_pick = '0;
-    if (rd_ok[Crit] || wr_ok[Crit]) begin
-      if (wr_ok[Crit] && (!rd_ok[Crit] || prefer_write_q[Crit])) wr_pick[Crit] = 1'b1;
-      else rd_pick[Crit] = 1'b1;
-    end else if (rd_ok[Bulk] || wr_ok[Bulk]) begin
-      if (wr_ok[Bulk] && (!rd_ok[Bulk] || prefer_write_q[Bulk])) wr_pick[Bulk] = 1'b1;
-      else rd_pick[Bulk] = 1'b1;
-    end
-  end
-
-  assign rd_done_pop   = rd_pick;
-  assign wr_done_pop   = wr_pick;
-  assign info_rd_req   = |rd_pick;
-  assign info_rd_slot  = rd_done_front[rd_pick[Crit]].tracker;
-  assign info_wr_req   = |wr_pick;
-  assign info_wr_index = {wr_pick[Crit], wr_done_front[wr_pick[Crit]].tracker};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prefer_write_q  <= '0;
-      build_valid_q   <= 1'b0;
-      build_crit_q    <= 1'b0;
-      build_write_q   <= 1'b0;
-      build_packet_q  <= 1'b0;
-      build_resp_q    <= '0;
-      build_kind_q    <= ErrNone;
-      build_tracker_q <= '0;
-    end else begin
-      for (int cls = 0; cls < 2; cls++) begin
-        if (rd_pick[cls] || wr_pick[cls]) prefer_write_q[cls] <= rd_pick[cls];
-      end
-      build_valid_q <= |{rd_pick, wr_pick};
-      if (|rd_pick) begin
-        build_crit_q <= rd_pick[Crit];
-        build_write_q <= 1'b0;
-        build_packet_q <= 1'b1;
-        build_resp_q <= rd_done_front[rd_pick[Crit]].resp;
-        build_kind_q <= err_kind(
-          rd_done_front[rd_pick[Crit]].log_resp, rd_done_front[rd_pick[Crit]].exokay
-        );
-        build_tracker_q <= rd_done_front[rd_pick[Crit]].tracker;
-      end else if (|wr_pick) begin
-        build_crit_q <= wr_pick[Crit];
-        build_write_q <= 1'b1;
-        build_packet_q <= wr_done_front[wr_pick[Crit]].last;
-        build_resp_q <= wr_done_front[wr_pick[Crit]].merged_resp;
-        build_kind_q <= err_kind(
-          wr_done_front[wr_pick[Crit]].piece_resp, wr_done_front[wr_pick[Crit]].exokay
-        );
-        build_tracker_q <= slot_t'(wr_done_front[wr_pick[Crit]].tracker);
-      end
-    end
-  end
-
-  // Second stage builds the head and frees the write tracker
-  info_t    build_info;
-  gx_head_t head_new;
-  beats_t   head_beats;
-
-  assign build_info = build_write_q ? wr_info : rd_info;
-
-  always_comb begin
-    head_new = '0;
-    head_new.resp = build_resp_q;
-    head_new.timestamp = timestamp;
-    head_new.beats_m1 = build_write_q ? 4'd0 : build_info.beats_m1;
-    head_new.tag = build_info.tag;
-    head_new.local_id = build_info.local_id;
-    head_new.crit = build_crit_q;
-    head_new.msg = build_write_q ? MsgWriteResp : MsgReadResp;
-    head_new.split_first = build_write_q ? 1'b1 : build_info.split_first;
-    head_new.split_last = build_write_q ? 1'b1 : build_info.split_last;
-    head_new.src_x = gx_coord_t'(MyX);
-    head_new.src_y = gx_coord_t'(MyY);
-    head_new.dst_x = build_info.src_x;
-    head_new.dst_y = build_info.src_y;
-    head_new.port =
-      gx_xy_route(gx_coord_t'(MyX), gx_coord_t'(MyY), build_info.src_x, build_info.src_y);
-  end
-
-  assign head_beats = build_write_q ? '0 : beats_t'(build_info.beats_m1) + 1'b1;
-  assign stream_load = {
-    build_valid_q && build_packet_q && build_crit_q,
-    build_valid_q && build_packet_q && !build_crit_q
-  };
-  assign wr_free_release = {
-    build_valid_q && build_write_q && build_crit_q, build_valid_q && build_write_q && !build_crit_q
-  };
-  assign wr_release_tracker = wr_slot_t'(build_tracker_q);
+  gx_tgt_build #(
+    .Cfg(Cfg),
+    .MyX(MyX),
+    .MyY(MyY)
+  ) u_build (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .timestamp         (timestamp),
+    .rd_retire         (rd_retire),
+    .rd_done_new       (rd_done_new),
+    .rd_done_valid     (rd_done_valid),
+    .wr_retire         (wr_retire),
+    .wr_done_new       (wr_done_new),
+    .r_unknown         (r_unknown),
+    .b_unknown         (b_unknown),
+    .info_rd_req       (info_rd_req),
+    .info_rd_slot      (info_rd_slot),
+    .rd_info           (rd_info),
+    .info_wr_req       (info_wr_req),
+    .info_wr_index     (info_wr_index),
+    .wr_info           (wr_info),
+    .stream_free       (stream_free),
+    .stream_load       (stream_load),
+    .head_new          (head_new),
+    .head_beats        (head_beats),
+    .head_slot         (head_slot),
+    .wr_free_release   (wr_free_release),
+    .wr_release_tracker(wr_release_tracker),
+    .err               (err)
+  );
 
   // Staging RAM and the streams that read it
   logic                  ram_rd_en;
@@ -785,7 +651,7 @@ module gx_tgt_rsp
     .stream_load      (stream_load),
     .head_new         (head_new),
     .head_beats       (head_beats),
-    .head_slot        (build_tracker_q),
+    .head_slot        (head_slot),
     .timestamp        (timestamp),
     .ram_rd_en        (ram_rd_en),
     .ram_rd_addr      (ram_rd_addr),
@@ -797,60 +663,6 @@ module gx_tgt_rsp
     .inj_payload      (inj_payload),
     .inj_ready        (inj_ready)
   );
-
-  // Error events, one a cycle
-  gx_err_t err_r_q;
-  gx_err_t err_b_q;
-  gx_err_t err_q;
-  gx_err_t build_err_new;
-
-  always_comb begin
-    build_err_new       = '0;
-    build_err_new.valid = build_valid_q && build_kind_q != ErrNone;
-    build_err_new.kind  = build_kind_q;
-    build_err_new.node  = NodeWidth'(MyNode);
-    build_err_new.write = build_write_q;
-    build_err_new.crit  = build_crit_q;
-    build_err_new.addr  = build_info.addr;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_r_q     <= '0;
-      err_b_q     <= '0;
-      build_err_q <= '0;
-      err_q       <= '0;
-    end else begin
-      err_q <= '0;
-      if (err_r_q.valid) begin
-        err_q         <= err_r_q;
-        err_r_q.valid <= 1'b0;
-      end else if (err_b_q.valid) begin
-        err_q         <= err_b_q;
-        err_b_q.valid <= 1'b0;
-      end else if (build_err_q.valid) begin
-        err_q             <= build_err_q;
-        build_err_q.valid <= 1'b0;
-      end
-      // An unknown ID is logged once per burst, on its last beat
-      if (r_valid_q && !r_known && r_last_q) begin
-        err_r_q       <= '0;
-        err_r_q.valid <= 1'b1;
-        err_r_q.kind  <= ErrUnknownId;
-        err_r_q.node  <= NodeWidth'(MyNode);
-      end
-      if (b_valid_q && !b_known) begin
-        err_b_q       <= '0;
-        err_b_q.valid <= 1'b1;
-        err_b_q.kind  <= ErrUnknownId;
-        err_b_q.node  <= NodeWidth'(MyNode);
-        err_b_q.write <= 1'b1;
-      end
-      if (build_err_new.valid) build_err_q <= build_err_new;
-    end
-  end
-
-  assign err = err_q;
 
 `ifndef SYNTHESIS
   a_r_length :
@@ -886,15 +698,7 @@ module gx_tgt_rsp
   assert property (@(posedge clk) disable iff (!rst_n) 32'(drop_count) <= DropDepth);
   a_wr_release_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      |wr_free_release |-> wr_busy_q[build_crit_q][wr_release_tracker]);
-  a_done_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(rd_retire[0] && rd_done_full[0]) && !(rd_retire[1] && rd_done_full[1]) &&
-      !(wr_retire[0] && wr_done_full[0]) && !(wr_retire[1] && wr_done_full[1]));
-  a_build_event_room :
-  assert property (@(posedge clk) disable iff (!rst_n) build_err_new.valid |-> !build_err_q.valid);
-  a_stream_load_free :
-  assert property (@(posedge clk) disable iff (!rst_n) stream_load[Crit] |-> stream_free[Crit]);
+      |wr_free_release |-> wr_busy_q[wr_free_release[Crit]][wr_release_tracker]);
 `endif
 
 endmodule

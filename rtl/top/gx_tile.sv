@@ -299,6 +299,8 @@ module gx_tile
     .r_made     (tgt_r_made),
     .b_made     (tgt_b_made),
     .ep_in_reset(tgt_in_reset),
+    .ar_room    (1'b1),
+    .aw_room    (1'b1),
     .timestamp  (timestamp),
     .inj_valid  (tgt_inj_valid),
     .inj_ctl    (tgt_inj_ctl),
