@@ -312,7 +312,22 @@ Weaknesses
    * - target response staging
      - Response staging is a ring per class, so a subordinate that
        reorders heavily across IDs lowers the usable room until older
-       slots free.
+       slots free. The critical share stays at 16 slots in both builds,
+       although the reference model's capacity figures ask for 64 in the
+       large build. That change needs a configuration field of its own and
+       a change of the top testbench's full-table test, which expects 16,
+       and was not made.
+   * - bulk AR rate at a target
+     - A bulk AR is loaded only into an empty AR output buffer, so that a
+       critical AR never waits behind an unpresented bulk one, and the
+       buffer is loaded from registers only. A target therefore presents at
+       most one bulk AR every two cycles, and single-beat bulk reads reach
+       at most half a beat per cycle at its port. No test measures that
+       case.
+   * - target port reset and waiting reads
+     - Writes queued at a target port reset are dropped and answered by the
+       target, but reads waiting in the critical read queue or the ejection
+       buffers are presented after the release like any new read.
    * - reorder buffer in the small build
      - Bulk reads have 16 slots, so a bulk burst split into several
        packets starts only when no bulk data is held, and bulk read

@@ -1,6 +1,7 @@
 rtl/pkg/gx_pkg.sv
 rtl/pkg/gx_axi_pkg.sv
 rtl/conv/gx_conv_pkg.sv
+rtl/ni/gx_tgt_pkg.sv
 rtl/common/gx_ram_1r1w.sv
 rtl/common/gx_sync.sv
 rtl/common/gx_rst_sync.sv

@@ -1,6 +1,7 @@
 rtl/pkg/gx_pkg.sv
 rtl/pkg/gx_axi_pkg.sv
 rtl/conv/gx_conv_pkg.sv
+rtl/ni/gx_tgt_pkg.sv
 -f rtl/gx_common.f
 rtl/ni/gx_tgt_idtable.sv
 rtl/ni/gx_tgt_ring.sv

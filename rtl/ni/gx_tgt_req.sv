@@ -11,6 +11,7 @@
 module gx_tgt_req
   import gx_pkg::*;
   import gx_conv_pkg::*;
+  import gx_tgt_pkg::*;
 #(
   parameter gx_cfg_t Cfg = GxCfgSmall,
   parameter gx_ep_width_e PortWidth = EpWidth128,
@@ -74,7 +75,6 @@ module gx_tgt_req
   localparam int unsigned ArDepth = 2;
   localparam int unsigned FlitLog = $clog2(Cfg.FlitWidth / 8);
   localparam int unsigned PortLog = port_bytes_log(PortWidth);
-  localparam bit Narrow = PortLog < FlitLog;
 
   if (Cfg.CritReadQueue < Cfg.RetIdShare) begin : g_crq_check
     $error("CritReadQueue %0d is below RetIdShare %0d", Cfg.CritReadQueue, Cfg.RetIdShare);
@@ -84,93 +84,11 @@ module gx_tgt_req
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [RoomWidth-1:0] room_t;
 
-  // The head fields that a read needs after the ejection buffer
-  typedef struct packed {
-    logic [AddrWidth-1:0]    addr;
-    logic [2:0]              size;
-    logic [1:0]              burst;
-    logic [3:0]              cache;
-    logic [2:0]              prot;
-    logic [3:0]              qos;
-    logic                    split_first;
-    logic                    split_last;
-    logic [3:0]              beats_m1;
-    logic [TagWidth-1:0]     tag;
-    logic [LocalIdWidth-1:0] local_id;
-    gx_coord_t               src_x;
-    gx_coord_t               src_y;
-    entry_t                  entry;
-  } request_t;
-
   typedef struct packed {
     logic                    head;
     logic                    tail;
     logic [PayloadWidth-1:0] payload;
   } flit_t;
-
-  // The routing fields of the head are not needed past the ejection buffer
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic request_t request_of(gx_head_t head, entry_t entry);
-    request_t request;
-    request.addr        = head.addr;
-    request.size        = head.size;
-    request.burst       = head.burst;
-    request.cache       = head.cache;
-    request.prot        = head.prot;
-    request.qos         = head.qos;
-    request.split_first = head.split_first;
-    request.split_last  = head.split_last;
-    request.beats_m1    = head.beats_m1;
-    request.tag         = head.tag;
-    request.local_id    = head.local_id;
-    request.src_x       = head.src_x;
-    request.src_y       = head.src_y;
-    request.entry       = entry;
-    return request;
-  endfunction
-
-  function automatic gx_head_t head_of(request_t request);
-    gx_head_t head;
-    head             = '0;
-    head.addr        = request.addr;
-    head.size        = request.size;
-    head.burst       = request.burst;
-    head.cache       = request.cache;
-    head.prot        = request.prot;
-    head.qos         = request.qos;
-    head.split_first = request.split_first;
-    head.split_last  = request.split_last;
-    head.beats_m1    = request.beats_m1;
-    head.tag         = request.tag;
-    head.local_id    = request.local_id;
-    head.src_x       = request.src_x;
-    head.src_y       = request.src_y;
-    head.msg         = MsgReadReq;
-    return head;
-  endfunction
-
-  // AR of a read, in port beats at a port narrower than the flit
-  function automatic gx_axi_pkg::gx_axi_ax_t ar_of(request_t request, logic crit);
-    gx_axi_pkg::gx_axi_ax_t ax;
-    gx_conv_shape_t         shape;
-    ax = '0;
-    ax.id    = crit ? gx_axi_pkg::IdWidth'(Entries) + gx_axi_pkg::IdWidth'(request.entry)
-                    : gx_axi_pkg::IdWidth'(request.entry);
-    ax.addr = request.addr;
-    ax.len = 8'(request.beats_m1);
-    ax.size = request.size;
-    ax.burst = request.burst;
-    ax.cache = request.cache;
-    ax.prot = request.prot;
-    ax.qos = request.qos;
-    if (Narrow) begin
-      shape   = port_shape(request.addr[11:0], ax.len, ax.size, ax.burst, PortLog);
-      ax.len  = shape.len;
-      ax.size = shape.size;
-    end
-    return ax;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   // Ejection buffers, [class]
   gx_head_t                                  link_head;
@@ -217,21 +135,21 @@ module gx_tgt_req
   end
 
   // Front and link decode, [class]
-  beats_t   [1:0] data_left_q;
-  logic     [1:0] is_data;
-  logic     [1:0] is_read;
-  logic     [1:0] is_write;
-  logic     [1:0] link_read;
-  logic     [1:0] read_fits;
-  beats_t   [1:0] cand_beats;
-  room_t    [1:0] room;
+  beats_t          [1:0] data_left_q;
+  logic            [1:0] is_data;
+  logic            [1:0] is_read;
+  logic            [1:0] is_write;
+  logic            [1:0] link_read;
+  logic            [1:0] read_fits;
+  beats_t          [1:0] cand_beats;
+  room_t           [1:0] room;
 
   // A read loaded in the last cycle is taken up by the response side in this
   // one, so its beats are not yet out of the room it reports
-  logic           alloc_valid_q;
-  logic           alloc_crit_q;
-  request_t       alloc_request_q;
-  beats_t         alloc_beats;
+  logic                  alloc_valid_q;
+  logic                  alloc_crit_q;
+  gx_tgt_request_t       alloc_request_q;
+  beats_t                alloc_beats;
 
   assign alloc_beats = beats_t'(alloc_request_q.beats_m1) + 1'b1;
 
@@ -250,21 +168,21 @@ module gx_tgt_req
   end
 
   // Critical read queue
-  logic                                       crq_push;
-  logic                                       crq_pop;
-  request_t                                   crq_front;
-  logic                                       crq_valid;
-  logic                                       crq_full;
-  logic     [$clog2(Cfg.CritReadQueue+1)-1:0] crq_count;
+  logic                                              crq_push;
+  logic                                              crq_pop;
+  gx_tgt_request_t                                   crq_front;
+  logic                                              crq_valid;
+  logic                                              crq_full;
+  logic            [$clog2(Cfg.CritReadQueue+1)-1:0] crq_count;
 
   gx_tgt_queue #(
     .Depth(Cfg.CritReadQueue),
-    .Width($bits(request_t))
+    .Width($bits(gx_tgt_request_t))
   ) u_crit_reads (
     .clk      (clk),
     .rst_n    (rst_n),
     .push     (crq_push),
-    .push_data(request_of(front_head[Crit], rd_lookup_entry[Crit])),
+    .push_data(gx_tgt_request(front_head[Crit], gx_tgt_entry_t'(rd_lookup_entry[Crit]))),
     .pop      (crq_pop),
     .front    (crq_front),
     .valid    (crq_valid),
@@ -341,17 +259,18 @@ module gx_tgt_req
   end
 
   // AR buffer
-  logic     ar_load;
-  logic     ar_load_crit;
-  request_t ar_request;
+  logic            ar_load;
+  logic            ar_load_crit;
+  gx_tgt_request_t ar_request;
 
   assign ar_load = crq_go || crit_direct || bulk_read_go;
   assign ar_load_crit = crq_go || crit_direct;
 
   always_comb begin
     if (crq_go) ar_request = crq_front;
-    else if (crit_direct) ar_request = request_of(cand_head[Crit], rd_lookup_entry[Crit]);
-    else ar_request = request_of(cand_head[Bulk], rd_lookup_entry[Bulk]);
+    else if (crit_direct)
+      ar_request = gx_tgt_request(cand_head[Crit], gx_tgt_entry_t'(rd_lookup_entry[Crit]));
+    else ar_request = gx_tgt_request(cand_head[Bulk], gx_tgt_entry_t'(rd_lookup_entry[Bulk]));
   end
 
   gx_tgt_outbuf #(
@@ -361,7 +280,7 @@ module gx_tgt_req
     .clk       (clk),
     .rst_n     (rst_n),
     .load      (ar_load),
-    .load_data (ar_of(ar_request, ar_load_crit)),
+    .load_data (gx_tgt_ax(ar_request, ar_load_crit, Entries, PortLog, FlitLog)),
     .pop       (ar_valid && ar_ready),
     .valid     (ar_valid),
     .head      (ar),
@@ -386,8 +305,8 @@ module gx_tgt_req
 
   assign rd_alloc_valid = alloc_valid_q;
   assign rd_alloc_crit  = alloc_crit_q;
-  assign rd_alloc_entry = alloc_request_q.entry;
-  assign rd_alloc_head  = head_of(alloc_request_q);
+  assign rd_alloc_entry = entry_t'(alloc_request_q.entry);
+  assign rd_alloc_head  = gx_tgt_head(alloc_request_q, MsgReadReq);
 
   // Write side
   logic bulk_room_next;

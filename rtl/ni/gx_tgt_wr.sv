@@ -9,6 +9,7 @@
 module gx_tgt_wr
   import gx_pkg::*;
   import gx_conv_pkg::*;
+  import gx_tgt_pkg::*;
 #(
   parameter gx_cfg_t Cfg = GxCfgSmall,
   parameter gx_ep_width_e PortWidth = EpWidth128,
@@ -63,7 +64,6 @@ module gx_tgt_wr
   localparam int unsigned PendingWidth = 2;
   localparam int unsigned FlitLog = $clog2(Cfg.FlitWidth / 8);
   localparam int unsigned PortLog = port_bytes_log(PortWidth);
-  localparam bit Narrow = PortLog < FlitLog;
 
   // A bulk write also holds a slot for its head until its AW is presented
   if (Cfg.WrStageBulk < MaxPacketFlits) begin : g_bulk_share_check
@@ -80,92 +80,11 @@ module gx_tgt_wr
   typedef logic [AwCountWidth-1:0] aw_count_t;
   typedef logic [PendingWidth-1:0] pending_t;
 
-  // The head fields that a write needs after the ejection buffer
-  typedef struct packed {
-    logic [AddrWidth-1:0]    addr;
-    logic [2:0]              size;
-    logic [1:0]              burst;
-    logic [3:0]              cache;
-    logic [2:0]              prot;
-    logic [3:0]              qos;
-    logic                    split_first;
-    logic                    split_last;
-    logic [3:0]              beats_m1;
-    logic [TagWidth-1:0]     tag;
-    logic [LocalIdWidth-1:0] local_id;
-    gx_coord_t               src_x;
-    gx_coord_t               src_y;
-    entry_t                  entry;
-  } request_t;
-
   typedef struct packed {
     logic                    crit;
     logic                    last;
     logic [PayloadWidth-1:0] payload;
   } beat_t;
-
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic request_t request_of(gx_head_t head, entry_t entry);
-    request_t request;
-    request.addr        = head.addr;
-    request.size        = head.size;
-    request.burst       = head.burst;
-    request.cache       = head.cache;
-    request.prot        = head.prot;
-    request.qos         = head.qos;
-    request.split_first = head.split_first;
-    request.split_last  = head.split_last;
-    request.beats_m1    = head.beats_m1;
-    request.tag         = head.tag;
-    request.local_id    = head.local_id;
-    request.src_x       = head.src_x;
-    request.src_y       = head.src_y;
-    request.entry       = entry;
-    return request;
-  endfunction
-
-  function automatic gx_head_t head_of(request_t request);
-    gx_head_t head;
-    head             = '0;
-    head.addr        = request.addr;
-    head.size        = request.size;
-    head.burst       = request.burst;
-    head.cache       = request.cache;
-    head.prot        = request.prot;
-    head.qos         = request.qos;
-    head.split_first = request.split_first;
-    head.split_last  = request.split_last;
-    head.beats_m1    = request.beats_m1;
-    head.tag         = request.tag;
-    head.local_id    = request.local_id;
-    head.src_x       = request.src_x;
-    head.src_y       = request.src_y;
-    head.msg         = MsgWriteReq;
-    return head;
-  endfunction
-
-  // AW of a write, in port beats at a port narrower than the flit
-  function automatic gx_axi_pkg::gx_axi_ax_t aw_of(request_t request, logic crit);
-    gx_axi_pkg::gx_axi_ax_t ax;
-    gx_conv_shape_t         shape;
-    ax = '0;
-    ax.id    = crit ? gx_axi_pkg::IdWidth'(Entries) + gx_axi_pkg::IdWidth'(request.entry)
-                    : gx_axi_pkg::IdWidth'(request.entry);
-    ax.addr = request.addr;
-    ax.len = 8'(request.beats_m1);
-    ax.size = request.size;
-    ax.burst = request.burst;
-    ax.cache = request.cache;
-    ax.prot = request.prot;
-    ax.qos = request.qos;
-    if (Narrow) begin
-      shape   = port_shape(request.addr[11:0], ax.len, ax.size, ax.burst, PortLog);
-      ax.len  = shape.len;
-      ax.size = shape.size;
-    end
-    return ax;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   // Staging accounting, [class]
   share_t [1:0] stage_used_q;
@@ -185,11 +104,11 @@ module gx_tgt_wr
   // AW queues, [class]. The critical one has an entry for every write that its
   // staging share can hold, since each takes at least one slot until its AW is
   // presented, so a critical write head never waits for it.
-  logic      [1:0] awq_push;
-  logic      [1:0] awq_pop;
-  request_t  [1:0] awq_front;
-  logic      [1:0] awq_valid;
-  aw_count_t [1:0] awq_count;
+  logic            [1:0] awq_push;
+  logic            [1:0] awq_pop;
+  gx_tgt_request_t [1:0] awq_front;
+  logic            [1:0] awq_valid;
+  aw_count_t       [1:0] awq_count;
 
   assign awq_push = write_go;
 
@@ -197,12 +116,12 @@ module gx_tgt_wr
     if (cls == Crit) begin : g_deep
       gx_tgt_queue #(
         .Depth(AwQueueCrit),
-        .Width($bits(request_t))
+        .Width($bits(gx_tgt_request_t))
       ) u_awq (
         .clk      (clk),
         .rst_n    (rst_n),
         .push     (awq_push[cls]),
-        .push_data(request_of(write_head[cls], write_entry[cls])),
+        .push_data(gx_tgt_request(write_head[cls], gx_tgt_entry_t'(write_entry[cls]))),
         .pop      (awq_pop[cls]),
         .front    (awq_front[cls]),
         .valid    (awq_valid[cls]),
@@ -214,12 +133,12 @@ module gx_tgt_wr
 
       gx_fifo #(
         .Depth(AwQueueBulk),
-        .Width($bits(request_t))
+        .Width($bits(gx_tgt_request_t))
       ) u_awq (
         .clk      (clk),
         .rst_n    (rst_n),
         .push     (awq_push[cls]),
-        .push_data(request_of(write_head[cls], write_entry[cls])),
+        .push_data(gx_tgt_request(write_head[cls], gx_tgt_entry_t'(write_entry[cls]))),
         .pop      (awq_pop[cls]),
         .front    (awq_front[cls]),
         .valid    (awq_valid[cls]),
@@ -292,8 +211,10 @@ module gx_tgt_wr
   assign wr_alloc_valid = aw_load || |drop_go;
   assign wr_alloc_crit = crit_aw_go || drop_go[Crit];
   assign wr_alloc_drop = |drop_go;
-  assign wr_alloc_entry = wr_alloc_crit ? awq_front[Crit].entry : awq_front[Bulk].entry;
-  assign wr_alloc_head = head_of(wr_alloc_crit ? awq_front[Crit] : awq_front[Bulk]);
+  assign wr_alloc_entry = entry_t'(wr_alloc_crit ? awq_front[Crit].entry : awq_front[Bulk].entry);
+  assign wr_alloc_head = gx_tgt_head(
+    wr_alloc_crit ? awq_front[Crit] : awq_front[Bulk], MsgWriteReq
+  );
 
   // AW buffer
   logic aw_pop;
@@ -304,14 +225,16 @@ module gx_tgt_wr
     .Depth(AwDepth),
     .Width($bits(gx_axi_pkg::gx_axi_ax_t))
   ) u_aw (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .load      (aw_load),
-    .load_data (aw_of(wr_alloc_crit ? awq_front[Crit] : awq_front[Bulk], wr_alloc_crit)),
-    .pop       (aw_pop),
-    .valid     (aw_valid),
-    .head      (aw),
-    .count     (aw_count),
+    .clk(clk),
+    .rst_n(rst_n),
+    .load(aw_load),
+    .load_data(gx_tgt_ax(
+      wr_alloc_crit ? awq_front[Crit] : awq_front[Bulk], wr_alloc_crit, Entries, PortLog, FlitLog
+    )),
+    .pop(aw_pop),
+    .valid(aw_valid),
+    .head(aw),
+    .count(aw_count),
     .count_next(aw_count_next)
   );
 

@@ -299,6 +299,8 @@ module gx_tile
     .r_made     (tgt_r_made),
     .b_made     (tgt_b_made),
     .ep_in_reset(tgt_in_reset),
+    // This converter keeps ARREADY and AWREADY low itself while its trackers
+    // are full, so the target needs no room from it
     .ar_room    (1'b1),
     .aw_room    (1'b1),
     .timestamp  (timestamp),
