@@ -623,10 +623,30 @@ module gx_tgt_rsp
     .err               (err)
   );
 
-  // Staging RAM and the streams that read it
+  // Staging RAM and the streams that read it. We register an R beat's write
+  // once more, because its slot comes through the ID's table entry and beat
+  // count. The stream reads a packet's slots only after its head is built,
+  // at least three cycles after its last beat is written.
   logic                  ram_rd_en;
   slot_t                 ram_rd_addr;
   logic  [WordWidth-1:0] rd_word;
+  logic                  r_write_q;
+  slot_t                 r_slot_q;
+  logic  [WordWidth-1:0] r_word_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_write_q <= 1'b0;
+      r_slot_q  <= '0;
+    end else begin
+      r_write_q <= r_write;
+      if (r_write) r_slot_q <= r_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_write) r_word_q <= {r_resp_fixed, r_data_q};
+  end
 
   gx_ram_1r1w #(
     .Depth(RespSlots),
@@ -634,9 +654,9 @@ module gx_tgt_rsp
   ) u_stage (
     .clk    (clk),
     .rst_n  (rst_n),
-    .wr_en  (r_write),
-    .wr_addr(r_slot),
-    .wr_data({r_resp_fixed, r_data_q}),
+    .wr_en  (r_write_q),
+    .wr_addr(r_slot_q),
+    .wr_data(r_word_q),
     .rd_en  (ram_rd_en),
     .rd_addr(ram_rd_addr),
     .rd_data(rd_word)
@@ -665,6 +685,9 @@ module gx_tgt_rsp
   );
 
 `ifndef SYNTHESIS
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_rd_en && r_write_q |-> ram_rd_addr != r_slot_q);
   a_r_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       r_valid_q && r_known |-> r_last_q == (r_beat == beats_t'(rd_beats_m1_q[r_tracker])));

@@ -89,6 +89,7 @@ module gx_tgt_wr
   // Staging accounting, [class]
   share_t [1:0] stage_used_q;
   share_t [1:0] stage_used_next;
+  share_t [1:0] stage_used_rest;
   stage_t [1:0] stage_wr_q;
   stage_t [1:0] stage_rd_q;
   logic   [1:0] staged_q;
@@ -374,7 +375,15 @@ module gx_tgt_wr
     end
   end
 
-  assign bulk_room_next = 32'(stage_used_next[Bulk]) + MaxPacketFlits <= Cfg.WrStageBulk;
+  // Room for a whole bulk packet after this cycle, with and without a bulk
+  // write head taken in it, so that the dispatch only picks between the two
+  logic room_kept;
+  logic room_taken;
+
+  assign room_kept = 32'(stage_used_rest[Bulk]) + MaxPacketFlits <= Cfg.WrStageBulk;
+  assign room_taken = 32'(stage_used_rest[Bulk]) + 32'(write_beats[Bulk]) + 1 + MaxPacketFlits <=
+      Cfg.WrStageBulk;
+  assign bulk_room_next = write_go[Bulk] ? room_taken : room_kept;
 
   // Staging pointers and counts, [class]
   for (genvar cls = 0; cls < 2; cls++) begin : g_stage
@@ -389,8 +398,9 @@ module gx_tgt_wr
     assign data_out = w_read && w_read_cls == cls[0];
     assign beats_in = write_go[cls] ? ShareWidth'(write_beats[cls]) + ShareWidth'(HeadSlots) : '0;
     assign beats_dropped = drop_go[cls] ? ShareWidth'(awq_front[cls].beats_m1) + 1'b1 : '0;
-    assign stage_used_next[cls] = stage_used_q[cls] + beats_in -
-        share_t'(awq_pop[cls] && HeadSlots != 0) - share_t'(data_out) - beats_dropped;
+    assign stage_used_rest[cls] = stage_used_q[cls] - share_t'(awq_pop[cls] && HeadSlots != 0) -
+        share_t'(data_out) - beats_dropped;
+    assign stage_used_next[cls] = stage_used_rest[cls] + beats_in;
     assign skip_sum = (StageWidth + 1)'(stage_rd_q[cls]) + (StageWidth + 1)'(beats_dropped);
 
     always_ff @(posedge clk or negedge rst_n) begin
