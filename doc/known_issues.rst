@@ -272,16 +272,6 @@ Weaknesses
 
    * - issue
      - reason
-   * - critical write path at a target
-     - The bound follows the planned target, in which a critical write
-       takes exactly its beats from a ``WrStageCrit`` share and holds VC 0
-       only while that share is full. The specification of this tree still
-       says the 17-slot share holds one packet, and this tree's target
-       takes a write whenever its beats plus one slot fit, so four 4-beat
-       writes (16 beats) were seen staged at once
-       (``test-top_crit_writes_large``). The package has no depth of the
-       critical read queue yet, so the testbench and ``make bound_admit``
-       use ``RetIdShare``.
    * - charges before the timestamp
      - The bound counts one read and one write piece per initiator that took
        tokens before their timestamp. The interface document does not say
@@ -356,7 +346,22 @@ Weaknesses
    * - target response staging
      - Response staging is a ring per class, so a subordinate that
        reorders heavily across IDs lowers the usable room until older
-       slots free.
+       slots free. The critical share stays at 16 slots in both builds,
+       although the reference model's capacity figures ask for 64 in the
+       large build. That change needs a configuration field of its own and
+       a change of the top testbench's full-table test, which expects 16,
+       and was not made.
+   * - bulk AR rate at a target
+     - A bulk AR is loaded only into an empty AR output buffer, so that a
+       critical AR never waits behind an unpresented bulk one, and the
+       buffer is loaded from registers only. A target therefore presents at
+       most one bulk AR every two cycles, and single-beat bulk reads reach
+       at most half a beat per cycle at its port. No test measures that
+       case.
+   * - target port reset and waiting reads
+     - Writes queued at a target port reset are dropped and answered by the
+       target, but reads waiting in the critical read queue or the ejection
+       buffers are presented after the release like any new read.
    * - reorder buffer in the small build
      - Bulk reads have 16 slots, so a bulk burst split into several
        packets starts only when no bulk data is held, and bulk read

@@ -10,6 +10,9 @@ module gx_target
   import gx_pkg::*;
 #(
   parameter gx_cfg_t Cfg = GxCfgSmall,
+  // the width in which AR and AW are presented, narrower than the flit only
+  // where the converter takes them in port beats
+  parameter gx_ep_width_e PortWidth = gx_ep_width_e'($clog2(Cfg.FlitWidth / 64)),
   parameter int unsigned MyX = 0,
   parameter int unsigned MyY = 0,
   parameter type axi_req_t = gx_axi_pkg::gx_axi_req128_t,
@@ -29,6 +32,11 @@ module gx_target
   // converter makes any up
   input  logic                                                r_made = 1'b0,
   input  logic                                                b_made = 1'b0,
+  // the converter's port is in reset or still answering for one
+  input  logic                                                ep_in_reset,
+  // the converter can take one more AR or AW
+  input  logic                                                ar_room,
+  input  logic                                                aw_room,
   // mesh timestamp
   input  logic         [TimestampWidth-1:0]                   timestamp,
   // response streams, VC 2 and 3
@@ -80,6 +88,8 @@ module gx_target
   logic                   [     EntryWidth-1:0]                     wr_alloc_entry;
   gx_head_t                                                         wr_alloc_head;
   logic                   [                1:0]                     wr_tracker_free;
+  logic                                                             wr_alloc_drop;
+  logic                   [                1:0]                     wr_drop_free;
 
   // Response side to tables
   logic                   [                1:0]                     rd_append;
@@ -95,6 +105,9 @@ module gx_target
   logic                   [     EntryWidth-1:0]                     wr_front_entry;
   logic                   [                1:0]                     wr_front_valid;
   logic                   [                1:0][   WrSlotWidth-1:0] wr_front_tracker;
+  logic                   [     EntryWidth-1:0]                     wr_peek_entry;
+  logic                   [                1:0]                     wr_peek_valid;
+  logic                   [                1:0][   WrSlotWidth-1:0] wr_peek_tracker;
   logic                   [                1:0]                     wr_retire;
   logic                   [                1:0]                     wr_retire_resp;
   logic                                                             wr_retire_last;
@@ -102,6 +115,8 @@ module gx_target
   logic                   [                1:0][      EntryWidth:0] rd_used;
   logic                   [                1:0][               1:0] rd_merged_unused;
   logic                   [                1:0][      EntryWidth:0] wr_used;
+  logic                   [                1:0]                     rd_peek_unused;
+  logic                   [                1:0][ RespSlotWidth-1:0] rd_peek_tracker_unused;
 
   // AXI channels
   gx_axi_pkg::gx_axi_ax_t                                           ar;
@@ -115,7 +130,8 @@ module gx_target
   logic                                                             resp_ready;
 
   gx_tgt_req #(
-    .Cfg(Cfg)
+    .Cfg      (Cfg),
+    .PortWidth(PortWidth)
   ) u_req (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -141,12 +157,17 @@ module gx_target
     .wr_alloc_entry (wr_alloc_entry),
     .wr_alloc_head  (wr_alloc_head),
     .wr_tracker_free(wr_tracker_free),
+    .wr_alloc_drop  (wr_alloc_drop),
+    .wr_drop_free   (wr_drop_free),
+    .ep_in_reset    (ep_in_reset),
     .ar             (ar),
     .ar_valid       (ar_valid),
     .ar_ready       (axi_rsp.ar_ready),
+    .ar_room        (ar_room),
     .aw             (aw),
     .aw_valid       (aw_valid),
     .aw_ready       (axi_rsp.aw_ready),
+    .aw_room        (aw_room),
     .w_data         (w_data),
     .w_strb         (w_strb),
     .w_last         (w_last),
@@ -177,6 +198,9 @@ module gx_target
       .front_entry   (rd_front_entry),
       .front_valid   (rd_front_valid[cls]),
       .front_tracker (rd_front_tracker[cls]),
+      .peek_entry    ('0),
+      .peek_valid    (rd_peek_unused[cls]),
+      .peek_tracker  (rd_peek_tracker_unused[cls]),
       .retire        (rd_retire[cls]),
       .retire_resp   (2'b00),
       .retire_last   (1'b1),
@@ -205,6 +229,9 @@ module gx_target
       .front_entry   (wr_front_entry),
       .front_valid   (wr_front_valid[cls]),
       .front_tracker (wr_front_tracker[cls]),
+      .peek_entry    (wr_peek_entry),
+      .peek_valid    (wr_peek_valid[cls]),
+      .peek_tracker  (wr_peek_tracker[cls]),
       .retire        (wr_retire[cls]),
       .retire_resp   (wr_retire_resp),
       .retire_last   (wr_retire_last),
@@ -241,6 +268,8 @@ module gx_target
     .wr_alloc_entry   (wr_alloc_entry),
     .wr_alloc_head    (wr_alloc_head),
     .wr_tracker_free  (wr_tracker_free),
+    .wr_alloc_drop    (wr_alloc_drop),
+    .wr_drop_free     (wr_drop_free),
     .rd_append        (rd_append),
     .rd_append_entry  (rd_append_entry),
     .rd_append_tracker(rd_append_tracker),
@@ -254,6 +283,9 @@ module gx_target
     .wr_front_entry   (wr_front_entry),
     .wr_front_valid   (wr_front_valid),
     .wr_front_tracker (wr_front_tracker),
+    .wr_peek_entry    (wr_peek_entry),
+    .wr_peek_valid    (wr_peek_valid),
+    .wr_peek_tracker  (wr_peek_tracker),
     .wr_retire        (wr_retire),
     .wr_retire_resp   (wr_retire_resp),
     .wr_retire_last   (wr_retire_last),

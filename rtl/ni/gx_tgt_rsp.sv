@@ -5,7 +5,9 @@
 // tracker. B responses retire their tracker and merge the BRESP of split
 // pieces. Finished responses queue per class and direction, and a two-stage
 // head builder reads the request's attributes back and hands each response
-// packet to its class stream, which reads its data from the staging RAM.
+// packet to its class stream, which reads its data from the staging RAM. A
+// write dropped at a port reset gets a made-up SLVERR B of its own, slipped
+// into the B register once its tracker is the oldest of its ID.
 module gx_tgt_rsp
   import gx_pkg::*;
 #(
@@ -20,59 +22,64 @@ module gx_tgt_rsp
   localparam int unsigned WrSlots = WrTrackers + 4,
   localparam int unsigned WrSlotWidth = $clog2(WrSlots)
 ) (
-  input  logic                                                  clk,
-  input  logic                                                  rst_n,
+  input  logic                                                 clk,
+  input  logic                                                 rst_n,
   // AXI R and B at the flit width
-  output logic                                                  resp_ready,
-  input  logic                                                  r_valid,
-  input  logic         [Cfg.AxiIdWidth-1:0]                     r_id,
-  input  logic         [ Cfg.FlitWidth-1:0]                     r_data,
-  input  logic         [               1:0]                     r_resp,
-  input  logic                                                  r_last,
-  input  logic                                                  r_made,
-  input  logic                                                  b_valid,
-  input  logic         [Cfg.AxiIdWidth-1:0]                     b_id,
-  input  logic         [               1:0]                     b_resp,
-  input  logic                                                  b_made,
+  output logic                                                 resp_ready,
+  input  logic                                                 r_valid,
+  input  logic         [Cfg.AxiIdWidth-1:0]                    r_id,
+  input  logic         [ Cfg.FlitWidth-1:0]                    r_data,
+  input  logic         [               1:0]                    r_resp,
+  input  logic                                                 r_last,
+  input  logic                                                 r_made,
+  input  logic                                                 b_valid,
+  input  logic         [Cfg.AxiIdWidth-1:0]                    b_id,
+  input  logic         [               1:0]                    b_resp,
+  input  logic                                                 b_made,
   // reads presented at the port
-  input  logic                                                  rd_alloc_valid,
-  input  logic                                                  rd_alloc_crit,
-  input  logic         [    EntryWidth-1:0]                     rd_alloc_entry,
-  input  gx_head_t                                              rd_alloc_head,
-  output logic         [               1:0][     RoomWidth-1:0] rd_room,
+  input  logic                                                 rd_alloc_valid,
+  input  logic                                                 rd_alloc_crit,
+  input  logic         [    EntryWidth-1:0]                    rd_alloc_entry,
+  input  gx_head_t                                             rd_alloc_head,
+  output logic         [               1:0][    RoomWidth-1:0] rd_room,
   // writes presented at the port
-  input  logic                                                  wr_alloc_valid,
-  input  logic                                                  wr_alloc_crit,
-  input  logic         [    EntryWidth-1:0]                     wr_alloc_entry,
-  input  gx_head_t                                              wr_alloc_head,
-  output logic         [               1:0]                     wr_tracker_free,
+  input  logic                                                 wr_alloc_valid,
+  input  logic                                                 wr_alloc_crit,
+  input  logic         [    EntryWidth-1:0]                    wr_alloc_entry,
+  input  gx_head_t                                             wr_alloc_head,
+  output logic         [               1:0]                    wr_tracker_free,
+  input  logic                                                 wr_alloc_drop,
+  output logic         [               1:0]                    wr_drop_free,
   // read tables, [class] with 0 for bulk
-  output logic         [               1:0]                     rd_append,
-  output logic         [    EntryWidth-1:0]                     rd_append_entry,
-  output logic         [ RespSlotWidth-1:0]                     rd_append_tracker,
-  output logic         [    EntryWidth-1:0]                     rd_front_entry,
-  input  logic         [               1:0]                     rd_front_valid,
-  input  logic         [               1:0][ RespSlotWidth-1:0] rd_front_tracker,
-  output logic         [               1:0]                     rd_retire,
+  output logic         [               1:0]                    rd_append,
+  output logic         [    EntryWidth-1:0]                    rd_append_entry,
+  output logic         [ RespSlotWidth-1:0]                    rd_append_tracker,
+  output logic         [    EntryWidth-1:0]                    rd_front_entry,
+  input  logic         [               1:0]                    rd_front_valid,
+  input  logic         [               1:0][RespSlotWidth-1:0] rd_front_tracker,
+  output logic         [               1:0]                    rd_retire,
   // write tables
-  output logic         [               1:0]                     wr_append,
-  output logic         [    EntryWidth-1:0]                     wr_append_entry,
-  output logic         [   WrSlotWidth-1:0]                     wr_append_tracker,
-  output logic         [    EntryWidth-1:0]                     wr_front_entry,
-  input  logic         [               1:0]                     wr_front_valid,
-  input  logic         [               1:0][   WrSlotWidth-1:0] wr_front_tracker,
-  output logic         [               1:0]                     wr_retire,
-  output logic         [               1:0]                     wr_retire_resp,
-  output logic                                                  wr_retire_last,
-  input  logic         [               1:0][               1:0] wr_merged_resp,
+  output logic         [               1:0]                    wr_append,
+  output logic         [    EntryWidth-1:0]                    wr_append_entry,
+  output logic         [   WrSlotWidth-1:0]                    wr_append_tracker,
+  output logic         [    EntryWidth-1:0]                    wr_front_entry,
+  input  logic         [               1:0]                    wr_front_valid,
+  input  logic         [               1:0][  WrSlotWidth-1:0] wr_front_tracker,
+  output logic         [    EntryWidth-1:0]                    wr_peek_entry,
+  input  logic         [               1:0]                    wr_peek_valid,
+  input  logic         [               1:0][  WrSlotWidth-1:0] wr_peek_tracker,
+  output logic         [               1:0]                    wr_retire,
+  output logic         [               1:0]                    wr_retire_resp,
+  output logic                                                 wr_retire_last,
+  input  logic         [               1:0][              1:0] wr_merged_resp,
   // response streams, index 0 critical on VC 2 and index 1 bulk on VC 3
-  input  logic         [TimestampWidth-1:0]                     timestamp,
-  output logic         [               1:0]                     inj_valid,
-  output gx_flit_ctl_t [               1:0]                     inj_ctl,
-  output logic         [               1:0][  PayloadWidth-1:0] inj_payload,
-  input  logic         [               1:0]                     inj_ready,
+  input  logic         [TimestampWidth-1:0]                    timestamp,
+  output logic         [               1:0]                    inj_valid,
+  output gx_flit_ctl_t [               1:0]                    inj_ctl,
+  output logic         [               1:0][ PayloadWidth-1:0] inj_payload,
+  input  logic         [               1:0]                    inj_ready,
   // error events
-  output gx_err_t                                               err
+  output gx_err_t                                              err
 );
 
   localparam int unsigned Entries = Cfg.RetIdShare;
@@ -84,18 +91,16 @@ module gx_tgt_rsp
   localparam int unsigned BeatsWidth = $clog2(MaxPacketBeats + 1);
   localparam int unsigned CritSlotWidth = $clog2(CritSlots);
   localparam int unsigned BulkSlotWidth = $clog2(BulkSlots);
-  localparam int unsigned MyNode = MyY * Cfg.MeshX + MyX;
   localparam int unsigned Bulk = 0;
   localparam int unsigned Crit = 1;
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespExokay = 2'b01;
   localparam logic [1:0] RespSlverr = 2'b10;
-  localparam logic [1:0] RespDecerr = 2'b11;
 
   if (BulkSlots < MaxPacketBeats) begin : g_slots_check
     $error(
-        "RespStageSlots %0d leaves no bulk share beside %0d critical slots", RespSlots, CritSlots
+      "RespStageSlots %0d leaves no bulk share beside %0d critical slots", RespSlots, CritSlots
     );
   end
 
@@ -153,13 +158,6 @@ module gx_tgt_rsp
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  function automatic gx_err_kind_e err_kind(logic [1:0] resp, logic exokay);
-    if (resp == RespDecerr) return ErrDecerr;
-    if (resp == RespSlverr) return ErrSlverr;
-    if (exokay) return ErrExokay;
-    return ErrNone;
-  endfunction
-
   // Ready once out of reset
   logic run_q;
 
@@ -181,6 +179,9 @@ module gx_tgt_rsp
   logic [Cfg.AxiIdWidth-1:0] b_id_q;
   logic [               1:0] b_resp_q;
   logic                      b_made_q;
+  logic                      b_drop_q;
+  logic                      drop_b_go;
+  logic [Cfg.AxiIdWidth-1:0] drop_b_id;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,9 +194,11 @@ module gx_tgt_rsp
       b_id_q    <= '0;
       b_resp_q  <= '0;
       b_made_q  <= 1'b0;
+      b_drop_q  <= 1'b0;
     end else begin
       r_valid_q <= r_valid && resp_ready;
-      b_valid_q <= b_valid && resp_ready;
+      b_valid_q <= (b_valid && resp_ready) || drop_b_go;
+      b_drop_q  <= drop_b_go;
       if (r_valid && resp_ready) begin
         r_id_q   <= r_id;
         r_resp_q <= r_resp;
@@ -206,6 +209,10 @@ module gx_tgt_rsp
         b_id_q   <= b_id;
         b_resp_q <= b_resp;
         b_made_q <= b_made;
+      end else if (drop_b_go) begin
+        b_id_q   <= drop_b_id;
+        b_resp_q <= RespSlverr;
+        b_made_q <= 1'b1;
       end
     end
   end
@@ -278,13 +285,12 @@ module gx_tgt_rsp
   assign rd_append_entry   = rd_alloc_entry;
   assign rd_append_tracker = rd_tracker_new;
 
-  // Write allocation, taken up a cycle after the AW decision. The decision
-  // waits on WREADY and AWREADY of the port, so we register it to keep the
-  // port inputs out of the return-ID table and the slot pool. The same class
-  // never decides in two cycles running, because its next AW waits for the W
-  // burst of this one.
+  // Write allocation, taken up a cycle after the AW decision, from a register.
+  // The same class never decides in two cycles running, because its next AW
+  // waits for the W burst of this one.
   logic   wr_new_valid_q;
   logic   wr_new_crit_q;
+  logic   wr_new_drop_q;
   entry_t wr_new_entry_q;
   logic   wr_new_last_q;
   info_t  wr_new_info_q;
@@ -293,12 +299,14 @@ module gx_tgt_rsp
     if (!rst_n) begin
       wr_new_valid_q <= 1'b0;
       wr_new_crit_q  <= 1'b0;
+      wr_new_drop_q  <= 1'b0;
       wr_new_entry_q <= '0;
       wr_new_last_q  <= 1'b0;
     end else begin
       wr_new_valid_q <= wr_alloc_valid;
       if (wr_alloc_valid) begin
         wr_new_crit_q  <= wr_alloc_crit;
+        wr_new_drop_q  <= wr_alloc_drop;
         wr_new_entry_q <= wr_alloc_entry;
         wr_new_last_q  <= wr_alloc_head.split_last;
       end
@@ -311,12 +319,12 @@ module gx_tgt_rsp
 
   // Write slots, a pool per class. What is read by slot number spans all 32
   // numbers so that no read can pass its end, though only 20 are handed out.
-  logic     [1:0][     WrSlots-1:0] wr_busy_q;
+  logic     [1:0][      WrSlots-1:0] wr_busy_q;
   logic     [1:0][WrSlotNumbers-1:0] wr_last_q;
-  wr_slot_t [1:0]                   wr_free_index;
-  logic     [1:0]                   wr_slot_free;
-  logic     [1:0]                   wr_free_release;
-  wr_slot_t                         wr_release_tracker;
+  wr_slot_t [1:0]                    wr_free_index;
+  logic     [1:0]                    wr_slot_free;
+  logic     [1:0]                    wr_free_release;
+  wr_slot_t                          wr_release_tracker;
 
   always_comb begin
     wr_free_index = '0;
@@ -349,6 +357,46 @@ module gx_tgt_rsp
   assign wr_append         = {wr_new_valid_q && wr_new_crit_q, wr_new_valid_q && !wr_new_crit_q};
   assign wr_append_entry   = wr_new_entry_q;
   assign wr_append_tracker = wr_free_index[wr_new_crit_q];
+
+  // Dropped writes waiting for their made-up B, in drop order
+  typedef struct packed {
+    logic     crit;
+    entry_t   entry;
+    wr_slot_t tracker;
+  } drop_t;
+
+  localparam int unsigned DropDepth = 2 * WrSlots;
+
+  logic                              drop_push;
+  logic                              drop_valid;
+  drop_t                             drop_front;
+  logic                              drop_full;
+  logic  [$clog2(DropDepth + 1)-1:0] drop_count;
+
+  assign drop_push = wr_new_valid_q && wr_new_drop_q;
+
+  gx_fifo #(
+    .Depth(DropDepth),
+    .Width($bits(drop_t))
+  ) u_drops (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (drop_push),
+    .push_data({wr_new_crit_q, wr_new_entry_q, wr_append_tracker}),
+    .pop      (drop_b_go),
+    .valid    (drop_valid),
+    .front    (drop_front),
+    .full     (drop_full),
+    .count    (drop_count)
+  );
+
+  // The made-up B waits until the older writes of its ID are answered and no B
+  // comes from the port in this cycle, so the B register is free for it
+  assign wr_peek_entry = drop_front.entry;
+  assign drop_b_go = drop_valid && !b_valid && wr_peek_valid[drop_front.crit] &&
+      wr_peek_tracker[drop_front.crit] == drop_front.tracker;
+  assign drop_b_id = drop_front.crit ? Cfg.AxiIdWidth'(Entries) + Cfg.AxiIdWidth'(drop_front.entry)
+                                     : Cfg.AxiIdWidth'(drop_front.entry);
 
   // Attribute RAMs
   logic info_rd_req;
@@ -421,13 +469,14 @@ module gx_tgt_rsp
   logic                                       r_write;
   logic                                       r_done;
 
-  assign r_tracker    = rd_front_tracker[r_crit];
-  assign r_beat       = beat_q[r_crit][r_entry];
+  assign r_tracker = rd_front_tracker[r_crit];
+  assign r_beat = beat_q[r_crit][r_entry];
   assign r_resp_fixed = (r_resp_q == RespExokay) ? RespOkay : r_resp_q;
-  assign r_worst      = worst(r_acc_q[r_crit][r_entry], r_resp_fixed);
-  assign r_log_worst  = r_made_q ? r_log_acc_q[r_crit][r_entry] :
-      worst(r_log_acc_q[r_crit][r_entry], r_resp_fixed);
-  assign r_exokay     = r_exokay_q[r_crit][r_entry] || r_resp_q == RespExokay;
+  assign r_worst = worst(r_acc_q[r_crit][r_entry], r_resp_fixed);
+  assign r_log_worst = r_made_q ? r_log_acc_q[r_crit][r_entry] : worst(
+    r_log_acc_q[r_crit][r_entry], r_resp_fixed
+  );
+  assign r_exokay = r_exokay_q[r_crit][r_entry] || r_resp_q == RespExokay;
 
   // Beat slot, wrapped inside the class ring
   always_comb begin
@@ -489,7 +538,8 @@ module gx_tgt_rsp
       wr_out_q <= '0;
     end else begin
       for (int cls = 0; cls < 2; cls++) begin
-        wr_out_q[cls] <= wr_out_q[cls] + wr_count_t'(wr_append[cls]) - wr_count_t'(wr_retire[cls]);
+        wr_out_q[cls] <= wr_out_q[cls] + wr_count_t'(wr_append[cls] && !wr_new_drop_q) -
+            wr_count_t'(wr_retire[cls] && !b_drop_q);
       end
     end
   end
@@ -500,206 +550,103 @@ module gx_tgt_rsp
   // A class waits while its last decision is still being taken up, so that the
   // count and the pool it sees are whole.
   for (genvar cls = 0; cls < 2; cls++) begin : g_tracker_free
-    assign wr_tracker_free[cls] = wr_slot_free[cls] &&
-        !(wr_new_valid_q && wr_new_crit_q == cls[0]) &&
-        (wr_out_q[cls] != wr_count_t'(WrTrackers) || wr_retire[cls]);
+    assign wr_drop_free[cls] = wr_slot_free[cls] && !(wr_new_valid_q && wr_new_crit_q == cls[0]);
+    assign wr_tracker_free[cls] = wr_drop_free[cls] &&
+        (wr_out_q[cls] != wr_count_t'(WrTrackers) || (wr_retire[cls] && !b_drop_q));
   end
 
-  // Finished responses per class
-  logic     [1:0] rd_done_pop;
-  rd_done_t [1:0] rd_done_front;
-  logic     [1:0] rd_done_valid;
-  logic     [1:0] wr_done_pop;
-  wr_done_t [1:0] wr_done_front;
-  logic     [1:0] wr_done_valid;
-  logic     [1:0] rd_done_full;
-  logic     [1:0] wr_done_full;
+  // Finished responses
   rd_done_t       rd_done_new;
   wr_done_t       wr_done_new;
+  logic     [1:0] rd_done_valid;
 
   // Made-up responses go back to the manager but are kept out of the error log
   assign rd_done_new = '{
-          tracker: r_tracker,
-          resp: r_worst,
-          log_resp: r_log_worst,
-          exokay: r_exokay
-      };
+      tracker: r_tracker,
+      resp: r_worst,
+      log_resp: r_log_worst,
+      exokay: r_exokay
+    };
   assign wr_done_new = '{
-          tracker: b_tracker,
-          piece_resp: b_made_q ? RespOkay : b_resp_fixed,
-          merged_resp: wr_merged_resp[b_crit],
-          exokay: b_resp_q == RespExokay,
-          last: b_last
-      };
+      tracker: b_tracker,
+      piece_resp: b_made_q ? RespOkay : b_resp_fixed,
+      merged_resp: wr_merged_resp[b_crit],
+      exokay: b_resp_q == RespExokay,
+      last: b_last
+    };
 
-  for (genvar cls = 0; cls < 2; cls++) begin : g_done
-    logic [$clog2(((cls == Crit) ? CritSlots : BulkSlots) + 1)-1:0] rd_done_count;
-    logic [$clog2(WrSlots + 1)-1:0] wr_done_count;
-    logic unused_counts;
+  // Head builder and error events
+  logic     [1:0] stream_free;
+  logic     [1:0] stream_load;
+  gx_head_t       head_new;
+  beats_t         head_beats;
+  slot_t          head_slot;
+  logic           r_unknown;
+  logic           b_unknown;
 
-    assign unused_counts = ^{rd_done_count, wr_done_count};
+  // An unknown ID is logged once per burst, on its last beat
+  assign r_unknown = r_valid_q && !r_known && r_last_q;
 
-    gx_fifo #(
-      .Depth((cls == Crit) ? CritSlots : BulkSlots),
-      .Width($bits(rd_done_t))
-    ) u_rd_done (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (rd_retire[cls]),
-      .push_data(rd_done_new),
-      .pop      (rd_done_pop[cls]),
-      .front    (rd_done_front[cls]),
-      .valid(rd_done_valid[cls]),
-      .full     (rd_done_full[cls]),
-      .count    (rd_done_count)
-    );
+  // Finished reads waiting, seen only by the testbench's probes
+  logic unused_done;
+  assign unused_done = ^rd_done_valid;
+  assign b_unknown   = b_valid_q && !b_known;
 
-    gx_fifo #(
-      .Depth(WrSlots),
-      .Width($bits(wr_done_t))
-    ) u_wr_done (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (wr_retire[cls]),
-      .push_data(wr_done_new),
-      .pop      (wr_done_pop[cls]),
-      .front    (wr_done_front[cls]),
-      .valid(wr_done_valid[cls]),
-      .full     (wr_done_full[cls]),
-      .count    (wr_done_count)
-    );
-  end
+  gx_tgt_build #(
+    .Cfg(Cfg),
+    .MyX(MyX),
+    .MyY(MyY)
+  ) u_build (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .timestamp         (timestamp),
+    .rd_retire         (rd_retire),
+    .rd_done_new       (rd_done_new),
+    .rd_done_valid     (rd_done_valid),
+    .wr_retire         (wr_retire),
+    .wr_done_new       (wr_done_new),
+    .r_unknown         (r_unknown),
+    .b_unknown         (b_unknown),
+    .info_rd_req       (info_rd_req),
+    .info_rd_slot      (info_rd_slot),
+    .rd_info           (rd_info),
+    .info_wr_req       (info_wr_req),
+    .info_wr_index     (info_wr_index),
+    .wr_info           (wr_info),
+    .stream_free       (stream_free),
+    .stream_load       (stream_load),
+    .head_new          (head_new),
+    .head_beats        (head_beats),
+    .head_slot         (head_slot),
+    .wr_free_release   (wr_free_release),
+    .wr_release_tracker(wr_release_tracker),
+    .err               (err)
+  );
 
-  // Head builder, first stage picks a finished response and reads its attributes
-  logic         [1:0] stream_free;
-  logic         [1:0] stream_load;
-  logic         [1:0] rd_pick;
-  logic         [1:0] wr_pick;
-  logic         [1:0] rd_ok;
-  logic         [1:0] wr_ok;
-  logic         [1:0] prefer_write_q;
-  logic               event_free;
-  logic               build_valid_q;
-  logic               build_crit_q;
-  logic               build_write_q;
-  logic               build_packet_q;
-  logic         [1:0] build_resp_q;
-  gx_err_kind_e       build_kind_q;
-  slot_t              build_tracker_q;
-  gx_err_t            build_err_q;
-
-  for (genvar cls = 0; cls < 2; cls++) begin : g_pick
-    logic reserved;
-    assign reserved = build_valid_q && build_packet_q && build_crit_q == cls[0];
-    assign rd_ok[cls] = rd_done_valid[cls] && stream_free[cls] && !reserved &&
-        (event_free || err_kind(
-        rd_done_front[cls].log_resp, rd_done_front[cls].exokay
-    ) == ErrNone);
-    assign wr_ok[cls] = wr_done_valid[cls] &&
-        (!wr_done_front[cls].last || (stream_free[cls] && !reserved)) &&
-        (event_free || err_kind(
-        wr_done_front[cls].piece_resp, wr_done_front[cls].exokay
-    ) == ErrNone);
-  end
-
-  assign event_free = !build_err_q.valid && !(build_valid_q && build_kind_q != ErrNone);
-
-  always_comb begin
-    rd_pick = '0;
-    wr_pick = '0;
-    if (rd_ok[Crit] || wr_ok[Crit]) begin
-      if (wr_ok[Crit] && (!rd_ok[Crit] || prefer_write_q[Crit])) wr_pick[Crit] = 1'b1;
-      else rd_pick[Crit] = 1'b1;
-    end else if (rd_ok[Bulk] || wr_ok[Bulk]) begin
-      if (wr_ok[Bulk] && (!rd_ok[Bulk] || prefer_write_q[Bulk])) wr_pick[Bulk] = 1'b1;
-      else rd_pick[Bulk] = 1'b1;
-    end
-  end
-
-  assign rd_done_pop   = rd_pick;
-  assign wr_done_pop   = wr_pick;
-  assign info_rd_req   = |rd_pick;
-  assign info_rd_slot  = rd_done_front[rd_pick[Crit]].tracker;
-  assign info_wr_req   = |wr_pick;
-  assign info_wr_index = {wr_pick[Crit], wr_done_front[wr_pick[Crit]].tracker};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prefer_write_q  <= '0;
-      build_valid_q   <= 1'b0;
-      build_crit_q    <= 1'b0;
-      build_write_q   <= 1'b0;
-      build_packet_q  <= 1'b0;
-      build_resp_q    <= '0;
-      build_kind_q    <= ErrNone;
-      build_tracker_q <= '0;
-    end else begin
-      for (int cls = 0; cls < 2; cls++) begin
-        if (rd_pick[cls] || wr_pick[cls]) prefer_write_q[cls] <= rd_pick[cls];
-      end
-      build_valid_q <= |{rd_pick, wr_pick};
-      if (|rd_pick) begin
-        build_crit_q <= rd_pick[Crit];
-        build_write_q <= 1'b0;
-        build_packet_q <= 1'b1;
-        build_resp_q <= rd_done_front[rd_pick[Crit]].resp;
-        build_kind_q <= err_kind(
-            rd_done_front[rd_pick[Crit]].log_resp, rd_done_front[rd_pick[Crit]].exokay
-        );
-        build_tracker_q <= rd_done_front[rd_pick[Crit]].tracker;
-      end else if (|wr_pick) begin
-        build_crit_q <= wr_pick[Crit];
-        build_write_q <= 1'b1;
-        build_packet_q <= wr_done_front[wr_pick[Crit]].last;
-        build_resp_q <= wr_done_front[wr_pick[Crit]].merged_resp;
-        build_kind_q <= err_kind(
-            wr_done_front[wr_pick[Crit]].piece_resp, wr_done_front[wr_pick[Crit]].exokay
-        );
-        build_tracker_q <= slot_t'(wr_done_front[wr_pick[Crit]].tracker);
-      end
-    end
-  end
-
-  // Second stage builds the head and frees the write tracker
-  info_t    build_info;
-  gx_head_t head_new;
-  beats_t   head_beats;
-
-  assign build_info = build_write_q ? wr_info : rd_info;
-
-  always_comb begin
-    head_new = '0;
-    head_new.resp = build_resp_q;
-    head_new.timestamp = timestamp;
-    head_new.beats_m1 = build_write_q ? 4'd0 : build_info.beats_m1;
-    head_new.tag = build_info.tag;
-    head_new.local_id = build_info.local_id;
-    head_new.crit = build_crit_q;
-    head_new.msg = build_write_q ? MsgWriteResp : MsgReadResp;
-    head_new.split_first = build_write_q ? 1'b1 : build_info.split_first;
-    head_new.split_last = build_write_q ? 1'b1 : build_info.split_last;
-    head_new.src_x = gx_coord_t'(MyX);
-    head_new.src_y = gx_coord_t'(MyY);
-    head_new.dst_x = build_info.src_x;
-    head_new.dst_y = build_info.src_y;
-    head_new.port =
-        gx_xy_route(gx_coord_t'(MyX), gx_coord_t'(MyY), build_info.src_x, build_info.src_y);
-  end
-
-  assign head_beats = build_write_q ? '0 : beats_t'(build_info.beats_m1) + 1'b1;
-  assign stream_load = {
-    build_valid_q && build_packet_q && build_crit_q,
-    build_valid_q && build_packet_q && !build_crit_q
-  };
-  assign wr_free_release = {
-    build_valid_q && build_write_q && build_crit_q, build_valid_q && build_write_q && !build_crit_q
-  };
-  assign wr_release_tracker = wr_slot_t'(build_tracker_q);
-
-  // Staging RAM and the streams that read it
+  // Staging RAM and the streams that read it. We register an R beat's write
+  // once more, because its slot comes through the ID's table entry and beat
+  // count. The stream reads a packet's slots only after its head is built,
+  // at least three cycles after its last beat is written.
   logic                  ram_rd_en;
   slot_t                 ram_rd_addr;
   logic  [WordWidth-1:0] rd_word;
+  logic                  r_write_q;
+  slot_t                 r_slot_q;
+  logic  [WordWidth-1:0] r_word_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_write_q <= 1'b0;
+      r_slot_q  <= '0;
+    end else begin
+      r_write_q <= r_write;
+      if (r_write) r_slot_q <= r_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_write) r_word_q <= {r_resp_fixed, r_data_q};
+  end
 
   gx_ram_1r1w #(
     .Depth(RespSlots),
@@ -707,9 +654,9 @@ module gx_tgt_rsp
   ) u_stage (
     .clk    (clk),
     .rst_n  (rst_n),
-    .wr_en  (r_write),
-    .wr_addr(r_slot),
-    .wr_data({r_resp_fixed, r_data_q}),
+    .wr_en  (r_write_q),
+    .wr_addr(r_slot_q),
+    .wr_data(r_word_q),
     .rd_en  (ram_rd_en),
     .rd_addr(ram_rd_addr),
     .rd_data(rd_word)
@@ -724,7 +671,7 @@ module gx_tgt_rsp
     .stream_load      (stream_load),
     .head_new         (head_new),
     .head_beats       (head_beats),
-    .head_slot        (build_tracker_q),
+    .head_slot        (head_slot),
     .timestamp        (timestamp),
     .ram_rd_en        (ram_rd_en),
     .ram_rd_addr      (ram_rd_addr),
@@ -737,61 +684,10 @@ module gx_tgt_rsp
     .inj_ready        (inj_ready)
   );
 
-  // Error events, one a cycle
-  gx_err_t err_r_q;
-  gx_err_t err_b_q;
-  gx_err_t err_q;
-  gx_err_t build_err_new;
-
-  always_comb begin
-    build_err_new       = '0;
-    build_err_new.valid = build_valid_q && build_kind_q != ErrNone;
-    build_err_new.kind  = build_kind_q;
-    build_err_new.node  = NodeWidth'(MyNode);
-    build_err_new.write = build_write_q;
-    build_err_new.crit  = build_crit_q;
-    build_err_new.addr  = build_info.addr;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_r_q     <= '0;
-      err_b_q     <= '0;
-      build_err_q <= '0;
-      err_q       <= '0;
-    end else begin
-      err_q <= '0;
-      if (err_r_q.valid) begin
-        err_q         <= err_r_q;
-        err_r_q.valid <= 1'b0;
-      end else if (err_b_q.valid) begin
-        err_q         <= err_b_q;
-        err_b_q.valid <= 1'b0;
-      end else if (build_err_q.valid) begin
-        err_q             <= build_err_q;
-        build_err_q.valid <= 1'b0;
-      end
-      // An unknown ID is logged once per burst, on its last beat
-      if (r_valid_q && !r_known && r_last_q) begin
-        err_r_q       <= '0;
-        err_r_q.valid <= 1'b1;
-        err_r_q.kind  <= ErrUnknownId;
-        err_r_q.node  <= NodeWidth'(MyNode);
-      end
-      if (b_valid_q && !b_known) begin
-        err_b_q       <= '0;
-        err_b_q.valid <= 1'b1;
-        err_b_q.kind  <= ErrUnknownId;
-        err_b_q.node  <= NodeWidth'(MyNode);
-        err_b_q.write <= 1'b1;
-      end
-      if (build_err_new.valid) build_err_q <= build_err_new;
-    end
-  end
-
-  assign err = err_q;
-
 `ifndef SYNTHESIS
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_rd_en && r_write_q |-> ram_rd_addr != r_slot_q);
   a_r_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       r_valid_q && r_known |-> r_last_q == (r_beat == beats_t'(rd_beats_m1_q[r_tracker])));
@@ -808,23 +704,24 @@ module gx_tgt_rsp
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(wr_out_q[0]) <= WrTrackers && 32'(wr_out_q[1]) <= WrTrackers);
   a_wr_out_retire :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n) !b_drop_q |->
       !(wr_retire[0] && wr_out_q[0] == '0) && !(wr_retire[1] && wr_out_q[1] == '0));
   // An AW at the tracker limit goes only beside a BRESP of its class
   a_wr_wake_on_bresp :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_alloc_valid && 32'(wr_out_q[wr_alloc_crit]) == WrTrackers |-> wr_retire[wr_alloc_crit]);
+      wr_alloc_valid && !wr_alloc_drop && 32'(wr_out_q[wr_alloc_crit]) == WrTrackers |->
+      wr_retire[wr_alloc_crit] && !b_drop_q);
+  a_drop_room :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_push |-> !drop_full);
+  a_drop_b_retires :
+  assert property (@(posedge clk) disable iff (!rst_n) b_drop_q |-> b_done && b_tracker == $past(
+    drop_front.tracker
+  ));
+  a_drop_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(drop_count) <= DropDepth);
   a_wr_release_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      |wr_free_release |-> wr_busy_q[build_crit_q][wr_release_tracker]);
-  a_done_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(rd_retire[0] && rd_done_full[0]) && !(rd_retire[1] && rd_done_full[1]) &&
-      !(wr_retire[0] && wr_done_full[0]) && !(wr_retire[1] && wr_done_full[1]));
-  a_build_event_room :
-  assert property (@(posedge clk) disable iff (!rst_n) build_err_new.valid |-> !build_err_q.valid);
-  a_stream_load_free :
-  assert property (@(posedge clk) disable iff (!rst_n) stream_load[Crit] |-> stream_free[Crit]);
+      |wr_free_release |-> wr_busy_q[wr_free_release[Crit]][wr_release_tracker]);
 `endif
 
 endmodule

@@ -277,22 +277,16 @@ module gx_tile
   );
 
   // Target converter. It answers for a subordinate in reset by itself and
-  // marks those answers, so the target has no use for its reset indication.
-  // Interface step: this target still presents AR and AW in network beats
-  // and loads them without looking at the converter's room, so the converter
-  // rewrites them (PortBeats clear) and the room is left open here. A target
-  // that presents port beats sets PortBeats, drives the beat sizes and loads
-  // against tgt_ar_room and tgt_aw_room.
+  // marks those answers. Interface step: the target still presents AR and AW
+  // in network beats, so the converter rewrites them for a narrow port
+  // (PortBeats clear) and takes the network AxSIZE from them.
   axi_req_t tgt_axi_req;
   axi_rsp_t tgt_axi_rsp;
-  logic     unused_tgt_in_reset;
+  logic     tgt_in_reset;
   logic     tgt_r_made;
   logic     tgt_b_made;
   logic     tgt_ar_room;
   logic     tgt_aw_room;
-  logic     unused_tgt_room;
-
-  assign unused_tgt_room = tgt_ar_room ^ tgt_aw_room;
 
   gx_conv_tgt #(
     .Cfg       (Cfg),
@@ -316,7 +310,7 @@ module gx_tile
     .aw_beat_size(tgt_axi_req.aw.size),
     .ar_room     (tgt_ar_room),
     .aw_room     (tgt_aw_room),
-    .ep_in_reset (unused_tgt_in_reset),
+    .ep_in_reset (tgt_in_reset),
     .r_made      (tgt_r_made),
     .b_made      (tgt_b_made)
   );
@@ -346,6 +340,9 @@ module gx_tile
     .axi_rsp    (tgt_axi_rsp),
     .r_made     (tgt_r_made),
     .b_made     (tgt_b_made),
+    .ep_in_reset(tgt_in_reset),
+    .ar_room    (tgt_ar_room),
+    .aw_room    (tgt_aw_room),
     .timestamp  (timestamp),
     .inj_valid  (tgt_inj_valid),
     .inj_ctl    (tgt_inj_ctl),
