@@ -112,20 +112,27 @@ module gx_tgt_req
     assign link_here[cls] = ej_ctl.valid && ej_ctl.vc == Vc;
     assign ej_push[cls]   = link_here[cls] && !bypass[cls];
 
-    gx_fifo #(
+    // The front is a register, so that its decode starts at the clock edge
+    logic [$clog2(Cfg.VcDepth+1)-1:0] ej_count_next;
+    logic unused_count_next;
+
+    gx_tgt_outbuf #(
       .Depth(Cfg.VcDepth),
       .Width($bits(flit_t))
     ) u_ej (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (ej_push[cls]),
-      .push_data({ej_ctl.head, ej_ctl.tail, ej_payload}),
-      .pop      (ej_pop[cls]),
-      .front    (front[cls]),
-      .valid    (front_valid[cls]),
-      .full     (ej_full[cls]),
-      .count    (ej_count[cls])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (ej_push[cls]),
+      .load_data ({ej_ctl.head, ej_ctl.tail, ej_payload}),
+      .pop       (ej_pop[cls]),
+      .valid     (front_valid[cls]),
+      .head      (front[cls]),
+      .count     (ej_count[cls]),
+      .count_next(ej_count_next)
     );
+
+    assign ej_full[cls]       = 32'(ej_count[cls]) == Cfg.VcDepth;
+    assign unused_count_next  = ^ej_count_next;
 
     // The tables look up the link head while the buffer is empty
     assign front_head[cls]    = gx_head_t'(front[cls].payload[HeadWidth-1:0]);

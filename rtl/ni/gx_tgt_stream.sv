@@ -170,17 +170,47 @@ module gx_tgt_stream
     end
   end
 
+  // The valid bit that the local link arbitrates on comes from a register,
+  // computed from the next state of the head, the FIFO and the packet
+  logic     inj_valid_q;
+  logic     show_now;
+  logic     head_valid_next;
+  logic     head_started_next;
+  beats_t   head_beats_next;
+  beats_t   data_left_next;
+  logic [2:0] fifo_count_next;
+  logic     head_ready_next;
+
+  always_comb begin
+    head_valid_next   = head_load || (head_valid_q && !head_pop);
+    head_started_next = !head_load && (head_started_q || start);
+    head_beats_next   = head_load ? head_beats : head_beats_q;
+    if (head_pop) data_left_next = head_beats_q;
+    else if (fifo_pop) data_left_next = data_left_q - 1'b1;
+    else data_left_next = data_left_q;
+    fifo_count_next = 3'(fifo_count) + 3'(read_inflight_q) - 3'(fifo_pop);
+    head_ready_next = head_valid_next && head_started_next &&
+        (32'(fifo_count_next) + 32'(rd_grant) >=
+         ((head_beats_next > 2) ? 2 : 32'(head_beats_next)));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) inj_valid_q <= 1'b0;
+    else inj_valid_q <= (data_left_next != '0) ? fifo_count_next != '0 : head_ready_next;
+  end
+
+  assign show_now = (data_left_q != '0) ? fifo_not_empty : head_ready;
+
   always_comb begin
     inj_ctl     = '0;
     inj_ctl.vc  = Vc;
     inj_payload = '0;
+    inj_valid   = inj_valid_q;
     if (data_left_q != '0) begin
-      inj_valid                      = fifo_not_empty;
       inj_ctl.tail                   = data_left_q == beats_t'(1);
       inj_payload[Cfg.FlitWidth-1:0] = fifo_front[Cfg.FlitWidth-1:0];
       inj_payload[Cfg.FlitWidth+:2]  = fifo_front[Cfg.FlitWidth+:2];
     end else begin
-      inj_valid                  = head_ready;
       inj_ctl.head               = 1'b1;
       inj_ctl.tail               = head_beats_q == '0;
       inj_payload[HeadWidth-1:0] = head_out;
@@ -192,6 +222,8 @@ module gx_tgt_stream
   assign unused_full = fifo_full;
 
 `ifndef SYNTHESIS
+  a_valid_register :
+  assert property (@(posedge clk) disable iff (!rst_n) inj_valid_q == show_now);
   a_load_free :
   assert property (@(posedge clk) disable iff (!rst_n) head_load |-> head_free);
   a_grant_requested :
