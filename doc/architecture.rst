@@ -641,7 +641,7 @@ ejection to its WLAST handshake is at most
 
 ::
 
-   T_w(d) = 4 + (C_d + 1) * (aw_d + 1) + (16 + 2 + floor(W_d)) * k_d * (w_d + 1)
+   T_w(d) = 4 + (C_d + 1) * (aw_d + 1) + (16 + 3 + floor(W_d)) * k_d * (w_d + 1)
               + (ceil(M_d / 16) - 1) * (lb_d + aw_d + 2)
 
 where
@@ -659,7 +659,7 @@ slot, with ``Breq`` the largest request bound of the writes of ``i`` to
 presented and then for the AWs of the staged critical writes ahead of it
 and its own. Its W beats follow at most one bulk W burst of 16 network
 beats, because a bulk AW is only presented when no W burst is unfinished
-and every write is staged whole before its AW, plus the two beats that the
+and every write is staged whole before its AW, plus the three beats that the
 port's W output register can hold. The beats of the critical writes staged
 ahead of it and its own are at most ``floor(W_d)``. The target keeps 16
 write trackers per class and takes one when the AW is presented, so when
@@ -868,14 +868,14 @@ round, at which the iteration has settled.
      - ``12 * 4 + (ceil(45 / 16) - 1) * (200 + 4 + 498)``, with ``Bresp_5 = 498`` (5 to 15)
      - 1452
    * - ``W_5``
-     - ``(18 + (444 + 252) / 256) * 4 / 6 + 4`` for 2, the same with 451 for 15
+     - ``(18 + (444 + 256) / 256) * 4 / 6 + 4`` for 2, the same with 451 for 15
      - 35.6
    * - ``C_5``, ``M_5``
      - ``2 * (floor(20.7 / 6) + 1)``, and ``2 * (floor(21.2 / 6) + 1)``
      - 8, 8
    * - ``T_w(5)``
-     - ``4 + 9 * 4 + (16 + 2 + 35) * 1 * 4``
-     - 252
+     - ``4 + 9 * 4 + (16 + 3 + 35) * 1 * 4``
+     - 256
    * - ``A_2``, ``A_15``
      - ``Breq`` of the write 2 to 8 and of the write 15 to 5
      - 451

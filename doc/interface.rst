@@ -576,7 +576,9 @@ resource                   large      small      taken by
 =========================  =========  =========  ==============================================
 critical write staging     96 beats   48 beats   a critical write piece of ``b`` beats takes
                                                  ``b`` slots when its head leaves VC 0 and frees
-                                                 one as each beat is read out for W
+                                                 one as each beat is read out for W (up to
+                                                 three beats read out wait in the port's W
+                                                 output register)
 critical read queue        48 reads   16 reads   a critical read head that cannot go to AR
 =========================  =========  =========  ==============================================
 

@@ -25,7 +25,7 @@
 #define RESPONSE_BUILD_CYCLES 4
 #define WRITE_ISSUE_CYCLES 4
 #define AR_AHEAD 2
-#define W_BUFFER_BEATS 2
+#define W_BUFFER_BEATS 3
 
 typedef struct {
   int initiator;

@@ -26,11 +26,12 @@
   import "DPI-C" function int gx_bound_read_wait(input int node);
   import "DPI-C" function int gx_bound_write_time(input int node);
 
-  // Target capacities of the build. The package has no critical read queue depth of its own
-  // yet, and today that queue has RetIdShare entries. The critical response staging share is
-  // fixed by the architecture.
-  localparam int CritReadQueue = Cfg.RetIdShare;
+  // Target capacities of the build. The critical response staging share is fixed by the
+  // architecture, and up to three beats read out of the write staging wait in the port's W
+  // output register.
+  localparam int CritReadQueue = Cfg.CritReadQueue;
   localparam int CritResponseSlots = 16;
+  localparam int WOutputBeats = 3;
 
   localparam int QosClasses = 2;  // 0 critical, 1 bulk, as LAT_CRIT and LAT_BULK
 
@@ -1022,7 +1023,8 @@
     if (qos_over_bound != 0) late_fail("over bound", $sformatf("critical writes: %0d critical packets over their flow's bound", qos_over_bound));
 
     // Four-beat writes from both writers at full rate, far more beats than the staging holds. The
-    // staging must fill to within one piece of its size, never above it, and drain.
+    // staging must fill to within one piece of its size, never above it, and drain. Beats between
+    // the mesh and the port also count those in the W output register.
     foreach (writers[k]) set_regulator(writers[k], 8, 1024, 18);
     set_regulator(reader, 8, 1024, 18);
     fill = (int'(Cfg.WrStageCrit) + 3) / 4 + 8;
@@ -1030,9 +1032,9 @@
     crit_writes_round(target, writers, reader, bulk, fill, 4, 4);
     $display("critical writes: %0d four-beat writes offered to a critical write staging of %0d slots, up to %0d beats staged",
              fill * writers.size(), Cfg.WrStageCrit, crit_staged_most);
-    if (crit_staged_most > longint'(Cfg.WrStageCrit)) begin
-      late_fail("staging", $sformatf("critical writes: %0d critical write beats staged at target %0d, above its %0d slots",
-                                     crit_staged_most, target, Cfg.WrStageCrit));
+    if (crit_staged_most > longint'(Cfg.WrStageCrit + WOutputBeats)) begin
+      late_fail("staging", $sformatf("critical writes: %0d critical write beats between the mesh and the port of target %0d, above its %0d slots and %0d W output beats",
+                                     crit_staged_most, target, Cfg.WrStageCrit, WOutputBeats));
     end
     if (crit_staged_most < longint'(Cfg.WrStageCrit) - 3) begin
       late_fail("staging", $sformatf("critical writes: at most %0d critical write beats staged at target %0d, so four-beat writes never filled its %0d slots",
