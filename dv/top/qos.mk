@@ -57,7 +57,7 @@ test-top_qos_random_large:
 
 # Largest regulator rate that the bound admits in the bound run's traffic pattern, and the target
 # capacities that the required load needs, outside CI. The capacities come from the package. Its
-# critical read queue has RetIdShare entries until the package names a depth of its own, and the
+# critical read queue depth is the package's CritReadQueue, and the
 # critical response staging share is fixed by the architecture.
 cfg_field = $(shell awk '/gx_cfg_t $(1) = /{found=1} found && $$1 == "$(2):" {gsub(/[^0-9]/, "", $$2); print $$2; exit}' rtl/pkg/gx_pkg.sv)
 cfg_read_queue = $(or $(call cfg_field,$(1),CritReadQueue),$(call cfg_field,$(1),RetIdShare))
