@@ -8,7 +8,10 @@ with a failing case. Rows R1 to R11 are the result, and the architecture
 carries every fix. A second review of the network interface plan found S1 to
 S6, and the specification adopts the rule given in each row. A third review
 of the change to the anchor protocol (anchor in force, body flits before
-heads, the kept input) found A1 and A2 before its RTL was written. The last column
+heads, the kept input) found A1 and A2 before its RTL was written. Two
+later reviews, each by one reviewer before the RTL, found C1 to C14 in the
+registered boundaries of the tiles and K1 to K6 in the critical write
+staging. The last column
 names the test or run that covers the row, and "not yet covered" where that
 test does not exist yet.
 
@@ -263,3 +266,225 @@ flits) and found no fault in the anchor in force or the kept input.
        output, not by masking requests.
      - ``alloc_*`` tests against the allocator reference, and the anchor
        tests against the cycle reference.
+
+Review of the registered boundaries
+-----------------------------------
+
+The change puts every AXI and APB input of ``gx_noc`` into a register in
+the cycle it arrives, takes every output from a register, joins the units
+of a tile by registers except for a listed few, and takes back the cycle
+of the zero-load AR path with an ejection bypass at the target. One
+reviewer worked it through by hand before its RTL: zero-load from an idle
+port to its own and a far target at every port width, back-to-back ARs
+and AWs into a full reorder buffer and full tables, each reset in
+mid-burst, asynchronous ports, the bypass against the buffered path, the
+boundary shares and APB. Zero-load survived, and the listed shares fit
+the period.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 32 32 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - C1
+     - critical
+     - Two bulk ARs of different IDs, one a cycle, at an idle port. With the
+       reservation registered in the initiator, the reorder buffer learns of
+       the first grant a cycle late, so its registered free tag still shows
+       the first tag and the second read takes it too. Both responses then
+       carry one tag.
+     - The reservation stays split as before: requests go straight into the reorder
+       buffer's grant register, and tag and room stay its registers. The
+       boundary is a listed timing exception.
+     - ``top_accept_small`` and ``top_accept_large`` (single-beat ARs of distinct
+       IDs back to back) and the reorder buffer unit tests, whose assertions
+       refuse a second response for one tag.
+   * - C2
+     - critical
+     - A critical read waits in the critical read queue for staging room. A later
+       read of the same pair with fewer beats crosses the ejection link with
+       the VC 0 buffer empty and is written into the AR register ahead of
+       it, so its beats are matched to the first read's tag.
+     - A head takes the bypass only when every queue of its class between the
+       ejection buffer and the AR register is empty.
+     - ``target_crit_read_order`` and ``target_crit_read_order_large``, and
+       ``top_bypass_hold_small`` and ``top_bypass_hold_large`` for the
+       bypass refused behind a waiting read.
+   * - C3
+     - critical
+     - A subordinate holds AWREADY until WLAST. With two AWs in the target's output
+       buffer, the W beats of the second could reach the port while the
+       first is still shown, and a mesh reset in that state leaves orphan W
+       beats.
+     - An AW is presented when it is at the head of the output buffer, and its W
+       beats go only once it is there or handshaken.
+     - ``target_w_before_aw`` and ``target_w_before_aw_large``, with a subordinate
+       that takes each AW only after its W burst and a port reset in that
+       state.
+   * - C4
+     - major
+     - Bulk AR X is presented with ARREADY low and bulk AR Y is loaded behind it. A
+       critical AR that arrives next waits for two bulk handshakes, against
+       the rule that a waiting critical request goes first and the one bulk
+       AR that the bound charges.
+     - A waiting critical AR or AW still goes before a waiting bulk one in the
+       output buffers, and the bound charges what the buffers allow.
+     - ``top_bypass_hold_small`` and ``top_bypass_hold_large`` (presentation order
+       with READY held low), which fail today on an order fault listed in
+       the known issues.
+   * - C5
+     - major
+     - The flit from the local link to the router's local input is selected by the
+       local link's grant, so it arrives late, while the router's layout
+       assumed the link share at that input.
+     - Listed as a timing exception with a share for each side, and the router's
+       local input is constrained with it.
+     - The unit constraints (``syn/gx_units.sdc``) and the timing boundaries table
+       of the tile document. No layout was run with them.
+   * - C6
+     - major
+     - With ARREADY meaning only that the input buffer has room, an AR is accepted
+       during a mesh reset or while the port still flushes an earlier reset.
+     - ARREADY and AWREADY are registers that are also low while either side is in
+       reset and while the port flushes.
+     - ``top_reset_held_small`` and ``top_reset_held_large`` (ARVALID and AWVALID
+       held across each reset).
+   * - C7
+     - major
+     - The new input and output buffers had no reset rule. A mesh reset could
+       withdraw a presented ARVALID, present a queued AR after the reset, or
+       let a port reset leave a grant registered without its request.
+     - Input buffers are cleared by the mesh reset and the port's reset indication.
+       A presented head survives the other side's reset and the entries
+       behind it are answered as requests that met the reset. The bypass
+       needs the target port out of reset.
+     - ``top_reset_held_small``, ``top_reset_held_large``, ``reset_r8_init``,
+       ``reset_r8_tgt`` and ``reset_r8_mesh``.
+   * - C8
+     - major
+     - With a one-cycle staging RAM read and two W places at the target, a read is
+       issued only when one place is free, so a burst leaves one beat every
+       other cycle with WREADY high.
+     - The W output has room for the beats in flight, so a burst streams back to
+       back.
+     - The target unit tests with WREADY high and the assertion that WVALID stays
+       high within a burst.
+   * - C9
+     - major
+     - An APB setup in the first cycle after the reset is released was lost while
+       the input registers were still in reset, and PREADY never rose.
+     - APB inputs are registered in every cycle, and an access phase without a
+       captured setup starts a new access.
+     - ``top_reset_held_small`` and ``top_reset_held_large`` (APB setup in the last
+       reset cycle and the two after it), and ``common_cfg``.
+   * - C10
+     - major
+     - An AW accepted as bulk waits behind a full tag pool while software lowers
+       the QoS threshold, and is classed critical at the queue front.
+     - The class and the region decode are taken when the request leaves the port
+       buffer, and the interface specification says so.
+     - Not yet covered. A test needs the reference model to take the class when a
+       request leaves the port buffer.
+   * - C11
+     - minor
+     - The narrow-port W merge and the packing after an asynchronous narrow port's
+       AR crossing fed the initiator without a register or a listed share.
+     - Both are registered.
+     - ``make synth_small`` and ``make synth``.
+   * - C12
+     - minor
+     - With RREADY low, the last beat of an ID waits in the port's R register while
+       the initiator already counts the ID as free, so a seventeenth ID
+       enters flight.
+     - The interface specification states that an ID leaves flight when its last
+       response leaves the reorder buffer, so more than 16 IDs can have
+       responses waiting at the manager.
+     - ``top_full_tables_small`` and ``top_full_tables_large``, and
+       ``top_b2b_full_small`` and ``top_b2b_full_large``, which fail today
+       (see the known issues).
+   * - C13
+     - minor
+     - The acceptance figures of the interface specification (handshakes in a row,
+       one request more than the limits, AWs without W beats) change with
+       the port buffers.
+     - The interface specification restates them.
+     - ``top_accept_small`` and ``top_accept_large``.
+   * - C14
+     - minor
+     - The per-node settings registers delay a setting past the cycle after its APB
+       access ends.
+     - The APB write access is lengthened so that a setting is in effect in every
+       tile from the cycle after the access ends.
+     - ``top_settings_small`` and ``top_settings_large``, and ``common_cfg``.
+
+Review of the critical write staging
+------------------------------------
+
+The change lets a critical write leave VC 0 as soon as its beats fit in a
+larger critical write staging, gives the critical read queue its own
+depth, and reworks the bound for it. One reviewer worked it through before
+its RTL: several critical writes during a bulk W burst stalled on WREADY,
+the staging full and draining, a target port reset in mid-write, the read
+queue and return-ID share full, and the bound recomputed for four critical
+initiators at ``RATE`` 16.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 32 32 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - K1
+     - critical
+     - Four critical initiators at RATE 16 with 1- to 4-beat pieces to the four
+       DDR-port targets have no bound at any target capacity: the windows
+       that contain the bound feed back with a gain above 1, and the
+       critical response share adds staging rounds.
+     - The bound was re-derived twice. No safe derivation admits that load, so it
+       stays a missed target. The target sizes are those that admit the most
+       (see the architecture, section Latency bound).
+     - ``make bound_admit``, ``make bound`` and ``test-top_bound_short``, which
+       fails today as a known failure. ``test-top_bound_one`` checks a load
+       this tree admits.
+   * - K2
+     - major
+     - A short target port reset with many critical writes staged and not yet
+       presented: they would be presented to the live subordinate after the
+       release.
+     - At a target port reset every staged write whose AW was not presented is
+       answered SLVERR without being presented, and its slots are freed.
+     - ``target_port_reset_writes`` and ``target_port_reset_writes_large``.
+   * - K3
+     - major
+     - A newer critical read could overtake a read waiting in the critical read
+       queue.
+     - A critical read leaves for AR only while the critical read queue is empty.
+     - ``target_crit_read_order`` and ``target_crit_read_order_large``, with an
+       assertion on per-class AR order.
+   * - K4
+     - major
+     - The critical AW queue could be one entry short when a presented AW waits for
+       AWREADY and its slots are reused.
+     - A critical AW queue entry is freed when its AW enters the output buffer.
+     - ``target_crit_staging`` and ``target_crit_staging_large``, with assertions
+       on the AW queue count and on slot accounting.
+   * - K5
+     - minor
+     - Two bulk ARs in the output buffer ahead of a critical read, and W beats in
+       the W output, were not charged by the bound.
+     - The bound charges two bulk ARs and three W output beats ahead.
+     - ``top_crit_writes_small`` and ``top_crit_writes_large``, which check each
+       critical read from ejection to ARVALID against ``Q_r``.
+   * - K6
+     - minor
+     - A critical write's own W burst was missing from its time at the target.
+     - The bound adds the write's own beats.
+     - ``top_crit_writes_small`` and ``top_crit_writes_large``, which check each
+       critical write from ejection to WLAST against ``T_w``.

@@ -292,7 +292,19 @@ small  The first proceeds in the cycle after its handshake. The        4
        next cycle. The third then waits in the buffer for one
        cycle, and with the fourth the buffer is full, so
        ARREADY is low in the fifth cycle.
-=====  ==========================================================  ====
+=====  ==========================================================  ===========
+
+The write sequencer takes the AW queue front once its ID is in flight in
+the same class or a local ID is free, and, for an unmapped AW, once the
+previous unmapped event has been logged. It takes one burst per cycle while
+write tags are free and the W intake's queue of two pieces has room. At an
+idle same-clock port of either build, seven AWs of one piece each with up
+to 16 IDs are handshaken in seven consecutive cycles even when no W beat
+has been offered yet (two pieces at the W intake, one burst in the
+sequencer, two in the AW queue and two in the input buffer), and AWREADY
+is low in the eighth cycle. With W beats offered for each burst, AWs are
+accepted one per cycle as long as the write staging keeps up.
+
 The other limits of one port are the read tags (``ReadTags``, 64 read
 packets in flight), the write tags (``WriteTags``, 64 write bursts in
 flight), the reorder buffer (``RobSlots`` flit-width beats) and the write
