@@ -760,7 +760,7 @@ module gx_conv_tgt
   // target's registers
   if (!Async && (PortBeats || !Narrow)) begin : g_wires_check
     ar_straight : assert property (@(posedge clk) disable iff (!rst_n)
-        u_ar == AxWidth'(axi_req.ar));
+        u_ar === AxWidth'(axi_req.ar));
   end
   // verilog_format: on
 `endif
