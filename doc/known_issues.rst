@@ -44,33 +44,40 @@ Missed targets
      - Not met. The required load, four critical initiators at ``RATE`` 16
        (1/64 flit a cycle) with 1- to 4-beat reads and writes to every
        DDR-port target, has no bound at any target capacity
-       (``make bound_admit``). The request and response windows of the
-       method feed back into the bounds with a gain of about 1.3. A
-       critical response share large enough to remove the staging rounds
-       lets four initiators settle up to ``RATE`` 12, with capacities that
-       grow without limit there. Counting the packets alive at a packet's
-       timestamp by the VC buffers settles at ``RATE`` 16 but needs a limit
-       on stamped packets not yet on their stream that the specification
-       does not give, so it was not used. With the proposed target sizes
-       (critical read queue 40, 104 critical write staging slots, 128
-       critical response slots) two initiators have a bound at ``RATE`` 16
-       and four at ``RATE`` 5, and with this tree's capacities no load of
-       three or more initiators has one. At the required load the measured
-       critical packets stay within 29 cycles (``make bound``, 7,564
-       critical packets among 100,498).
-   * - anchoring, 90% of 17-flit packets within 19 cycles at 0.40 load, mesh level
-     - The target is met at the top level through the network interfaces,
-       with 91.5% (792 of 866 packets, ``test-top_perf_large``) and 90.8%
-       over 5,971 packets (``test-top_perf_large_long``), since the target's
-       response stream sends its packets back to back and the initiator's
-       read port no longer stalls behind a refused critical piece. Which of
-       the two changes brought the gain was not measured. With flit
-       injectors at the mesh ports it stays at 87.7%
-       (``test-anchor_target_on``). Inside the head-to-tail span of late
-       packets most lost cycles start at "input port sent another VC" and
-       "anchor of another packet". At 0.40 offered the large build runs
-       close to its own saturation point (0.401 accepted at 1.0 offered in
-       ``test-top_throughput_large``).
+       (``make bound_admit``), after two derivations. The request and
+       response windows of the method feed back into the bounds with a gain
+       of about 1.3. A critical response share large enough to remove the
+       staging rounds lets four initiators settle up to ``RATE`` 12, with
+       capacities that grow without limit there. Counting the packets alive
+       at a packet's timestamp by the VC buffers settles at ``RATE`` 16 but
+       needs a limit on stamped packets not yet on their stream that the
+       specification does not give, so it was not used. With this tree's
+       capacities (critical read queue 48, 96 critical write staging slots,
+       16 critical response slots in the large build) ``make bound_admit``
+       admits one initiator at ``RATE`` 15, two at 4, three at 2 and four at
+       1 with 1- to 4-beat pieces (before this change two at 1 and none for
+       three or more). A critical response share of 128 would admit two at
+       16 and four at 5, and was not built. At the required load the
+       measured critical packets stay within 29 cycles (``make bound``,
+       7,564 critical packets among 100,498), a run made on the tree before
+       the target's critical write staging and output buffers, and not
+       repeated on this tree.
+   * - anchoring, 90% of 17-flit packets within 19 cycles at 0.40 load
+     - Missed again at the top level since the registered port buffers, the
+       reorder buffer's output registers and the target's output buffers
+       landed: 89.1% (772 of 866 packets, ``test-top_perf_large``), where the
+       tree before gave 91.5%. ``test-top_perf_large_long`` was not run on
+       this tree. With flit injectors at the mesh ports it stays at 87.7%
+       (``test-anchor_target_on``). Which of the added stages costs the
+       packets their cycles has not been found.
+   * - accepted throughput at saturation, at least 0.40 flits per node per
+       cycle, large build through the network interfaces
+     - Missed since the same change: 0.395 (``test-top_throughput_large``),
+       where the tree before gave 0.401. The small build and the mesh alone
+       are not affected (``test-top_throughput_small``,
+       ``test-mesh_saturation_large``). The extra register stages lengthen
+       each request's round trip, and the test's sources keep at most four
+       reads and four writes waiting.
    * - 384 MHz at the ASAP7 slow corner
      - Not met after two more rounds. ``make synth_small`` on this tree
        misses by 464.3 ps on the mesh clock (-165.9 ps and -145.0 ps on the
@@ -141,28 +148,56 @@ Tests that fail
    * - ``top_bound_short``
      - The required critical load has no bound, above. The run measures
        every critical packet and then fails.
-   * - ``top_crit_writes_small``, ``top_crit_writes_large``
-     - With this tree's capacities the bound refuses the tests' setting (32
-       beats of critical writes at target 5 against 17 slots in the large
-       build, 7 critical reads at target 2 against 4 queue entries in the
-       small), so no packet is compared with a bound. Data, responses, the
-       staging limit and the drain are checked and pass.
+   * - ``top_throughput_large``, ``top_perf_large``
+     - The throughput and anchoring targets missed since the registered
+       boundaries landed, above.
+   * - ``top_read_rate_large``
+     - The target's bulk response stream idles inside the steady window of
+       the four-reader read at target 5 (0.862 R beats per port cycle
+       arriving, 0.793 leaving), which the test's floor refuses. It idled
+       already before the target's output buffers landed (0.886 arriving),
+       so the idle comes from the registered initiator side or the response
+       path, which has not been traced.
+   * - ``top_four_state_small``, ``top_four_state_large``
+     - 561 signals in the small build are unknown after the power-on reset
+       and not waived: payload wires of the target's output buffers, the
+       target converter's shape and answer logic and the initiator's split
+       state among them. They have not yet been checked one by one to be
+       payload under a valid bit, so they are not waived.
+   * - ``top_full_tables_large``
+     - While the critical write return-ID table of target 8 is filled, only
+       15 of 16 critical writes of distinct pairs reach the target within
+       4,000 cycles. The test passed before the target's critical write
+       staging landed. This may be a hang and is listed under the open
+       faults.
+   * - ``top_bypass_hold_small``, ``top_bypass_hold_large``
+     - With the target's READYs held low, a one-beat bulk read is presented
+       after a four-beat bulk read that arrived 40 cycles later (order 0 1
+       3 2 at targets 0 and 3), against the arrival order that the interface
+       specification requires within a class. The same order was seen on the
+       tree before the target change, so the fault is older than the
+       bypass.
+   * - ``top_b2b_full_small``, ``top_b2b_full_large``
+     - The test expects reads of 16 to 18 distinct IDs presented with RREADY
+       held and an AR held at the port, and sees 20 IDs and ARREADY high.
+       The interface specification now says only that more than 16 IDs can
+       have responses waiting at the manager, so the test does not follow it
+       yet.
 
 Open faults
 -----------
 
-No data corruption is open. The write data fault after a target port reset
-was traced to two causes: the reference model matched a presented AW to the
-wrong one of several pieces that share an AW (a FIXED burst split into one
-piece per beat), and the converter's count of owed W bursts could go below
-zero, so that a reset in that window dropped a W beat of a later burst. Both
-are fixed. The cut read beat is now specified in the interface document
-("Target port reset alone") and kept with its received data. ``make
-reset_sweep`` passes 180 of 180 runs, 20 seeds for each reset domain (mesh,
-initiator port, target port) in the small and the large build and in the
-directed reset testbench. The mesh and initiator parts ran while the
-initiator's read port fix was merged, and the three target parts were run
-again on the final RTL.
+Two faults found by the new tests are open. A critical write of the table
+fill at target 8 did not arrive within 4,000 cycles in
+``top_full_tables_large``, which may be a hang of the critical write path,
+and bulk reads can be presented out of their arrival order at a target
+whose READYs are held (``top_bypass_hold_small`` and
+``top_bypass_hold_large``). Neither has been traced. No data corruption was
+seen: both tests check every response against the model. ``make
+reset_sweep`` passed 180 of 180 runs on the tree before the registered
+boundaries and was not run again on this tree. The reset tests of CI
+(``top_reset_*``, ``reset_r8_*``, ``top_reset_held_*`` and the kept sweep
+seeds) pass.
 
 Checks not run
 --------------

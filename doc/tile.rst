@@ -604,13 +604,42 @@ share of its own. The shares leave about 50 ps for clock uncertainty.
      - converter 8%
      - The initiator decides in the cycle after the port handshake and pops
        the converter's input buffer in the same cycle.
-   * - ``rd_req_ready`` from the reorder buffer and ``rd_fast_*`` from the
-       initiator
-     - reorder buffer 35% (``rd_req_ready``), initiator 63% (``rd_fast_*``)
-     - initiator 63%, reorder buffer 35%
+   * - reservation between the initiator and the reorder buffer: the checked
+       request fields into ``rd_req_ready`` and back into either unit's
+       registers
+     - initiator 25% to the request fields, reorder buffer 35% to the ready
+     - either unit 35% from the ready
      - Requests go straight into the reorder buffer's grant register and the
        ready is computed from registered request fields, so that two reads
        handshaken back to back never get one tag.
+   * - checked request fields into the reorder buffer's counts
+     - initiator 30%
+     - reorder buffer 65%
+     - The counts after a grant of each size are computed side by side and
+       the fields only pick one.
+   * - fast reservation fields, decoded from the converter's buffer head,
+       into the reorder buffer's counts
+     - initiator 50%
+     - reorder buffer 45%
+     - The decode is the cycle after the port handshake, which 2H + 5 needs.
+   * - ``wr_req_ready`` into the write sequencer
+     - reorder buffer 20%
+     - initiator 75%
+     - The sequencer takes one burst a cycle.
+   * - ``rd_grant_possible`` into the reorder buffer's registered room
+     - initiator 60%
+     - reorder buffer 35%
+     - The room must count a grant of the same cycle.
+   * - R and B valid and ready between the reorder buffer and the converter
+     - reorder buffer register and one gate
+     - converter, the rest
+     - The valid passes one gate of the port-reset flush, so that no
+       response is handed over while the port's reset is being flushed.
+
+The unit constraints give every reservation port the pair of 35% and 63%,
+not the finer shares of the table, and ``make synth_small`` shows that the
+fast reservation fields into the counts do not yet meet their shares (see
+the known issues).
 
 The router's link boundaries keep the link share on both sides, except its
 local input and output above. The target's AR, AW and W at a mesh-clock
