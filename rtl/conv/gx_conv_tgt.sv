@@ -636,11 +636,13 @@ module gx_conv_tgt
   // one response staging slot, and the target keeps 16 write trackers per
   // class. A shallower queue lets bulk requests fill it and then hold a
   // presented bulk AR or AW, with the critical ones waiting behind it.
+  // The registered AW room falls with one entry still free, so the write
+  // queue has one entry more than the 32 writes the target can have out.
   gx_conv_tgt_answer #(
     .IdWidth   (IdWidth),
     .NumPortIds(NumPortIds),
     .RdDepth   (TrackDepth),
-    .WrDepth   (2 * 16)
+    .WrDepth   (2 * 16 + 1)
   ) u_answer (
     .clk           (clk),
     .rst_n         (rst_n),
