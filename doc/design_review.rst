@@ -311,9 +311,7 @@ the period.
        it, so its beats are matched to the first read's tag.
      - A head takes the bypass only when every queue of its class between the
        ejection buffer and the AR register is empty.
-     - ``target_crit_read_order`` and ``target_crit_read_order_large``, and
-       ``top_bypass_hold_small`` and ``top_bypass_hold_large`` for the
-       bypass refused behind a waiting read.
+     - ``target_crit_read_order`` and ``target_crit_read_order_large``.
    * - C3
      - critical
      - A subordinate holds AWREADY until WLAST. With two AWs in the target's output
@@ -333,9 +331,9 @@ the period.
        AR that the bound charges.
      - A waiting critical AR or AW still goes before a waiting bulk one in the
        output buffers, and the bound charges what the buffers allow.
-     - ``top_bypass_hold_small`` and ``top_bypass_hold_large`` (presentation order
-       with READY held low), which fail today on an order fault listed in
-       the known issues.
+     - Not yet covered. ``top_bypass_hold_small`` and
+       ``top_bypass_hold_large`` hold the port's READYs but rest on a wrong
+       premise about the order across managers (see the known issues).
    * - C5
      - major
      - The flit from the local link to the router's local input is selected by the

@@ -164,19 +164,16 @@ Tests that fail
        target converter's shape and answer logic and the initiator's split
        state among them. They have not yet been checked one by one to be
        payload under a valid bit, so they are not waived.
-   * - ``top_full_tables_large``
-     - While the critical write return-ID table of target 8 is filled, only
-       15 of 16 critical writes of distinct pairs reach the target within
-       4,000 cycles. The test passed before the target's critical write
-       staging landed. This may be a hang and is listed under the open
-       faults.
    * - ``top_bypass_hold_small``, ``top_bypass_hold_large``
-     - With the target's READYs held low, a one-beat bulk read is presented
-       after a four-beat bulk read that arrived 40 cycles later (order 0 1
-       3 2 at targets 0 and 3), against the arrival order that the interface
-       specification requires within a class. The same order was seen on the
-       tree before the target change, so the fault is older than the
-       bypass.
+     - The test sends four bulk reads from four managers, 40 cycles apart,
+       to a target whose READYs are held, and expects them presented in the
+       order sent. Only one bulk AR is presented and one more waits in the
+       ejection buffer, so the other two wait in the target's router on
+       different inputs, where round robin lets the later one through
+       first (order 0 1 3 2). The target presents them in the order they
+       arrived from the network, as the interface specification requires,
+       and the specification leaves the order across managers free, so the
+       test's premise is wrong and the test must be rewritten.
    * - ``top_b2b_full_small``, ``top_b2b_full_large``
      - The test expects reads of 16 to 18 distinct IDs presented with RREADY
        held and an AR held at the port, and sees 20 IDs and ARREADY high.
@@ -187,17 +184,14 @@ Tests that fail
 Open faults
 -----------
 
-Two faults found by the new tests are open. A critical write of the table
-fill at target 8 did not arrive within 4,000 cycles in
-``top_full_tables_large``, which may be a hang of the critical write path,
-and bulk reads can be presented out of their arrival order at a target
-whose READYs are held (``top_bypass_hold_small`` and
-``top_bypass_hold_large``). Neither has been traced. No data corruption was
-seen: both tests check every response against the model. ``make
-reset_sweep`` passed 180 of 180 runs on the tree before the registered
-boundaries and was not run again on this tree. The reset tests of CI
-(``top_reset_*``, ``reset_r8_*``, ``top_reset_held_*`` and the kept sweep
-seeds) pass.
+No data corruption or hang is open. ``top_full_tables_large`` found that
+the target converter's write answer queue, as deep as the 32 writes the
+target can have out, dropped its AW room one entry early, so the last
+critical write of a full table waited for a bulk BRESP. The queue now has
+one entry more. ``make reset_sweep`` passed 180 of 180 runs on the tree
+before the registered boundaries and was not run again on this tree. The
+reset tests of CI (``top_reset_*``, ``reset_r8_*``, ``top_reset_held_*`` and
+the kept sweep seeds) pass.
 
 Checks not run
 --------------

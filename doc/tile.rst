@@ -479,10 +479,13 @@ request at the end of the cycle, counting a request taken in that cycle, and
 when the port takes requests (it is open, or it is in reset and drops them).
 The converter counts as if a request were taken in every cycle and frees an
 entry only in the cycle after its response, so that neither ARREADY nor a
-response lookup reaches these registers. The answer queues are as deep as
-the target's own limits, so the room falls only when all but one of their
-entries are in use, when the queue of W walks is nearly full, or while a
-port that is back from a reset still has answers to give.
+response lookup reaches these registers. Because the room is counted this
+way, it falls one entry early. The write answer queue therefore holds one
+entry more than the 32 writes that the target can have out (16 per class),
+so the room for AW falls only once all 32 are out. The read answer queue is
+as deep as the response staging. The room also falls when the queue of W
+walks is nearly full, and while a port that is back from a reset still has
+answers to give.
 
 At a port narrower than the flit the target presents AR and AW in port beats
 (AxSIZE of the port, AxLEN in port beats), with the narrow-port rewrite of
