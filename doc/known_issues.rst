@@ -251,9 +251,14 @@ Checks not run
        off, so glitches and clock crossings are not judged there. Every
        proof matches registers freely, so it assumes the RTL starts in
        whatever state suits it.
-   * - mutant proofs
-     - No row is waived. Five rows survive their tests and are proved
-       equivalent instead, and ``make mutants`` runs each proof and fails
+   * - mutant proofs and waivers
+     - Two rows are waived, the limit. m082 changes the port form of the
+       target converter, which has no load while the tile sets
+       ``PortBeats`` clear, so it is equivalent in both builds. m085
+       inverts the class bit that ranks B responses of different IDs in the
+       reorder buffer, critical first, and no test yet checks that ranking,
+       so it survives and a directed test is owed. Five rows survive their
+       tests and are proved equivalent instead, and ``make mutants`` runs each proof and fails
        the row when it does not pass. eqy proves the two lint sinks (m011,
        m032) and the splitter row (m070) with every other module as a black
        box. m011 is proved on one RAM shape only (128 by 100 bits, two
@@ -532,6 +537,32 @@ Weaknesses
        write's tail to its AW, 4 to build a response packet, two bulk ARs
        and two W beats in the port's output registers) follow the planned
        target structure and were not measured.
+   * - port form of the target's requests
+     - The target can present AR and AW in port beats and the target
+       converter can take them that way with its registered room, but the
+       tile still runs the interface step in which the target presents
+       network beats and the converter rewrites them (``PortBeats`` clear).
+       At a mesh-clock port narrower than the flit (node 0 of the large
+       build) the rewrite therefore sits between the target's register and
+       the port, so that port's AR and AW do not come straight from a
+       register, and the target's port-beat path and the converter's
+       beat-size inputs are unused.
+   * - timing exceptions
+     - The tile's timing boundaries table lists the exceptions with their
+       shares. ``make synth_small`` shows that the reservation between the
+       initiator and the reorder buffer does not yet meet its shares, and
+       the unit constraints give all reservation ports one pair of shares.
+       No unit was laid out with the new constraints.
+   * - target figures of the bound
+     - The bound takes 4 cycles from a write tail's ejection to its AW, 4
+       cycles to build a response packet, two bulk ARs ahead of a critical
+       AR and three W output beats from the target's design. These follow
+       the specification and were not measured in simulation.
+   * - class taken at the port buffer
+     - The class and the region decode are taken when a request leaves the
+       port's input buffer. No test yet writes ``QOS_THRESH`` while requests
+       wait there, because the reference model takes the class at the
+       handshake.
    * - exclusive access
      - An exclusive write is performed as a normal write and answered
        OKAY. A manager that carries on after the OKAY of its exclusive
