@@ -122,7 +122,13 @@ earlier state of this tree. The netlists behind the table above have not
 been checked again. The 512-bit target converter gave no answer on its synthesized netlist and its
 routed run was not finished, see the known issues. `make gate` runs the
 router's mesh tests and the local link's unit tests on their routed
-netlists from unknown values, and all four runs pass.
+netlists from unknown values, and all four runs passed on those layouts.
+It also runs a short random test of the small build's synthesized netlist
+against the model from unknown values and checks every control output of
+the top for X after reset. That run passed on the tree before the
+registered boundaries (115 reads and 127 writes) and was not run again;
+the large build's netlist was not run, because the simulator would need
+about 13 GB for it.
 
 ## Building and testing
 
@@ -139,7 +145,7 @@ README says which tool runs each step.
 | `make model` | the Murphi model of the anchor protocol (outside CI) |
 | `make formal`, `make formal_open` | the SymbiYosys proofs on 2 x 1 and 2 x 2 meshes that pass (in CI), and those that fail, stay undecided or take too long for CI (outside CI) |
 | `make synth`, `make synth_small` | synthesis and slow-corner setup timing of each build for ASAP7, failing on negative slack (outside CI) |
-| `make pnr`, `make equiv`, `make gate` | layout of each unit of the large build, equivalence of its netlists with the RTL, and gate-level runs of two units (outside CI) |
+| `make pnr`, `make equiv`, `make gate` | layout of each unit of the large build, equivalence of its netlists with the RTL, and gate-level runs of two routed units and of the small build's synthesized netlist from unknown values (outside CI) |
 | `make verilate`, `make coverage` | the unit and top tests under Verilator, and line and branch coverage of the RTL from those runs, failing below 90% of lines or branches (coverage is in CI) |
 | `make bound`, `make bound_admit`, `make throughput`, `make saturation`, `make read_latency`, `make target_read_rate`, `make read_rate`, `make seed_sweep`, `make clock_sweep`, `make reset_sweep` | the long runs behind the figures above (outside CI) |
 | `bash .ci/run` | what CI runs: lint, elab, test, mutants, formal and coverage, ending in `N passed, N failed` |
