@@ -79,33 +79,37 @@ Missed targets
        each request's round trip, and the test's sources keep at most four
        reads and four writes waiting.
    * - 384 MHz at the ASAP7 slow corner
-     - Not met after two more rounds. ``make synth_small`` on this tree
-       misses by 464.3 ps on the mesh clock (-165.9 ps and -145.0 ps on the
-       two initiator port clocks), and the layout estimate by 132 ps. Its
-       worst path now runs from the reorder buffer's R channel at node 2
-       into the read tracker of the initiator converter. Before the last
-       initiator and target changes it missed by 486.7 ps, from the AR
-       port into the read path's continuation state. The initiator was
-       redesigned so that ARREADY and AWREADY come from
-       registers and the reorder buffer's bookkeeping follows a cycle after
-       acceptance, which removed the reservation paths into the tag tables
-       and cut the failing end points to 6,169 (13,264 before), and the
-       two target-side paths into the return-ID table and the read tracker
-       now meet. On the tree before the last changes the other failing
-       paths ran from the AR port of a same-clock initiator through the
-       converter's packing and the splitter into the injection stage and
-       the converter's read tracker, and inside the reorder buffer's R and
-       B pickers (about -350 ps and -210 ps). The best small-build figure of
-       the two rounds was -400.1 ps, with the earlier initiator and the
-       target fixes. ``make synth`` of the large build, on this tree before
-       the last change to the target's response stream, misses by 662.8 ps
-       on the mesh clock and by 40.7 to 248.5 ps on the eight initiator
-       port clocks. Its worst path runs from the AR port of the same-clock
-       initiator at node 1 into the reorder buffer's pending beat count and
-       the read path's continuation state. Flop arrays above 4,096 bits in
-       a small-build tile are the target converter's R and W crossing FIFOs
-       (4,272 and 4,624 bits), and in a large-build tile the 512-bit target
-       converter's gather register (8,192 bits).
+     - Not met. Every AXI and APB input now goes into a register, every
+       output comes from one, the units of a tile are joined by registers
+       except the listed boundaries, and zero-load AR latency stays exactly
+       2H + 5 through the target's ejection bypass. The router, the
+       configuration unit, the target, the target converter and the local
+       link have no failing path left in ``make synth_small``. It still
+       misses by 412.1 ps on the mesh clock (464.3 ps before), by 226.5 ps
+       and 332.8 ps on the two initiator port clocks, with 3,650 failing end
+       points, and the layout estimate misses by 183 ps (132 ps before).
+       Repeated runs of nearly the same RTL moved the worst slack by up to
+       75 ps. Every failing path starts or ends in an initiator, its
+       reorder buffer or its converter:
+
+       ==========================================  ==========================  ==========  ==========
+       start                                       end                         end points  worst ps
+       ==========================================  ==========================  ==========  ==========
+       converter AR crossing or AR buffer          reorder buffer room state   60          -412.1
+       reorder buffer                              reorder buffer              53          -334.0
+       converter port-side owed reads              its read tracker            2,292       -332.8
+       converter R input register                  read converter tracker      1,085       -288.1
+       initiator W staging, read path              reorder buffer              81          -260.5
+       reorder buffer slot store                   R channel picker            23          -203.0
+       initiator and reorder buffer                initiator read path         54          -87.3
+       converter AR crossing, AW queue             injection, write sequencer  2           -9.2
+       ==========================================  ==========================  ==========  ==========
+
+       The first group is the fast reservation of a read piece, decoded from
+       the converter's buffer head into the reorder buffer's counts in the
+       cycle that 2H + 5 needs. The tracker groups are the per-ID lookup
+       and update of ``gx_conv_track``, which needs a two-stage lookup.
+       LARGE_BUILD_FIGURES
    * - 384 MHz in the 512-bit target converters of the large build
      - In ``make synth`` of the large build the free-entry search of the
        256-entry pools of the target converters (the answer queue of reads
@@ -174,6 +178,14 @@ Tests that fail
        arrived from the network, as the interface specification requires,
        and the specification leaves the order across managers free, so the
        test's premise is wrong and the test must be rewritten.
+   * - ``top_qos_random_small_s5026``
+     - A read of ``LAT_BULK(2)`` soon after a clear under traffic returns a
+       packet that the test places outside every cycle between the clear
+       and the read. The latency probe now registers the ejection link and
+       reaches the configuration unit two cycles after a tail instead of
+       one, and the interface specification says which tails a clear
+       covers but not how recent a packet a read includes. Not traced
+       further, so a fault in the capture is not ruled out.
    * - ``top_b2b_full_small``, ``top_b2b_full_large``
      - The test expects reads of 16 to 18 distinct IDs presented with RREADY
        held and an AR held at the port, and sees 20 IDs and ARREADY high.

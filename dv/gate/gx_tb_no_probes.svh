@@ -24,6 +24,10 @@
     no_probes("crit_behind_bulk");
   endtask
 
+  task automatic run_crit_writes();
+    no_probes("crit_writes");
+  endtask
+
   task automatic run_perf();
     no_probes("perf");
   endtask
