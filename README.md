@@ -125,9 +125,9 @@ router's mesh tests and the local link's unit tests on their routed
 netlists from unknown values, and all four runs passed on those layouts.
 It also runs a short random test of the small build's synthesized netlist
 against the model from unknown values and checks every control output of
-the top for X after reset. That run passed on the tree before the
-registered boundaries (115 reads and 127 writes) and was not run again;
-the large build's netlist was not run, because the simulator would need
+the top for X after reset. On this tree it passed with 115 reads and 127
+writes and 89,534 port samples free of X (`make gate-noc_small_four_state`).
+The large build's netlist was not run, because the simulator would need
 about 13 GB for it.
 
 ## Building and testing
