@@ -109,7 +109,17 @@ Missed targets
        the converter's buffer head into the reorder buffer's counts in the
        cycle that 2H + 5 needs. The tracker groups are the per-ID lookup
        and update of ``gx_conv_track``, which needs a two-stage lookup.
-       LARGE_BUILD_FIGURES
+       ``make synth`` of the large build on this tree misses by 450.2 ps
+       before repair (701.9 ps on the tree before), with 32,918 failing end
+       points. Its worst groups are inside the 512-bit and 64-bit target
+       converters' trackers (read converter 7,180 end points, -450.2 ps,
+       answer queue 13,371, -340.1 ps, the row below), the initiator and
+       reorder buffer reservation (-347.7 ps), the initiator converter's
+       owed reads and read tracker (-260.4 ps), and the ejection bypass from
+       the router into the target (289 end points, -154.0 ps). The router has
+       no failing path of its own. The configuration unit's read multiplexer
+       over the large register map misses by 120.8 ps (10 end points, from
+       the registered address).
    * - 384 MHz in the 512-bit target converters of the large build
      - In ``make synth`` of the large build the free-entry search of the
        256-entry pools of the target converters (the answer queue of reads
