@@ -111,9 +111,10 @@ Missed targets
        and update of ``gx_conv_track``, which needs a two-stage lookup.
        ``make synth`` of the large build on this tree misses by 450.2 ps
        before repair (701.9 ps on the tree before), with 32,918 failing end
-       points. Its worst groups are inside the 512-bit and 64-bit target
-       converters' trackers (read converter 7,180 end points, -450.2 ps,
-       answer queue 13,371, -340.1 ps, the row below), the initiator and
+       points. Its worst groups are inside the target converters' 256-entry
+       trackers, at every node and worst at the 512-bit port of node 12
+       (read converter 7,180 end points, -450.2 ps, answer queue 13,371,
+       -340.1 ps, the row below), the initiator and
        reorder buffer reservation (-347.7 ps), the initiator converter's
        owed reads and read tracker (-260.4 ps), and the ejection bypass from
        the router into the target (289 end points, -154.0 ps). The router has

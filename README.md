@@ -74,7 +74,7 @@ row says synthesis. Targets are the customer's requirements.
 | reset of one domain alone in mid-traffic (mesh, initiator port, target port), seeds passing in each build and in the directed reset testbench | 20 of 20 per domain | 180 of 180, on the tree before the registered boundaries, not run since | `make reset_sweep` |
 | RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 98.3% of lines, 90.6% of branches (13.6 minutes at `make -j8` on an idle machine) | `make coverage` |
 | mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 70 rows: 63 killed, 5 proved equivalent by their proofs (m011, m032, m045, m065, m070), 2 waived (m082, the converter's unused port form, and m085, which no test catches yet), all run on this tree | `make mutants` |
-| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -450.2 ps, inside the 512-bit target converters' read trackers (missed, see the known issues) | `make synth` |
+| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -450.2 ps, inside the target converters' 256-entry trackers, worst at the 512-bit port of node 12 (missed, see the known issues) | `make synth` |
 | the same, small build (synthesis) | at least 0 ps | -412.1 ps, the AR crossing of the 128-bit initiator at node 1 into its reorder buffer's room state (missed, see the known issues) | `make synth_small` |
 | cells, registers, area with macros, macros, large build (synthesis) | none | 6,022,762 cells, 1,435,038 registers, 1,025,259 um2, 640 register file macros | `make synth` |
 | the same, small build (synthesis) | none | 925,466 cells, 233,181 registers, 144,290 um2, 52 register file macros | `make synth_small` |
