@@ -121,12 +121,13 @@ Missed targets
        no failing path of its own. The configuration unit's read multiplexer
        over the large register map misses by 120.8 ps (10 end points, from
        the registered address).
-   * - 384 MHz in the 512-bit target converters of the large build
+   * - 384 MHz in the target converters of the large build
      - In ``make synth`` of the large build the free-entry search of the
        256-entry pools of the target converters (the answer queue of reads
-       and the read converter's queues) misses the clock by up to 432 ps, in
-       24,528 end points, from the pool's entry flags through the search
-       into the entry written by a push. The unit alone meets its clock by
+       and the read converter's queues) misses the clock by up to 450.2 ps
+       on this tree, in about 20,500 end points at every node, from the
+       pool's entry flags through the search into the entry written by a
+       push. The unit alone meets its clock by
        the layout estimate of its synthesis (the synthesis step of
        ``make pnr-conv_tgt512``), so the miss comes with the tile around it.
        Choosing the next free entry a cycle ahead moved the worst path into
@@ -381,8 +382,11 @@ Weaknesses
        that bulk occupancy can never block a critical request. At the
        width-converting target ports of the large build these pools sit in
        flops, each read converter has 32 beat walkers, and the free search
-       spans 256 entries. Their area and timing have not been measured,
-       because the large build was not synthesized after these changes.
+       spans 256 entries. The unit synthesis of the 512-bit target
+       converter gives 139,620 cells, 36,421 registers and 20,567 um2 and
+       meets its clock by the layout estimate (+42 ps). The trackers and the
+       walkers cannot be told apart in its flat netlist. In ``make synth``
+       they miss the clock, as the missed targets say.
    * - wide target ports
      - Reads are never packed, and writes are packed only at asynchronous
        ports, because the target takes one flit a cycle with RREADY high
