@@ -253,11 +253,12 @@ Checks not run
        They stay in ``make formal_open``, outside CI, and
        ``dv/formal/README.rst`` gives each one's strongest result.
    * - coverage
-     - ``make coverage`` runs in CI and gives 98.3% of lines and 90.6% of
-       branches over 82 Verilator runs (13.6 minutes at ``make -j8`` on an
-       idle machine), against 90% of each. Branches of the configuration
-       unit (71.3%), the target (87.5%), the initiator (88.1%) and the
-       converters (88.9%) are below 90% on their own. Only 19 of the top
+     - ``make coverage`` runs in CI and gives 98.1% of lines and 90.6% of
+       branches over 82 Verilator runs on this tree, against 90% of each,
+       so the branch figure has little margin. Branches of the
+       configuration unit (75.2%), the target (87.3%) and the converters
+       (88.6%) are below 90% on their own, and the configuration unit's
+       lines (87.7%) too. Only 19 of the top
        tests run under Verilator, and the newer top tests (full tables,
        read rate, the kept seeds, four-state) do not. Nothing of the RTL is
        excluded. Verilator cannot call the testbench tasks that hold a fork

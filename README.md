@@ -72,7 +72,7 @@ row says synthesis. Targets are the customer's requirements.
 | R beats per port cycle at a target at the flit width, 16 sources, 100 cycles of subordinate read latency, 256 staging slots | 0.95, design review R11, not a requirement | 0.941, the 16/17 cap of 17-flit responses (missed, see the known issues), on the tree before the registered boundaries, not run since | `make target_read_rate` |
 | R beats per port cycle at DDR-port target 5, same-clock large build, 16-beat reads at 100 cycles of subordinate read latency, one / two / four 256-bit readers | 0.95, design review R11, not a requirement | 0.617 / 0.862 / 0.842 arriving, 0.617 / 0.842 / 0.831 leaving (missed: one reader is held by its reorder buffer, more by the local link at 16/19, see the known issues), on the tree before the registered boundaries, not run since | `make read_rate` |
 | reset of one domain alone in mid-traffic (mesh, initiator port, target port), seeds passing in each build and in the directed reset testbench | 20 of 20 per domain | 180 of 180, on the tree before the registered boundaries, not run since | `make reset_sweep` |
-| RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 98.3% of lines, 90.6% of branches (13.6 minutes at `make -j8` on an idle machine) | `make coverage` |
+| RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 98.1% of lines, 90.6% of branches, in the CI run of this tree | `make coverage` |
 | mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 70 rows: 63 killed, 5 proved equivalent by their proofs (m011, m032, m045, m065, m070), 2 waived (m082, the converter's unused port form, and m085, which no test catches yet), all run on this tree | `make mutants` |
 | worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -450.2 ps, inside the target converters' 256-entry trackers, worst at the 512-bit port of node 12 (missed, see the known issues) | `make synth` |
 | the same, small build (synthesis) | at least 0 ps | -412.1 ps, the AR crossing of the 128-bit initiator at node 1 into its reorder buffer's room state (missed, see the known issues) | `make synth_small` |
