@@ -111,7 +111,7 @@ Missed targets
        and update of ``gx_conv_track``, which needs a two-stage lookup.
        ``make synth`` of the large build on this tree misses by 450.2 ps
        before repair (701.9 ps on the tree before), with 32,918 failing end
-       points. Its worst groups are inside the target converters' 256-entry
+       points, and its layout estimate by 93 ps. Its worst groups are inside the target converters' 256-entry
        trackers, at every node and worst at the 512-bit port of node 12
        (read converter 7,180 end points, -450.2 ps, answer queue 13,371,
        -340.1 ps, the row below), the initiator and
