@@ -62,7 +62,7 @@ module gx_cfg_regs
   localparam int unsigned QosDepthWidth = 10;
   localparam logic [QosThreshWidth-1:0] QosThreshReset = 4'd15;
   localparam logic [QosDepthWidth-1:0] QosDepthReset = 10'd18;
-  localparam logic [AnchorTimeoutWidth-1:0] AnchorTimeoutReset = 8'd16;
+  localparam logic [AnchorTimeoutWidth-1:0] AnchorTimeoutReset = AnchorTimeoutWidth'(AnchorTimeoutDefault);
   localparam logic [NumPorts-1:0] AnchorEnReset = '1;
   localparam int unsigned NumClasses = 2;
   localparam int unsigned ClassCrit = 0;

@@ -12,6 +12,7 @@ package gx_pkg;
   localparam int unsigned TagWidth = 6;
   localparam int unsigned TimestampWidth = 16;
   localparam int unsigned AnchorTimeoutWidth = 8;
+  localparam int unsigned AnchorTimeoutDefault = 16;
   localparam int unsigned MaxPacketBeats = 16;
   localparam int unsigned MaxPacketFlits = MaxPacketBeats + 1;
 

@@ -165,7 +165,7 @@ module gx_noc
   always_ff @(posedge clk or negedge mesh_rst_n) begin
     if (!mesh_rst_n) begin
       router_anchor_en      <= '1;
-      router_anchor_timeout <= AnchorTimeoutWidth'(16);
+      router_anchor_timeout <= AnchorTimeoutWidth'(AnchorTimeoutDefault);
     end else begin
       router_anchor_en      <= anchor_en;
       router_anchor_timeout <= anchor_timeout;
