@@ -7,8 +7,8 @@
   // one in the slot
   localparam int HeldArs = 3;
 
-  // IDs that may leave flight while their last response waits in the two-entry R output register
-  localparam int IdsWaitingAtPort = 2;
+  // Distinct IDs in flight per direction at one initiator port
+  localparam int IdLimit = 16;
 
 `ifdef GX_COMB_CHECK
   gx_tb_comb_check #(.Cfg(Cfg)) u_comb (.clk(clk));
@@ -377,8 +377,16 @@
 
   // Back-to-back requests into a full reorder buffer and a full ID table
 
-  // ARs offered one per cycle with RREADY held; returns the handshakes and presentations after
-  // the port has stalled
+  // R places between the reorder buffer and the port: the two-entry output register, and at a
+  // port of another width also the two-entry R flit register and the unpacking register. IDs
+  // whose last beat sits in one of them have left flight.
+  function automatic int reg_r_places(int node);
+    if (port_bytes(Cfg.InitWidth[node]) == Cfg.FlitWidth / 8) return 2;
+    return 2 + 2 + 1;
+  endfunction
+
+  // ARs offered one per cycle with RREADY held, more than the port can take, so that it stalls
+  // with an AR waiting on ARVALID; returns the handshakes and presentations after the stall
   task automatic b2b_fill(int source, int count, int beats, int qos, int first_index,
                           string what, output int taken, output int presented, output int row);
     /*verilator no_inline_task*/
@@ -408,15 +416,23 @@
     while (row < taken && ar_accept_cycles[source][first + row] == ar_accept_cycles[source][first] + row) row++;
     $display("%s: node %0d took %0d of %0d ARs (the first %0d in consecutive cycles), %0d reached their targets, %0d held in the port",
              what, source, taken, count, row, presented, taken - presented);
+
+    // A full buffer and slot hold ARREADY low, and nothing else waits inside
+    if (taken >= count) begin
+      reg_miss($sformatf("%s: node %0d took all %0d ARs with RREADY held, so the test never filled the port",
+                         what, source, count));
+    end
     if (init_req[source].ar_valid !== 1'b1 || init_rsp[source].ar_ready !== 1'b0) begin
-      reg_miss($sformatf("%s: node %0d stalled with ARVALID %b ARREADY %b, expected an AR held",
-                         what, source, init_req[source].ar_valid, init_rsp[source].ar_ready));
+      reg_miss($sformatf("%s: node %0d stalled with ARVALID %b ARREADY %b and %0d ARs not yet taken, expected ARREADY low",
+                         what, source, init_req[source].ar_valid, init_rsp[source].ar_ready,
+                         count - taken));
     end
     if (row < 2) reg_miss($sformatf("%s: node %0d took no two ARs in consecutive cycles", what, source));
-    if (taken - presented > HeldArs) begin
-      reg_miss($sformatf("%s: node %0d holds %0d handshaken ARs inside, more than the %0d of its input buffer",
+    if (taken - presented != HeldArs) begin
+      reg_miss($sformatf("%s: node %0d holds %0d handshaken ARs inside with ARREADY low, expected the %0d of its input buffer and slot",
                          what, source, taken - presented, HeldArs));
     end
+
     rready_hold[source] = 0;
     reg_wait_done(tags, what, 6000);
   endtask
@@ -428,6 +444,8 @@
     int presented;
     int row;
     int share;
+    int places;
+    int count;
     if (Cfg.InitAsync != '0 || Cfg.TgtAsync != '0) fail("the fill test needs a same-clock build");
     program_plain_map();
     reg_quiet_ports();
@@ -449,17 +467,20 @@
                            source, presented, share / 16, share));
       end
 
-      // One-beat reads of 20 IDs: the seventeenth ID waits, unless IDs have left flight with
-      // their responses in the R output register. The small build's bulk share holds one read,
-      // so there they are critical at full rate.
+      // One-beat reads of distinct IDs: 16 IDs in flight, plus those whose last beat has left
+      // the reorder buffer for the R places in front of the held port. The small build's bulk
+      // share holds one read, so there they are critical at full rate.
+      places = reg_r_places(source);
+      count = IdLimit + places + HeldArs + 2;
       if (Cfg.RobSlots <= 32) begin
         apb_write('h300 + 8 * source, 8);
         apb_write('h304 + 8 * source, (18 << 16) | 1024);
       end
-      b2b_fill(source, 20, 1, Cfg.RobSlots <= 32 ? 12 : 0, 32, "full ID table", taken, presented, row);
-      if (presented < 16 || presented > 16 + IdsWaitingAtPort) begin
-        reg_miss($sformatf("full ID table: node %0d presented %0d one-beat reads of 20 IDs with RREADY held, expected 16 to %0d",
-                           source, presented, 16 + IdsWaitingAtPort));
+      b2b_fill(source, count, 1, Cfg.RobSlots <= 32 ? 12 : 0, 32, "full ID table", taken,
+               presented, row);
+      if (presented < IdLimit || presented > IdLimit + places) begin
+        reg_miss($sformatf("full ID table: node %0d presented %0d one-beat reads of %0d IDs with RREADY held, expected %0d to %0d",
+                           source, presented, count, IdLimit, IdLimit + places));
       end
       apb_write('h304 + 8 * source, 18 << 16);
     end
