@@ -211,29 +211,48 @@
     return text;
   endfunction
 
+  function automatic int reg_position(int order[$], int index);
+    foreach (order[i]) if (order[i] == index) return i;
+    return -1;
+  endfunction
+
+  // Bulk reads of four managers and a critical read wait at a target whose READYs are held. The
+  // order across managers is free, so only the order within one manager and ID, the critical
+  // read's rank and the count presented while held are checked.
   task automatic hold_target(int target, int first_source);
     /*verilator no_inline_task*/
     int reads[$];
+    int read_source[$];
+    int read_beats[$];
+    logic [7:0] read_id[$];
     int writes[$];
     int all[$];
     int order[$];
     bit noted[int];
     int sources[$];
-    longint sent_cycle[$];
+    int critical;
     int count;
     int latency;
     int expected;
+    int first;
+    int second;
+    int misses_before;
     gx_txn_t txn;
 
+    misses_before = reg_misses;
     for (int i = 0; i < 4; i++) sources.push_back((first_source + i) % Nodes);
     wait_idle("");
+    apb_write('h300 + 8 * sources[2], 8);
+    apb_write('h304 + 8 * sources[2], (18 << 16) | 1024);
     ready_hold[target] = 1;
 
     // The first read finds everything empty, so its ARVALID rises on time with ARREADY low
     count = ar_present_count[target];
     txn = reg_txn(sources[0], target, 0, 100, 1, 0);
     reads.push_back(txn.tag);
-    sent_cycle.push_back(mesh_cycle);
+    read_source.push_back(sources[0]);
+    read_beats.push_back(1);
+    read_id.push_back(txn.id);
     read_queue[sources[0]].push_back(txn);
     while (ar_present_count[target] == count) @(posedge clk);
     latency = int'(ar_present_cycle[target] - ar_handshake_cycle[sources[0]]);
@@ -243,15 +262,21 @@
                          target, sources[0], latency, expected));
     end
 
-    // Later reads find the AR register full or the ejection buffer in use. Each is sent once the
-    // one before has had time to arrive, so they arrive in the order sent, and four reads of
-    // four pairs fit in the target without backing into the router.
-    for (int i = 1; i < 4; i++) begin
+    // Bulk reads of the other managers, then a second read of the first two pairs, each with its
+    // own address so the model can tell the two reads of a pair apart
+    for (int i = 1; i < 6; i++) begin
+      int source;
+      int beats;
       repeat (40) @(posedge clk);
-      txn = reg_txn(sources[i], target, 0, 100 + i, i % 2 ? 4 : 1, 0);
+      source = sources[i % 4];
+      beats = i % 2 ? 4 : 1;
+      txn = reg_txn(source, target, 0, 100 + i, beats, 0);
+      if (i >= 4) txn.id = read_id[i - 4];
       reads.push_back(txn.tag);
-      sent_cycle.push_back(mesh_cycle);
-      read_queue[sources[i]].push_back(txn);
+      read_source.push_back(source);
+      read_beats.push_back(beats);
+      read_id.push_back(txn.id);
+      read_queue[source].push_back(txn);
     end
 
     // Writes wait for AWREADY and WREADY
@@ -260,36 +285,70 @@
       writes.push_back(txn.tag);
       write_queue[sources[i + 1]].push_back(txn);
     end
+
+    // A critical read of a new pair, given time to reach the target
     repeat (60) @(posedge clk);
+    txn = reg_txn(sources[2], target, 0, 108, 1, 12);
+    critical = reads.size();
+    reads.push_back(txn.tag);
+    read_source.push_back(sources[2]);
+    read_beats.push_back(1);
+    read_id.push_back(txn.id);
+    read_queue[sources[2]].push_back(txn);
+    repeat (150) @(posedge clk);
+
+    // Only the first AR is presented while the READYs are low. The writes share VC 1 with the
+    // waiting bulk reads, so they may still be in the network, and at most one AW is presented.
     reg_note_order(reads, order, noted);
-    if (reg_count_presented(reads) != 1) begin
-      reg_miss($sformatf("held target %0d: %0d reads presented while ARREADY was held low, expected 1",
+    if (reg_count_presented(reads) != 1 || order.size() != 1 || order[0] != 0) begin
+      reg_miss($sformatf("held target %0d: %0d reads presented while ARREADY was held low, expected only the first",
                          target, reg_count_presented(reads)));
     end
+    if (reg_count_presented(writes) > 1) begin
+      reg_miss($sformatf("held target %0d: %0d writes presented while AWREADY was held low, expected at most 1",
+                         target, reg_count_presented(writes)));
+    end
 
-    // Release, then every read presented in the order sent
+    // Release, then every read presented once
     ready_hold[target] = 0;
     while (order.size() < reads.size()) begin
       @(posedge clk);
       reg_note_order(reads, order, noted);
       if (mesh_cycle - progress_cycle > 2000) break;
     end
-    for (int i = 0; i < order.size(); i++) begin
-      if (order[i] != i) begin
-        reg_miss($sformatf("held target %0d: reads presented in the order%s, expected the order sent",
-                           target, reg_order_text(order)));
-        foreach (reads[k]) begin
-          $display("  read %0d from node %0d: sent at mesh cycle %0d, %0d beats, seen at the target at mesh cycle %0d",
-                   k, sources[k], sent_cycle[k], k % 2 ? 4 : 1,
-                   reg_seen_cycle.exists(reads[k]) ? reg_seen_cycle[reads[k]] : -1);
-        end
-        break;
+    if (order.size() != reads.size()) begin
+      reg_miss($sformatf("held target %0d: %0d of %0d reads presented after the release",
+                         target, order.size(), reads.size()));
+    end
+
+    // The waiting critical read goes next, behind the bulk read that was presented
+    if (reg_position(order, critical) != 1) begin
+      reg_miss($sformatf("held target %0d: the waiting critical read presented at place %0d of the order%s, expected 1",
+                         target, reg_position(order, critical), reg_order_text(order)));
+    end
+
+    // Two reads of one manager and ID keep their order
+    for (int pair = 0; pair < 2; pair++) begin
+      first = reg_position(order, pair);
+      second = reg_position(order, pair + 4);
+      if (first < 0 || second < 0 || second < first) begin
+        reg_miss($sformatf("held target %0d: reads %0d and %0d of node %0d with ID 0x%02x presented at places %0d and %0d, expected in the order sent",
+                           target, pair, pair + 4, read_source[pair], read_id[pair], first, second));
       end
     end
+    if (reg_misses != misses_before) begin
+      foreach (reads[k]) begin
+        $display("  read %0d from node %0d, ID 0x%02x, %0d beats: seen at the target at mesh cycle %0d",
+                 k, read_source[k], read_id[k], read_beats[k],
+                 reg_seen_cycle.exists(reads[k]) ? reg_seen_cycle[reads[k]] : -1);
+      end
+    end
+
     all = reads;
     foreach (writes[i]) all.push_back(writes[i]);
     reg_wait_done(all, $sformatf("held target %0d", target), 4000);
-    $display("held target %0d: %0d reads and %0d writes held behind low READYs, presented in the order%s",
+    apb_write('h304 + 8 * sources[2], 18 << 16);
+    $display("held target %0d: %0d reads and %0d writes held behind low READYs, reads presented in the order%s",
              target, reads.size(), writes.size(), reg_order_text(order));
   endtask
 

@@ -34,7 +34,8 @@ test-top_zero_exact_small:
 test-top_zero_exact_large:
 	$(call top_sim,top_zero_exact_large,604,$(SAME_LARGE),+test=zero_exact)
 
-# Target READYs held low, a full return-ID table and full response staging at targets of each width
+# Target READYs held low with bulk reads of four managers and a critical read waiting, a full
+# return-ID table and full response staging at targets of each width
 test-top_bypass_hold_small:
 	$(call top_sim,top_bypass_hold_small,605,$(SAME_SMALL),+test=bypass_hold)
 test-top_bypass_hold_large:
