@@ -1645,6 +1645,7 @@ module gx_noc_tb;
       "zero_exact": run_zero_exact();
       "bypass_hold": run_bypass_hold();
       "b2b_full": run_b2b_full();
+      "b_rank": run_b_rank();
       "reset_held": run_reset_held();
       "throughput": run_throughput();
       default: fail($sformatf("unknown test '%s'", test_name));

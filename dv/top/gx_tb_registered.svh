@@ -799,3 +799,127 @@
     $display("%s: %0d checks missed", target_name, reg_misses);
     if (reg_misses != 0) fail($sformatf("%0d reset checks missed", reg_misses));
   endtask
+
+  // Write responses of different IDs ranked in the reorder buffer
+
+  // B places ahead of the reorder buffer's selection at a held port: the port's two-entry B
+  // output register, the buffer's two-entry output queue and its select register
+  localparam int BPlacesAhead = 2 + 2 + 1;
+
+  function automatic bit reg_targets_answered(int tags[$]);
+    if (reg_count_presented(tags) != tags.size()) return 0;
+    for (int node = 0; node < Nodes; node++) begin
+      if (gx_model_owed(node) != 0 || !subordinate_idle[node]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Wait until every write has its BRESP at its target, then long enough for the response
+  // packets to reach the reorder buffer
+  task automatic reg_wait_answered(int tags[$], string what);
+    /*verilator no_inline_task*/
+    int waited;
+    waited = 0;
+    while (!reg_targets_answered(tags)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 4000) begin
+        reg_miss($sformatf("%s: %0d writes not answered at their targets after %0d cycles", what,
+                           tags.size(), waited));
+        return;
+      end
+    end
+    repeat (200) @(posedge clk);
+  endtask
+
+  // Bulk writes answered first and critical writes after them, all with BREADY held, so that
+  // the critical responses become ready while bulk ones still wait for selection
+  task automatic b_rank_round(int source, int bulk_count, int critical_count, int first_index);
+    /*verilator no_inline_task*/
+    int bulk_tags[$];
+    int critical_tags[$];
+    int all[$];
+    bit id_critical[int];
+    bit classes[$];
+    int bulk_before;
+    int bulk_seen;
+    int waited;
+    string text;
+    gx_txn_t txn;
+
+    wait_idle("");
+    apb_write('h300 + 8 * source, 8);
+    apb_write('h304 + 8 * source, (18 << 16) | 1024);
+    bready_hold[source] = 1;
+
+    for (int i = 0; i < bulk_count; i++) begin
+      txn = reg_txn(source, (source + 1 + i) % Nodes, 1, first_index + i, 1, 0);
+      bulk_tags.push_back(txn.tag);
+      id_critical[int'(txn.id)] = 0;
+      write_queue[source].push_back(txn);
+    end
+    reg_wait_answered(bulk_tags, $sformatf("ranking at node %0d, bulk writes", source));
+
+    for (int i = 0; i < critical_count; i++) begin
+      txn = reg_txn(source, (source + 1 + i) % Nodes, 1, first_index + bulk_count + i, 1, 12);
+      critical_tags.push_back(txn.tag);
+      id_critical[int'(txn.id)] = 1;
+      write_queue[source].push_back(txn);
+    end
+    reg_wait_answered(critical_tags, $sformatf("ranking at node %0d, critical writes", source));
+
+    // Release and note the class of every B in the order presented
+    bready_hold[source] = 0;
+    waited = 0;
+    while (classes.size() < bulk_count + critical_count && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+      if (init_rsp[source].b_valid === 1'b1 && init_req[source].b_ready === 1'b1) begin
+        if (!id_critical.exists(int'(init_rsp[source].b.id))) begin
+          reg_miss($sformatf("ranking at node %0d: B with ID 0x%02x, which no write of the round has",
+                             source, init_rsp[source].b.id));
+        end else begin
+          classes.push_back(id_critical[int'(init_rsp[source].b.id)]);
+        end
+      end
+    end
+
+    // Only the responses already past selection may go before a critical one
+    text = "";
+    bulk_before = 0;
+    bulk_seen = 0;
+    foreach (classes[i]) begin
+      text = {text, classes[i] ? " C" : " B"};
+      if (!classes[i]) bulk_seen++;
+      else bulk_before = bulk_seen;
+    end
+    $display("ranking at node %0d: %0d bulk and %0d critical BRESPs presented in the order%s",
+             source, bulk_count, critical_count, text);
+    if (classes.size() != bulk_count + critical_count) begin
+      reg_miss($sformatf("ranking at node %0d: %0d of %0d BRESPs presented after BREADY rose", source,
+                         classes.size(), bulk_count + critical_count));
+    end
+    if (bulk_before > BPlacesAhead) begin
+      reg_miss($sformatf("ranking at node %0d: %0d bulk BRESPs went before the last critical one, expected at most the %0d already past selection",
+                         source, bulk_before, BPlacesAhead));
+    end
+
+    all = bulk_tags;
+    foreach (critical_tags[i]) all.push_back(critical_tags[i]);
+    reg_wait_done(all, $sformatf("ranking at node %0d", source), 4000);
+    apb_write('h304 + 8 * source, 18 << 16);
+  endtask
+
+  task automatic run_b_rank();
+    /*verilator no_inline_task*/
+    int nodes;
+    if (Cfg.InitAsync != '0 || Cfg.TgtAsync != '0) fail("the ranking test needs a same-clock build");
+    program_plain_map();
+    reg_quiet_ports();
+    reg_misses = 0;
+    nodes = Nodes < 4 ? Nodes : 4;
+    for (int node = 0; node < nodes; node++) b_rank_round(node, 2 * BPlacesAhead, 4, 40 * node);
+    wait_idle("ranking");
+    $display("%s: %0d checks missed over %0d initiators", target_name, reg_misses, nodes);
+    if (reg_misses != 0) fail($sformatf("%0d ranking checks missed", reg_misses));
+  endtask

@@ -9,6 +9,8 @@ REGISTERED_TESTS := \
   top_bypass_hold_large \
   top_b2b_full_small \
   top_b2b_full_large \
+  top_b_rank_small \
+  top_b_rank_large \
   top_reset_held_small \
   top_reset_held_large
 
@@ -46,6 +48,12 @@ test-top_b2b_full_small:
 	$(call top_sim,top_b2b_full_small,607,$(SAME_SMALL),+test=b2b_full)
 test-top_b2b_full_large:
 	$(call top_sim,top_b2b_full_large,608,$(SAME_LARGE),+test=b2b_full)
+
+# Bulk and critical BRESPs of different IDs waiting together behind BREADY held low
+test-top_b_rank_small:
+	$(call top_sim,top_b_rank_small,611,$(SAME_SMALL),+test=b_rank)
+test-top_b_rank_large:
+	$(call top_sim,top_b_rank_large,612,$(SAME_LARGE),+test=b_rank)
 
 # Initiator, target and mesh resets with requests held in the port registers
 test-top_reset_held_small:
