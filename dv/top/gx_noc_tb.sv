@@ -67,6 +67,7 @@ module gx_noc_tb;
   longint max_cycles;
   longint stall_limit;
   bit     apb_after_reset;
+  longint apb_setup_cycle;  // mesh_cycle at the edge that starts the last setup phase
   longint page_prefix;
   int     region_targets[16];
 
@@ -366,6 +367,8 @@ module gx_noc_tb;
     apb_pwdata <= data;
     apb_pstrb <= 4'(strb);
     apb_pprot <= 3'($urandom());
+    @(negedge clk);
+    apb_setup_cycle = mesh_cycle;
     @(posedge clk);
     apb_penable <= 1'b1;
     waits = 0;

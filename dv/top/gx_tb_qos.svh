@@ -347,57 +347,61 @@
     return valid;
   endfunction
 
-  // A clear under traffic takes effect in some cycle of its access, and a read returns the
-  // packets ejected before some cycle of its own access. The register must equal the worst
-  // packet between two such cycles.
+  // A clear keeps the packets whose tail is ejected from its first access cycle on, and a read
+  // returns those ejected before its setup cycle. A tail is ejected in the cycle in which the
+  // mesh's local output carries it. Our count names a cycle by the edge that ends it, so a setup
+  // phase driven at edge S is cycle S + 1 and its first access cycle is S + 2.
   task automatic lat_clear_in_traffic(int node);
     /*verilator no_inline_task*/
-    longint first;
-    longint last;
-    longint read_first[QosClasses];
-    longint read_last[QosClasses];
+    longint shift;
+    longint kept_from[QosClasses];
+    longint read_setup[QosClasses];
     int data[QosClasses];
-    bit matched;
+    qos_event_t worst;
+    bit valid;
+    int expected;
+
+    // Both counts step at every edge, so their difference is fixed
+    @(negedge clk);
+    shift = qos_cycle - mesh_cycle;
+
     lat_logging[node] = 1;
     for (int cls = 0; cls < QosClasses; cls++) lat_events[node][cls].delete();
-    first = qos_cycle;
-    apb_write('h400 + 8 * node, $urandom(), 15);
-    apb_write('h404 + 8 * node, $urandom(), 15);
-    last = qos_cycle + 1;
+    for (int cls = 0; cls < QosClasses; cls++) begin
+      apb_write('h400 + 8 * node + 4 * cls, $urandom(), 15);
+      kept_from[cls] = apb_setup_cycle + shift + 2;
+    end
     repeat ($urandom_range(400, 100)) @(posedge clk);
     for (int cls = 0; cls < QosClasses; cls++) begin
-      read_first[cls] = qos_cycle + 1;
       lat_read(node, cls, data[cls]);
-      read_last[cls] = qos_cycle + 1;
+      read_setup[cls] = apb_setup_cycle + shift + 1;
     end
     lat_logging[node] = 0;
 
     for (int cls = 0; cls < QosClasses; cls++) begin
-      matched = 0;
-      for (longint clear = first; clear <= last + 4 && !matched; clear++) begin
-        for (longint cut = read_first[cls]; cut <= read_last[cls] && !matched; cut++) begin
-          qos_event_t worst;
-          bit valid;
-          int expected;
-          valid = lat_worst_between(node, cls, clear, cut, worst);
-          expected = !valid ? 0 : int'(32'h8000_0000 | (worst.response << 20) | (worst.source << 16)
-                                       | (worst.latency & 'hFFFF));
-          if (data[cls] != expected) continue;
-
-          // Packets after the read's cut are captured later
-          matched = 1;
-          valid = lat_worst_between(node, cls, clear, qos_cycle + 1, worst);
-          lat_worst[node][cls] = valid ? worst.latency : 0;
-          lat_source[node][cls] = valid ? worst.source : 0;
-          lat_response[node][cls] = valid ? worst.response : 0;
-          lat_valid[node][cls] = valid;
+      valid = lat_worst_between(node, cls, kept_from[cls], read_setup[cls], worst);
+      expected = !valid ? 0 : int'(32'h8000_0000 | (worst.response << 20) | (worst.source << 16)
+                                   | (worst.latency & 'hFFFF));
+      if (data[cls] != expected) begin
+        $display("%s(%0d): clear's first access cycle %0d, read's setup cycle %0d; packets logged:",
+                 cls ? "LAT_BULK" : "LAT_CRIT", node, kept_from[cls], read_setup[cls]);
+        for (int i = 0; i < lat_events[node][cls].size(); i++) begin
+          $display("  tail ejected in cycle %0d: %0d cycles from node %0d, %s",
+                   lat_events[node][cls][i].cycle, lat_events[node][cls][i].latency,
+                   lat_events[node][cls][i].source,
+                   lat_events[node][cls][i].response ? "response" : "request");
         end
+        fail($sformatf("%s(%0d) cleared under traffic reads 0x%08x, expected 0x%08x, the worst packet ejected from cycle %0d up to cycle %0d",
+                       cls ? "LAT_BULK" : "LAT_CRIT", node, data[cls], expected, kept_from[cls],
+                       read_setup[cls] - 1));
       end
-      if (!matched) begin
-        fail($sformatf("%s(%0d) cleared under traffic reads 0x%08x, which is the worst packet between no cycle of the clear access and no cycle of the read (%0d events logged)",
-                       cls ? "LAT_BULK" : "LAT_CRIT", node, data[cls],
-                       lat_events[node][cls].size()));
-      end
+
+      // Packets after the read's setup cycle are captured later
+      valid = lat_worst_between(node, cls, kept_from[cls], qos_cycle + 1, worst);
+      lat_worst[node][cls] = valid ? worst.latency : 0;
+      lat_source[node][cls] = valid ? worst.source : 0;
+      lat_response[node][cls] = valid ? worst.response : 0;
+      lat_valid[node][cls] = valid;
       lat_clears++;
     end
   endtask
