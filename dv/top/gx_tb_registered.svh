@@ -10,6 +10,10 @@
   // Distinct IDs in flight per direction at one initiator port
   localparam int IdLimit = 16;
 
+  // Reorder buffer slots that bulk reads may hold, RobSlots less the critical share
+  localparam int LargeBulkSlots = 96;
+  localparam int SmallBulkSlots = 16;
+
 `ifdef GX_COMB_CHECK
   gx_tb_comb_check #(.Cfg(Cfg)) u_comb (.clk(clk));
 `endif
@@ -513,7 +517,7 @@
     for (int node = 0; node < Nodes; node++) begin
       if (port_bytes(Cfg.InitWidth[node]) >= Cfg.FlitWidth / 8) wide.push_back(node);
     end
-    share = Cfg.RobSlots <= 32 ? 16 : Cfg.RobSlots - 32;
+    share = Nodes > 4 ? LargeBulkSlots : SmallBulkSlots;
     foreach (wide[i]) begin
       int source;
       source = wide[i];
@@ -531,11 +535,11 @@
       // share holds one read, so there they are critical at full rate.
       places = reg_r_places(source);
       count = IdLimit + places + HeldArs + 2;
-      if (Cfg.RobSlots <= 32) begin
+      if (share < 32) begin
         apb_write('h300 + 8 * source, 8);
         apb_write('h304 + 8 * source, (18 << 16) | 1024);
       end
-      b2b_fill(source, count, 1, Cfg.RobSlots <= 32 ? 12 : 0, 32, "full ID table", taken,
+      b2b_fill(source, count, 1, share < 32 ? 12 : 0, 32, "full ID table", taken,
                presented, row);
       if (presented < IdLimit || presented > IdLimit + places) begin
         reg_miss($sformatf("full ID table: node %0d presented %0d one-beat reads of %0d IDs with RREADY held, expected %0d to %0d",
