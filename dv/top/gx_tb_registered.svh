@@ -7,8 +7,12 @@
   // one in the slot
   localparam int HeldArs = 3;
 
-  // IDs that may leave flight while their last response waits in the two-entry R output register
-  localparam int IdsWaitingAtPort = 2;
+  // Distinct IDs in flight per direction at one initiator port
+  localparam int IdLimit = 16;
+
+  // Reorder buffer slots that bulk reads may hold, RobSlots less the critical share
+  localparam int LargeBulkSlots = 96;
+  localparam int SmallBulkSlots = 16;
 
 `ifdef GX_COMB_CHECK
   gx_tb_comb_check #(.Cfg(Cfg)) u_comb (.clk(clk));
@@ -211,29 +215,48 @@
     return text;
   endfunction
 
+  function automatic int reg_position(int order[$], int index);
+    foreach (order[i]) if (order[i] == index) return i;
+    return -1;
+  endfunction
+
+  // Bulk reads of four managers and a critical read wait at a target whose READYs are held. The
+  // order across managers is free, so only the order within one manager and ID, the critical
+  // read's rank and the count presented while held are checked.
   task automatic hold_target(int target, int first_source);
     /*verilator no_inline_task*/
     int reads[$];
+    int read_source[$];
+    int read_beats[$];
+    logic [7:0] read_id[$];
     int writes[$];
     int all[$];
     int order[$];
     bit noted[int];
     int sources[$];
-    longint sent_cycle[$];
+    int critical;
     int count;
     int latency;
     int expected;
+    int first;
+    int second;
+    int misses_before;
     gx_txn_t txn;
 
+    misses_before = reg_misses;
     for (int i = 0; i < 4; i++) sources.push_back((first_source + i) % Nodes);
     wait_idle("");
+    apb_write('h300 + 8 * sources[2], 8);
+    apb_write('h304 + 8 * sources[2], (18 << 16) | 1024);
     ready_hold[target] = 1;
 
     // The first read finds everything empty, so its ARVALID rises on time with ARREADY low
     count = ar_present_count[target];
     txn = reg_txn(sources[0], target, 0, 100, 1, 0);
     reads.push_back(txn.tag);
-    sent_cycle.push_back(mesh_cycle);
+    read_source.push_back(sources[0]);
+    read_beats.push_back(1);
+    read_id.push_back(txn.id);
     read_queue[sources[0]].push_back(txn);
     while (ar_present_count[target] == count) @(posedge clk);
     latency = int'(ar_present_cycle[target] - ar_handshake_cycle[sources[0]]);
@@ -243,15 +266,21 @@
                          target, sources[0], latency, expected));
     end
 
-    // Later reads find the AR register full or the ejection buffer in use. Each is sent once the
-    // one before has had time to arrive, so they arrive in the order sent, and four reads of
-    // four pairs fit in the target without backing into the router.
-    for (int i = 1; i < 4; i++) begin
+    // Bulk reads of the other managers, then a second read of the first two pairs, each with its
+    // own address so the model can tell the two reads of a pair apart
+    for (int i = 1; i < 6; i++) begin
+      int source;
+      int beats;
       repeat (40) @(posedge clk);
-      txn = reg_txn(sources[i], target, 0, 100 + i, i % 2 ? 4 : 1, 0);
+      source = sources[i % 4];
+      beats = i % 2 ? 4 : 1;
+      txn = reg_txn(source, target, 0, 100 + i, beats, 0);
+      if (i >= 4) txn.id = read_id[i - 4];
       reads.push_back(txn.tag);
-      sent_cycle.push_back(mesh_cycle);
-      read_queue[sources[i]].push_back(txn);
+      read_source.push_back(source);
+      read_beats.push_back(beats);
+      read_id.push_back(txn.id);
+      read_queue[source].push_back(txn);
     end
 
     // Writes wait for AWREADY and WREADY
@@ -260,36 +289,70 @@
       writes.push_back(txn.tag);
       write_queue[sources[i + 1]].push_back(txn);
     end
+
+    // A critical read of a new pair, given time to reach the target
     repeat (60) @(posedge clk);
+    txn = reg_txn(sources[2], target, 0, 108, 1, 12);
+    critical = reads.size();
+    reads.push_back(txn.tag);
+    read_source.push_back(sources[2]);
+    read_beats.push_back(1);
+    read_id.push_back(txn.id);
+    read_queue[sources[2]].push_back(txn);
+    repeat (150) @(posedge clk);
+
+    // Only the first AR is presented while the READYs are low. The writes share VC 1 with the
+    // waiting bulk reads, so they may still be in the network, and at most one AW is presented.
     reg_note_order(reads, order, noted);
-    if (reg_count_presented(reads) != 1) begin
-      reg_miss($sformatf("held target %0d: %0d reads presented while ARREADY was held low, expected 1",
+    if (reg_count_presented(reads) != 1 || order.size() != 1 || order[0] != 0) begin
+      reg_miss($sformatf("held target %0d: %0d reads presented while ARREADY was held low, expected only the first",
                          target, reg_count_presented(reads)));
     end
+    if (reg_count_presented(writes) > 1) begin
+      reg_miss($sformatf("held target %0d: %0d writes presented while AWREADY was held low, expected at most 1",
+                         target, reg_count_presented(writes)));
+    end
 
-    // Release, then every read presented in the order sent
+    // Release, then every read presented once
     ready_hold[target] = 0;
     while (order.size() < reads.size()) begin
       @(posedge clk);
       reg_note_order(reads, order, noted);
       if (mesh_cycle - progress_cycle > 2000) break;
     end
-    for (int i = 0; i < order.size(); i++) begin
-      if (order[i] != i) begin
-        reg_miss($sformatf("held target %0d: reads presented in the order%s, expected the order sent",
-                           target, reg_order_text(order)));
-        foreach (reads[k]) begin
-          $display("  read %0d from node %0d: sent at mesh cycle %0d, %0d beats, seen at the target at mesh cycle %0d",
-                   k, sources[k], sent_cycle[k], k % 2 ? 4 : 1,
-                   reg_seen_cycle.exists(reads[k]) ? reg_seen_cycle[reads[k]] : -1);
-        end
-        break;
+    if (order.size() != reads.size()) begin
+      reg_miss($sformatf("held target %0d: %0d of %0d reads presented after the release",
+                         target, order.size(), reads.size()));
+    end
+
+    // The waiting critical read goes next, behind the bulk read that was presented
+    if (reg_position(order, critical) != 1) begin
+      reg_miss($sformatf("held target %0d: the waiting critical read presented at place %0d of the order%s, expected 1",
+                         target, reg_position(order, critical), reg_order_text(order)));
+    end
+
+    // Two reads of one manager and ID keep their order
+    for (int pair = 0; pair < 2; pair++) begin
+      first = reg_position(order, pair);
+      second = reg_position(order, pair + 4);
+      if (first < 0 || second < 0 || second < first) begin
+        reg_miss($sformatf("held target %0d: reads %0d and %0d of node %0d with ID 0x%02x presented at places %0d and %0d, expected in the order sent",
+                           target, pair, pair + 4, read_source[pair], read_id[pair], first, second));
       end
     end
+    if (reg_misses != misses_before) begin
+      foreach (reads[k]) begin
+        $display("  read %0d from node %0d, ID 0x%02x, %0d beats: seen at the target at mesh cycle %0d",
+                 k, read_source[k], read_id[k], read_beats[k],
+                 reg_seen_cycle.exists(reads[k]) ? reg_seen_cycle[reads[k]] : -1);
+      end
+    end
+
     all = reads;
     foreach (writes[i]) all.push_back(writes[i]);
     reg_wait_done(all, $sformatf("held target %0d", target), 4000);
-    $display("held target %0d: %0d reads and %0d writes held behind low READYs, presented in the order%s",
+    apb_write('h304 + 8 * sources[2], 18 << 16);
+    $display("held target %0d: %0d reads and %0d writes held behind low READYs, reads presented in the order%s",
              target, reads.size(), writes.size(), reg_order_text(order));
   endtask
 
@@ -377,8 +440,16 @@
 
   // Back-to-back requests into a full reorder buffer and a full ID table
 
-  // ARs offered one per cycle with RREADY held; returns the handshakes and presentations after
-  // the port has stalled
+  // R places between the reorder buffer and the port: the two-entry output register, and at a
+  // port of another width also the two-entry R flit register and the unpacking register. IDs
+  // whose last beat sits in one of them have left flight.
+  function automatic int reg_r_places(int node);
+    if (port_bytes(Cfg.InitWidth[node]) == Cfg.FlitWidth / 8) return 2;
+    return 2 + 2 + 1;
+  endfunction
+
+  // ARs offered one per cycle with RREADY held, more than the port can take, so that it stalls
+  // with an AR waiting on ARVALID; returns the handshakes and presentations after the stall
   task automatic b2b_fill(int source, int count, int beats, int qos, int first_index,
                           string what, output int taken, output int presented, output int row);
     /*verilator no_inline_task*/
@@ -408,15 +479,23 @@
     while (row < taken && ar_accept_cycles[source][first + row] == ar_accept_cycles[source][first] + row) row++;
     $display("%s: node %0d took %0d of %0d ARs (the first %0d in consecutive cycles), %0d reached their targets, %0d held in the port",
              what, source, taken, count, row, presented, taken - presented);
+
+    // A full buffer and slot hold ARREADY low, and nothing else waits inside
+    if (taken >= count) begin
+      reg_miss($sformatf("%s: node %0d took all %0d ARs with RREADY held, so the test never filled the port",
+                         what, source, count));
+    end
     if (init_req[source].ar_valid !== 1'b1 || init_rsp[source].ar_ready !== 1'b0) begin
-      reg_miss($sformatf("%s: node %0d stalled with ARVALID %b ARREADY %b, expected an AR held",
-                         what, source, init_req[source].ar_valid, init_rsp[source].ar_ready));
+      reg_miss($sformatf("%s: node %0d stalled with ARVALID %b ARREADY %b and %0d ARs not yet taken, expected ARREADY low",
+                         what, source, init_req[source].ar_valid, init_rsp[source].ar_ready,
+                         count - taken));
     end
     if (row < 2) reg_miss($sformatf("%s: node %0d took no two ARs in consecutive cycles", what, source));
-    if (taken - presented > HeldArs) begin
-      reg_miss($sformatf("%s: node %0d holds %0d handshaken ARs inside, more than the %0d of its input buffer",
+    if (taken - presented != HeldArs) begin
+      reg_miss($sformatf("%s: node %0d holds %0d handshaken ARs inside with ARREADY low, expected the %0d of its input buffer and slot",
                          what, source, taken - presented, HeldArs));
     end
+
     rready_hold[source] = 0;
     reg_wait_done(tags, what, 6000);
   endtask
@@ -428,6 +507,8 @@
     int presented;
     int row;
     int share;
+    int places;
+    int count;
     if (Cfg.InitAsync != '0 || Cfg.TgtAsync != '0) fail("the fill test needs a same-clock build");
     program_plain_map();
     reg_quiet_ports();
@@ -436,7 +517,7 @@
     for (int node = 0; node < Nodes; node++) begin
       if (port_bytes(Cfg.InitWidth[node]) >= Cfg.FlitWidth / 8) wide.push_back(node);
     end
-    share = Cfg.RobSlots <= 32 ? 16 : Cfg.RobSlots - 32;
+    share = Nodes > 4 ? LargeBulkSlots : SmallBulkSlots;
     foreach (wide[i]) begin
       int source;
       source = wide[i];
@@ -449,17 +530,20 @@
                            source, presented, share / 16, share));
       end
 
-      // One-beat reads of 20 IDs: the seventeenth ID waits, unless IDs have left flight with
-      // their responses in the R output register. The small build's bulk share holds one read,
-      // so there they are critical at full rate.
-      if (Cfg.RobSlots <= 32) begin
+      // One-beat reads of distinct IDs: 16 IDs in flight, plus those whose last beat has left
+      // the reorder buffer for the R places in front of the held port. The small build's bulk
+      // share holds one read, so there they are critical at full rate.
+      places = reg_r_places(source);
+      count = IdLimit + places + HeldArs + 2;
+      if (share < 32) begin
         apb_write('h300 + 8 * source, 8);
         apb_write('h304 + 8 * source, (18 << 16) | 1024);
       end
-      b2b_fill(source, 20, 1, Cfg.RobSlots <= 32 ? 12 : 0, 32, "full ID table", taken, presented, row);
-      if (presented < 16 || presented > 16 + IdsWaitingAtPort) begin
-        reg_miss($sformatf("full ID table: node %0d presented %0d one-beat reads of 20 IDs with RREADY held, expected 16 to %0d",
-                           source, presented, 16 + IdsWaitingAtPort));
+      b2b_fill(source, count, 1, share < 32 ? 12 : 0, 32, "full ID table", taken,
+               presented, row);
+      if (presented < IdLimit || presented > IdLimit + places) begin
+        reg_miss($sformatf("full ID table: node %0d presented %0d one-beat reads of %0d IDs with RREADY held, expected %0d to %0d",
+                           source, presented, count, IdLimit, IdLimit + places));
       end
       apb_write('h304 + 8 * source, 18 << 16);
     end
@@ -718,4 +802,128 @@
     check_error_log("held resets");
     $display("%s: %0d checks missed", target_name, reg_misses);
     if (reg_misses != 0) fail($sformatf("%0d reset checks missed", reg_misses));
+  endtask
+
+  // Write responses of different IDs ranked in the reorder buffer
+
+  // B places ahead of the reorder buffer's selection at a held port: the port's two-entry B
+  // output register, the buffer's two-entry output queue and its select register
+  localparam int BPlacesAhead = 2 + 2 + 1;
+
+  function automatic bit reg_targets_answered(int tags[$]);
+    if (reg_count_presented(tags) != tags.size()) return 0;
+    for (int node = 0; node < Nodes; node++) begin
+      if (gx_model_owed(node) != 0 || !subordinate_idle[node]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Wait until every write has its BRESP at its target, then long enough for the response
+  // packets to reach the reorder buffer
+  task automatic reg_wait_answered(int tags[$], string what);
+    /*verilator no_inline_task*/
+    int waited;
+    waited = 0;
+    while (!reg_targets_answered(tags)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 4000) begin
+        reg_miss($sformatf("%s: %0d writes not answered at their targets after %0d cycles", what,
+                           tags.size(), waited));
+        return;
+      end
+    end
+    repeat (200) @(posedge clk);
+  endtask
+
+  // Bulk writes answered first and critical writes after them, all with BREADY held, so that
+  // the critical responses become ready while bulk ones still wait for selection
+  task automatic b_rank_round(int source, int bulk_count, int critical_count, int first_index);
+    /*verilator no_inline_task*/
+    int bulk_tags[$];
+    int critical_tags[$];
+    int all[$];
+    bit id_critical[int];
+    bit classes[$];
+    int bulk_before;
+    int bulk_seen;
+    int waited;
+    string text;
+    gx_txn_t txn;
+
+    wait_idle("");
+    apb_write('h300 + 8 * source, 8);
+    apb_write('h304 + 8 * source, (18 << 16) | 1024);
+    bready_hold[source] = 1;
+
+    for (int i = 0; i < bulk_count; i++) begin
+      txn = reg_txn(source, (source + 1 + i) % Nodes, 1, first_index + i, 1, 0);
+      bulk_tags.push_back(txn.tag);
+      id_critical[int'(txn.id)] = 0;
+      write_queue[source].push_back(txn);
+    end
+    reg_wait_answered(bulk_tags, $sformatf("ranking at node %0d, bulk writes", source));
+
+    for (int i = 0; i < critical_count; i++) begin
+      txn = reg_txn(source, (source + 1 + i) % Nodes, 1, first_index + bulk_count + i, 1, 12);
+      critical_tags.push_back(txn.tag);
+      id_critical[int'(txn.id)] = 1;
+      write_queue[source].push_back(txn);
+    end
+    reg_wait_answered(critical_tags, $sformatf("ranking at node %0d, critical writes", source));
+
+    // Release and note the class of every B in the order presented
+    bready_hold[source] = 0;
+    waited = 0;
+    while (classes.size() < bulk_count + critical_count && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+      if (init_rsp[source].b_valid === 1'b1 && init_req[source].b_ready === 1'b1) begin
+        if (!id_critical.exists(int'(init_rsp[source].b.id))) begin
+          reg_miss($sformatf("ranking at node %0d: B with ID 0x%02x, which no write of the round has",
+                             source, init_rsp[source].b.id));
+        end else begin
+          classes.push_back(id_critical[int'(init_rsp[source].b.id)]);
+        end
+      end
+    end
+
+    // Only the responses already past selection may go before a critical one
+    text = "";
+    bulk_before = 0;
+    bulk_seen = 0;
+    foreach (classes[i]) begin
+      text = {text, classes[i] ? " C" : " B"};
+      if (!classes[i]) bulk_seen++;
+      else bulk_before = bulk_seen;
+    end
+    $display("ranking at node %0d: %0d bulk and %0d critical BRESPs presented in the order%s",
+             source, bulk_count, critical_count, text);
+    if (classes.size() != bulk_count + critical_count) begin
+      reg_miss($sformatf("ranking at node %0d: %0d of %0d BRESPs presented after BREADY rose", source,
+                         classes.size(), bulk_count + critical_count));
+    end
+    if (bulk_before > BPlacesAhead) begin
+      reg_miss($sformatf("ranking at node %0d: %0d bulk BRESPs went before the last critical one, expected at most the %0d already past selection",
+                         source, bulk_before, BPlacesAhead));
+    end
+
+    all = bulk_tags;
+    foreach (critical_tags[i]) all.push_back(critical_tags[i]);
+    reg_wait_done(all, $sformatf("ranking at node %0d", source), 4000);
+    apb_write('h304 + 8 * source, 18 << 16);
+  endtask
+
+  task automatic run_b_rank();
+    /*verilator no_inline_task*/
+    int nodes;
+    if (Cfg.InitAsync != '0 || Cfg.TgtAsync != '0) fail("the ranking test needs a same-clock build");
+    program_plain_map();
+    reg_quiet_ports();
+    reg_misses = 0;
+    nodes = Nodes < 4 ? Nodes : 4;
+    for (int node = 0; node < nodes; node++) b_rank_round(node, 2 * BPlacesAhead, 4, 40 * node);
+    wait_idle("ranking");
+    $display("%s: %0d checks missed over %0d initiators", target_name, reg_misses, nodes);
+    if (reg_misses != 0) fail($sformatf("%0d ranking checks missed", reg_misses));
   endtask
