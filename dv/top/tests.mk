@@ -130,6 +130,7 @@ SEED_TESTS := \
   top_qos_random_small_s5001 \
   top_qos_random_small_s5025 \
   top_qos_random_small_s5026 \
+  top_qos_random_large_s6004 \
   top_reset_init_small_s5003 \
   top_reset_tgt_small_s5003 \
   top_reset_tgt_small_s5009
@@ -149,6 +150,10 @@ test-top_qos_random_small_s5025:
 	$(call top_sim,top_qos_random_small_s5025,5025,$(TOP_SMALL),$(SEED_ARGS_qos_random_small))
 test-top_qos_random_small_s5026:
 	$(call top_sim,top_qos_random_small_s5026,5026,$(TOP_SMALL),$(SEED_ARGS_qos_random_small))
+
+# A clear of LAT_BULK keeps a tail ejected the cycle before its first access cycle
+test-top_qos_random_large_s6004:
+	$(call top_sim,top_qos_random_large_s6004,6004,$(TOP_LARGE),$(SEED_ARGS_qos_random_large))
 
 # A narrow WRAP to an unmapped page is the first logged error, and the log holds its packed address
 test-top_reset_init_small_s5003:
