@@ -69,6 +69,9 @@ module gx_init_qos
   charge_t read_charge;
   charge_t write_charge;
   charge_t charge;
+  logic    read_afford;
+  logic    write_afford;
+  logic    read_pay;
   logic    pay;
   logic    take;
 
@@ -89,7 +92,13 @@ module gx_init_qos
   level_t                 whole_next;
   logic                   cap;
 
-  assign pay = (read_wait || write_wait) && (!metered || whole_q >= level_t'(charge));
+  // The read's decision is made from its own charge, because the write's
+  // charge comes through the staged queue's read multiplexer and would hold
+  // back the read path's reservation request
+  assign read_afford = !metered || whole_q >= level_t'(read_charge);
+  assign write_afford = !metered || whole_q >= level_t'(write_charge);
+  assign read_pay = read_wait && !pick_write && read_afford;
+  assign pay = pick_write ? write_afford : read_pay;
   assign take = pay && metered;
 
   // The kept and spent sums run side by side so that only the final mux waits
@@ -122,7 +131,7 @@ module gx_init_qos
       write_turn_q <= 1'b0;
     end else begin
       if (read_pop) read_paid_q <= 1'b0;
-      else if (pay && !pick_write) read_paid_q <= 1'b1;
+      else if (read_pay) read_paid_q <= 1'b1;
       if (write_pop) write_paid_q <= 1'b0;
       else if (pay && pick_write) write_paid_q <= 1'b1;
       if (pay) write_turn_q <= !pick_write;
@@ -130,7 +139,7 @@ module gx_init_qos
   end
 
   // A front may leave in the cycle it is paid
-  assign read_paid  = read_paid_q || (pay && !pick_write);
+  assign read_paid  = read_paid_q || read_pay;
   assign write_paid = write_paid_q || (pay && pick_write);
 
 `ifndef SYNTHESIS
