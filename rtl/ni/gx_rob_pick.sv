@@ -16,17 +16,13 @@ module gx_rob_pick #(
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [Width-1:0] vector_t;
 
-  vector_t eligible;
-  vector_t above_last;
-  vector_t eligible_above;
-  vector_t lowest_any;
-  vector_t lowest_above;
-  vector_t chosen;
-  index_t  last_q;
-
-  // Prioritised requests hide the rest
-  assign eligible = ((req & prio) != '0) ? (req & prio) : req;
-  assign eligible_above = eligible & above_last;
+  vector_t       urgent;
+  vector_t       above_last;
+  vector_t       chosen;
+  vector_t [3:0] candidate;
+  index_t  [3:0] candidate_index;
+  logic    [1:0] which;
+  index_t        last_q;
 
   // Lowest set bit, through a prefix OR of log2(Width) levels. Written as a
   // search loop or as x & -x, synthesis built a ripple chain.
@@ -39,18 +35,37 @@ module gx_rob_pick #(
     return value & ~below;
   endfunction
 
-  assign lowest_any = lowest_set(eligible);
-  assign lowest_above = lowest_set(eligible_above);
-  assign chosen = (eligible_above != '0) ? lowest_above : lowest_any;
+  // The prioritised and the plain picks run side by side and the result is
+  // chosen at the end, so the request vector reaches the search directly
+  assign urgent = req & prio;
 
-  always_comb begin
-    grant_index = '0;
+  function automatic index_t index_of(vector_t onehot);
+    index_t index;
+    index = '0;
     for (int i = 0; i < Width; i++) begin
-      if (chosen[i]) grant_index = grant_index | index_t'(i);
+      if (onehot[i]) index = index | index_t'(i);
     end
+    return index;
+  endfunction
+
+  assign candidate[0] = lowest_set(req);
+  assign candidate[1] = lowest_set(req & above_last);
+  assign candidate[2] = lowest_set(urgent);
+  assign candidate[3] = lowest_set(urgent & above_last);
+
+  for (genvar k = 0; k < 4; k++) begin : g_index
+    assign candidate_index[k] = index_of(candidate[k]);
   end
 
-  assign grant_valid  = (eligible != '0);
+  always_comb begin
+    if (urgent != '0) which = ((urgent & above_last) != '0) ? 2'd3 : 2'd2;
+    else which = ((req & above_last) != '0) ? 2'd1 : 2'd0;
+  end
+
+  assign chosen       = candidate[which];
+  assign grant_index  = candidate_index[which];
+
+  assign grant_valid  = (req != '0);
   assign grant_onehot = chosen & {Width{grant_valid}};
 
   // Positions above the last grant
@@ -66,6 +81,11 @@ module gx_rob_pick #(
   end
 
 `ifndef SYNTHESIS
+  vector_t eligible;
+
+  // Prioritised requests hide the rest
+  assign eligible = (urgent != '0) ? urgent : req;
+
   grant_is_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> eligible[grant_index]);
 

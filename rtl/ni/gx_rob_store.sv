@@ -100,9 +100,22 @@ module gx_rob_store
     if (wr_links) next_slot_q[tail_slot_q[wr_tag]] <= new_slot;
   end
 
-  for (genvar tag = 0; tag < NumTags; tag++) begin : g_has_beat
-    assign tag_has_beat[tag] = (beats_q[tag] != '0);
+  // Kept as a register beside the counts, because the R channel's picker
+  // starts from it
+  logic [NumTags-1:0] has_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      has_beat_q <= '0;
+    end else begin
+      for (int tag = 0; tag < NumTags; tag++) begin
+        if (wr_valid && wr_tag == TagIndexWidth'(tag)) has_beat_q[tag] <= 1'b1;
+        else if (rd_takes_only && rd_tag == TagIndexWidth'(tag)) has_beat_q[tag] <= 1'b0;
+      end
+    end
   end
+
+  assign tag_has_beat = has_beat_q;
 
   gx_ram_1r1w #(
     .Depth(NumSlots),
@@ -137,6 +150,12 @@ module gx_rob_store
     return sum;
   endfunction
 
+  function automatic logic [NumTags-1:0] beats_zero(beat_count_t [NumTags-1:0] beats);
+    logic [NumTags-1:0] zero;
+    for (int i = 0; i < NumTags; i++) zero[i] = beats[i] == '0;
+    return zero;
+  endfunction
+
   write_has_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> free_count != '0);
 
@@ -152,6 +171,9 @@ module gx_rob_store
   chain_under_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_valid |-> beats_q[wr_tag] < beat_count_t'(MaxPacketBeats));
+
+  has_beat_follows_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) has_beat_q == ~beats_zero(beats_q));
 
   free_count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) free_count <= slot_count_t'(NumSlots));
