@@ -135,7 +135,10 @@ the 4 KB cut of the first piece and the room check. The AR proceeds at once
 when it is a mapped bulk AR, its ID can be mapped, no earlier burst is still
 being cut, the bulk stream register is free and the ROB's registered
 ``rd_room`` is high. Its head is then loaded into the stream register and
-its reservation goes to the ROB on ``rd_fast_*``. A mapped critical AR goes
+its reservation goes to the ROB on ``rd_fast_*``, which only registers it
+and counts it a cycle later. The ROB refuses the checked port in that cycle,
+which only a paid critical piece can then want, so such a piece waits one
+cycle. A mapped critical AR goes
 to the held register in the same way when it is empty. Any other AR is
 written into the slot with its decode and first piece, and proceeds from
 there on the checked ``rd_req_*`` port, with its exact need compared against
@@ -621,10 +624,11 @@ share of its own. The shares leave about 50 ps for clock uncertainty.
      - The counts after a grant of each size are computed side by side and
        the fields only pick one.
    * - fast reservation fields, decoded from the converter's buffer head,
-       into the reorder buffer's counts
-     - initiator 50%
-     - reorder buffer 45%
+       into the reorder buffer's registered grant
+     - initiator 85%
+     - reorder buffer 10%
      - The decode is the cycle after the port handshake, which 2H + 5 needs.
+       The counts take the grant a cycle later from that register.
    * - ``wr_req_ready`` into the write sequencer
      - reorder buffer 20%
      - initiator 75%

@@ -6,4 +6,5 @@ rtl/ni/gx_rob_tags.sv
 rtl/ni/gx_rob_store.sv
 rtl/ni/gx_rob_rchan.sv
 rtl/ni/gx_rob_bchan.sv
+rtl/ni/gx_rob_room.sv
 rtl/ni/gx_rob.sv

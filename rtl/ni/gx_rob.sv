@@ -2,12 +2,10 @@
 //
 // Read packets reserve a tag and data slots here before they are issued, and
 // their response beats are stored per tag until the R channel returns them in
-// per-ID order. A grant is registered and enters the tag lists and counters in
-// the next cycle, so that the request fields, which the initiator derives from
-// its AXI port, reach no bookkeeping in the cycle they are computed. A burst
-// split into several packets holds a floor of 16 slots and one tag until its
-// last packet is granted, so a burst that R has started can always finish. Write bursts take a write tag and their responses leave on B in
-// per-ID order. Response flits are registered on arrival and never stalled.
+// per-ID order. A grant is registered and enters the tag lists and attributes
+// in the next cycle, and the counts of gx_rob_room decide the room. Write
+// bursts take a write tag and their responses leave on B in per-ID order.
+// Response flits are registered on arrival and never stalled.
 module gx_rob
   import gx_pkg::*;
 #(
@@ -79,18 +77,9 @@ module gx_rob
   localparam int unsigned NumClasses = 2;
 
   typedef logic [TagIndexWidth-1:0] tag_t;
-  typedef logic [SlotCountWidth-1:0] slot_count_t;
   typedef logic [TagCountWidth-1:0] tag_count_t;
   typedef logic signed [AccWidth-1:0] acc_t;
 
-  // Room state, with every grant up to the last edge counted
-  typedef struct packed {
-    acc_t                  slots;
-    acc_t                  tags;
-    logic [NumClasses-1:0] open;
-    acc_t [NumClasses-1:0] beats;
-    acc_t [NumClasses-1:0] tags_open;
-  } room_t;
 
 
   // Build checks
@@ -107,112 +96,67 @@ module gx_rob
     $error("ReadTags %0d is too small for a critical share of %0d", NumTags, CritTags);
   end
 
-  logic                                                    run_q;
+  logic                                               run_q;
 
   // Read tag lists and attributes
-  logic                                                    rd_grant;
-  tag_t                                                    rd_alloc_tag;
-  tag_count_t                                              rd_tags_free;
-  logic         [         NumTags-1:0]                     tag_busy;
-  logic         [         NumTags-1:0]                     tag_head;
-  logic         [         NumTags-1:0]                     tag_has_next;
-  logic         [         NumTags-1:0][ TagIndexWidth-1:0] tag_next;
-  logic         [         NumTags-1:0][  LocalIdWidth-1:0] tag_id;
-  logic         [         NumTags-1:0]                     tag_crit_q;
-  logic         [         NumTags-1:0]                     tag_decerr_q;
-  logic         [         NumTags-1:0]                     tag_last_q;
-  logic         [         NumTags-1:0]                     tag_open_q;
-  logic         [         NumTags-1:0][    BeatsWidth-1:0] tag_beats_m1_q;
-  logic         [         NumTags-1:0]                     tag_has_beat;
+  logic                                               rd_grant;
+  tag_t                                               rd_alloc_tag;
+  tag_count_t                                         rd_tags_free;
+  logic         [     NumTags-1:0]                    tag_busy;
+  logic         [     NumTags-1:0]                    tag_head;
+  logic         [     NumTags-1:0]                    tag_has_next;
+  logic         [     NumTags-1:0][TagIndexWidth-1:0] tag_next;
+  logic         [     NumTags-1:0][ LocalIdWidth-1:0] tag_id;
+  logic         [     NumTags-1:0]                    tag_crit_q;
+  logic         [     NumTags-1:0]                    tag_decerr_q;
+  logic         [     NumTags-1:0]                    tag_last_q;
+  logic         [     NumTags-1:0]                    tag_open_q;
+  logic         [     NumTags-1:0][   BeatsWidth-1:0] tag_beats_m1_q;
+  logic         [     NumTags-1:0]                    tag_has_beat;
 
   // Reader
-  logic                                                    issue_valid;
-  logic                                                    issue_decerr;
-  tag_t                                                    issue_tag;
-  logic                                                    finish_valid;
-  logic                                                    store_rd_valid;
-  logic         [       DataWidth-1:0]                     store_rd_data;
+  logic                                               issue_valid;
+  logic                                               issue_decerr;
+  tag_t                                               issue_tag;
+  logic                                               finish_valid;
+  logic                                               store_rd_valid;
+  logic         [   DataWidth-1:0]                    store_rd_data;
 
-  // Accounting
-  logic         [PacketBeatsWidth-1:0]                     req_index;
-  logic         [PacketBeatsWidth-1:0]                     fast_index;
-  logic         [      NumClasses-1:0][MaxPacketBeats-1:0] new_fits;
-  logic         [      NumClasses-1:0][MaxPacketBeats-1:0] more_fits;
-  acc_t         [      NumClasses-1:0]                     floor_left_now;
-  logic         [      NumClasses-1:0]                     tag_room;
-  logic                                                    tag_needed;
-  logic                                                    slot_ok;
-  logic                                                    tag_ok;
-  logic                                                    req_class;
-  logic                                                    issue_open;
-  logic         [      NumClasses-1:0]                     grant_close;
-  logic                                                    pend_q;
-  logic                                                    pend_class_q;
-  logic                                                    pend_multi_q;
-  logic                                                    pend_last_q;
-  logic                                                    pend_decerr_q;
-  logic         [    LocalIdWidth-1:0]                     pend_id_q;
-  logic         [      BeatsWidth-1:0]                     pend_beats_m1_q;
-  tag_t                                                    pend_tag_q;
-  tag_t                                                    next_alloc_tag;
-  logic                                                    room_q;
-  logic                                                    grant_id_crit;
-  logic         [    LocalIdWidth-1:0]                     grant_id;
-  logic                                                    grant_first;
-  logic                                                    grant_last;
-  logic                                                    grant_decerr;
-  logic         [      BeatsWidth-1:0]                     grant_beats_m1;
-  acc_t                                                    grant_beats;
-  acc_t                                                    req_beats;
-  acc_t                                                    fast_beats;
-  logic                                                    grant_multi;
-  acc_t                                                    slots_free;
-  acc_t                                                    tags_free;
-  logic         [      NumClasses-1:0]                     open_now;
-  acc_t         [      NumClasses-1:0]                     open_tags_now;
-  acc_t         [      NumClasses-1:0]                     beats_after;
-  acc_t         [      NumClasses-1:0]                     tags_after;
-  acc_t                                                    slots_free_next;
-  acc_t                                                    tags_free_next;
+  // Registered grant
+  logic                                               grant_id_crit;
+  logic         [LocalIdWidth-1:0]                    grant_id;
+  logic                                               grant_first;
+  logic                                               grant_last;
+  logic                                               grant_decerr;
+  logic         [  BeatsWidth-1:0]                    grant_beats_m1;
+  logic                                               grant_multi;
+  logic         [  NumClasses-1:0]                    grant_close;
+  logic                                               issue_open;
+  logic                                               pend_q;
+  logic                                               pend_fast_q;
+  logic                                               pend_class_q;
+  logic                                               pend_multi_q;
+  logic                                               pend_last_q;
+  logic                                               pend_decerr_q;
+  logic         [LocalIdWidth-1:0]                    pend_id_q;
+  logic         [  BeatsWidth-1:0]                    pend_beats_m1_q;
+  tag_t                                               pend_tag_q;
+  tag_t                                               next_alloc_tag;
 
-  // R channel returns, counted a cycle late
-  logic                                                    issue_drain_q;
-  logic                                                    issue_finish_q;
-  logic                                                    issue_open_q;
-  logic                                                    issue_class_q;
-  logic                                                    issue_live;
-
-  // Grant results by packet size
-  logic                                                    live_drain;
-  logic                                                    live_finish;
-  logic                                                    slot_return;
-  logic                                                    tag_return;
-  logic         [      NumClasses-1:0]                     merged_return;
-  acc_t         [      NumClasses-1:0][  MaxPacketBeats:0] merged_minus;
-  acc_t         [    MaxPacketBeats:0]                     slots_minus;
-  acc_t         [      NumClasses-1:0]                     floor_left;
-  acc_t         [      NumClasses-1:0]                     merged_slots;
-  acc_t         [      NumClasses-1:0][MaxPacketBeats-1:0] merged_less;
-  acc_t         [  MaxPacketBeats-1:0]                     slots_less;
-  acc_t                                                    tags_less;
-
-  // Room state and its three candidates for the next cycle
-  room_t                                                   room_now;
-  room_t                                                   room_state_q;
-  room_t                                                   room_issued;
-  room_t                                                   room_checked;
-  room_t                                                   room_fast;
-  room_t                                                   room_next;
+  // Counts
+  acc_t                                               slots_free;
+  acc_t                                               tags_free;
+  logic         [  NumClasses-1:0]                    open_now;
 
   // Response intake
-  gx_flit_ctl_t                                            in_ctl_q;
-  logic         [    PayloadWidth-1:0]                     in_payload_q;
-  gx_head_t                                                in_head;
-  logic                                                    in_vc_bulk;
-  logic         [      NumClasses-1:0][      TagWidth-1:0] packet_tag_q;
-  logic                                                    beat_valid;
-  tag_t                                                    beat_tag;
-  logic                                                    wresp_valid;
+  gx_flit_ctl_t                                       in_ctl_q;
+  logic         [PayloadWidth-1:0]                    in_payload_q;
+  gx_head_t                                           in_head;
+  logic                                               in_vc_bulk;
+  logic         [  NumClasses-1:0][     TagWidth-1:0] packet_tag_q;
+  logic                                               beat_valid;
+  tag_t                                               beat_tag;
+  logic                                               wresp_valid;
 
   // Ready outputs stay low in reset and in the cycle after it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -220,50 +164,9 @@ module gx_rob
     else run_q <= 1'b1;
   end
 
-  // Read reservation
-  assign req_class  = rd_req_crit;
-  // Only DECERR entries, which reserve no slots, use the upper bits
-  assign req_index  = rd_req_beats_m1[PacketBeatsWidth-1:0];
-  assign fast_index = rd_fast_beats_m1[PacketBeatsWidth-1:0];
-
-  // Room checks from the registered counts alone. The request fields, which
-  // come late through the initiator's request multiplexer, only pick a bit.
-  // new_fits[c][i] says that i + 1 slots for a first packet of class c fit,
-  // and more_fits[c][i] that a later packet of i + 1 beats does. A later packet
-  // needs max(0, k - floor_left) slots, so it fits when k is at most the
-  // floor left plus the slots free above the reserve.
-  for (genvar c = 0; c < NumClasses; c++) begin : g_room
-    localparam int unsigned SlotReserve = (c == 1) ? 0 : CritSlots;
-    localparam int unsigned TagReserve = (c == 1) ? 0 : CritTags;
-    acc_t above_reserve;
-    acc_t more_limit;
-
-    assign above_reserve = slots_free - acc_t'(SlotReserve);
-    assign more_limit = floor_left_now[c] + ((above_reserve > 0) ? above_reserve : '0);
-
-    for (genvar i = 0; i < MaxPacketBeats; i++) begin : g_fits
-      assign new_fits[c][i]  = acc_t'(i + 1 + SlotReserve) <= slots_free;
-      assign more_fits[c][i] = acc_t'(i + 1) <= more_limit;
-    end
-
-    assign tag_room[c] = acc_t'(1 + TagReserve) <= tags_free;
-  end
-
-  always_comb begin
-    if (rd_req_decerr) slot_ok = 1'b1;
-    else if (rd_req_first && rd_req_last) slot_ok = new_fits[req_class][req_index];
-    else if (rd_req_first) slot_ok = new_fits[req_class][MaxPacketBeats-1];
-    else slot_ok = more_fits[req_class][req_index];
-  end
-
-  assign tag_needed = rd_req_decerr || rd_req_first || open_tags_now[req_class] != '0;
-  assign tag_ok = !tag_needed || tag_room[req_class];
-
-  assign rd_req_ready = run_q && slot_ok && tag_ok;
-
   // Grant of either port. A fast grant is a bulk first packet whose room the
-  // initiator saw in rd_room, so it needs no check here. The fields are picked
-  // by rd_req_valid, which is early, and not by the late rd_fast_valid.
+  // initiator saw in rd_room. The fields are picked by rd_req_valid, which is
+  // early, and not by the late rd_fast_valid.
   assign rd_grant = (rd_req_valid && rd_req_ready) || rd_fast_valid;
   assign grant_id_crit = rd_req_valid && rd_req_crit;
   assign grant_id = rd_req_valid ? rd_req_id : rd_fast_id;
@@ -271,30 +174,35 @@ module gx_rob
   assign grant_last = rd_req_valid ? rd_req_last : rd_fast_last;
   assign grant_decerr = rd_req_valid && rd_req_decerr;
   assign grant_beats_m1 = rd_req_valid ? rd_req_beats_m1 : rd_fast_beats_m1;
-  assign grant_beats = acc_t'(grant_beats_m1[PacketBeatsWidth-1:0]) + acc_t'(1);
-  assign req_beats = acc_t'(rd_req_beats_m1[PacketBeatsWidth-1:0]) + acc_t'(1);
-  assign fast_beats = acc_t'(rd_fast_beats_m1[PacketBeatsWidth-1:0]) + acc_t'(1);
   assign grant_multi = !grant_decerr && !(grant_first && grant_last);
 
   // The registered grant takes the front of the free tag FIFO, so a grant in
   // this cycle gets the entry behind it
   assign rd_req_tag = TagWidth'(pend_q ? next_alloc_tag : rd_alloc_tag);
 
-  // Room for a bulk first packet of 16 beats and its tag in the next cycle.
-  // A grant in this cycle, which the room cannot see, is taken to cost 16
-  // slots and one tag whenever one is possible.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      room_q <= 1'b0;
+      pend_q          <= 1'b0;
+      pend_fast_q     <= 1'b0;
+      pend_class_q    <= 1'b0;
+      pend_multi_q    <= 1'b0;
+      pend_last_q     <= 1'b0;
+      pend_decerr_q   <= 1'b0;
+      pend_id_q       <= '0;
+      pend_beats_m1_q <= '0;
+      pend_tag_q      <= '0;
     end else begin
-      room_q <= run_q && (rd_grant_possible ?
-          acc_t'(2 * SlotFloor + CritSlots) <= slots_free &&
-          acc_t'(2 + CritTags) <= tags_free :
-          acc_t'(SlotFloor + CritSlots) <= slots_free && acc_t'(1 + CritTags) <= tags_free);
+      pend_q          <= rd_grant;
+      pend_fast_q     <= rd_fast_valid;
+      pend_class_q    <= grant_id_crit;
+      pend_multi_q    <= grant_multi;
+      pend_last_q     <= grant_last;
+      pend_decerr_q   <= grant_decerr;
+      pend_id_q       <= grant_id;
+      pend_beats_m1_q <= grant_beats_m1;
+      pend_tag_q      <= tag_t'(rd_req_tag);
     end
   end
-
-  assign rd_room = room_q;
 
   gx_rob_tags #(
     .NumTags(NumTags),
@@ -318,192 +226,44 @@ module gx_rob
     .tag_id       (tag_id)
   );
 
-  // Slot and tag accounting. An open burst holds max(16, beats) slots and
-  // max(1, tags) tags, and a closing one keeps exactly what it still needs.
-  // The counters take each grant at the end of its own cycle, after that
-  // cycle's issue, so the room checks of the next request read registers
-  // only. The tag lists and attributes take the grant a cycle later, from
-  // the pending grant. A packet of a burst whose closing grant is pending
-  // already counts as closed here.
-  assign issue_open = tag_open_q[issue_tag] && !grant_close[tag_crit_q[issue_tag]];
-
-  for (genvar c = 0; c < NumClasses; c++) begin : g_live
+  // The tag lists and attributes take a grant a cycle later, from the
+  // registered grant. A packet of a burst whose closing grant is registered
+  // already counts as closed.
+  for (genvar c = 0; c < NumClasses; c++) begin : g_close
     assign grant_close[c] = pend_q && pend_multi_q && pend_class_q == c[0] && pend_last_q;
   end
 
-  assign slots_free = room_now.slots;
-  assign tags_free  = room_now.tags;
+  assign issue_open = tag_open_q[issue_tag] && !grant_close[tag_crit_q[issue_tag]];
 
-  for (genvar c = 0; c < NumClasses; c++) begin : g_open
-    assign open_now[c]      = room_now.open[c];
-    assign open_tags_now[c] = room_now.tags_open[c];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pend_q          <= 1'b0;
-      pend_class_q    <= 1'b0;
-      pend_multi_q    <= 1'b0;
-      pend_last_q     <= 1'b0;
-      pend_decerr_q   <= 1'b0;
-      pend_id_q       <= '0;
-      pend_beats_m1_q <= '0;
-      pend_tag_q      <= '0;
-    end else begin
-      pend_q          <= rd_grant;
-      pend_class_q    <= grant_id_crit;
-      pend_multi_q    <= grant_multi;
-      pend_last_q     <= grant_last;
-      pend_decerr_q   <= grant_decerr;
-      pend_id_q       <= grant_id;
-      pend_beats_m1_q <= grant_beats_m1;
-      pend_tag_q      <= tag_t'(rd_req_tag);
-    end
-  end
-
-  // R channel returns enter the counts a cycle after the read, from registers,
-  // which keeps the reader's tag muxes off this path. A beat then counts as
-  // returned when it enters the output queue. A closing grant in between
-  // counted the beat among its own, so it returns to F like any other.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_drain_q  <= 1'b0;
-      issue_finish_q <= 1'b0;
-      issue_open_q   <= 1'b0;
-      issue_class_q  <= 1'b0;
-    end else begin
-      issue_drain_q  <= issue_valid && !issue_decerr;
-      issue_finish_q <= finish_valid;
-      issue_open_q   <= issue_open;
-      issue_class_q  <= tag_crit_q[issue_tag];
-    end
-  end
-
-  assign issue_live = issue_open_q && !grant_close[issue_class_q];
-  assign live_drain = issue_drain_q && issue_live;
-  assign live_finish = issue_finish_q && issue_live;
-
-  // A beat returns to F unless it only grows its burst's floor surplus. F
-  // plus the surplus of a class, the merged count, grows with every return to
-  // F and with every drain of that class.
-  assign slot_return = (issue_drain_q && !issue_live) ||
-      (live_drain && room_now.beats[issue_class_q] > acc_t'(SlotFloor));
-  assign tag_return = (issue_finish_q && !issue_live) ||
-      (live_finish && room_now.tags_open[issue_class_q] > acc_t'(1));
-
-  always_comb begin
-    room_issued.slots = room_now.slots + acc_t'(slot_return);
-    room_issued.tags  = room_now.tags + acc_t'(tag_return);
-    room_issued.open  = room_now.open;
-    for (int c = 0; c < NumClasses; c++) begin
-      room_issued.beats[c] = room_now.beats[c] - acc_t'(live_drain && issue_class_q == c[0]);
-      room_issued.tags_open[c] = room_now.tags_open[c] -
-          acc_t'(live_finish && issue_class_q == c[0]);
-    end
-  end
-
-  // Counts after a grant for every packet size side by side, from the
-  // registered counts, with the return of this cycle picking one of two
-  // neighbours. A later packet of k beats takes max(0, k - floor_left) slots,
-  // and a last one k - floor_left, where floor_left is what the open burst's
-  // floor holds beyond its beats. The fields then pick a result.
-  for (genvar c = 0; c < NumClasses; c++) begin : g_floor
-    logic drained;
-
-    assign drained = live_drain && issue_class_q == c[0];
-    assign floor_left_now[c] = (room_now.beats[c] < acc_t'(SlotFloor)) ?
-        acc_t'(SlotFloor) - room_now.beats[c] : '0;
-    assign floor_left[c] = !drained ? floor_left_now[c] :
-        (room_now.beats[c] <= acc_t'(SlotFloor)) ? acc_t'(SlotFloor + 1) - room_now.beats[c] : '0;
-    assign merged_slots[c] = room_now.slots + floor_left_now[c];
-    assign merged_return[c] = slot_return || drained;
-
-    for (genvar j = 0; j <= MaxPacketBeats; j++) begin : g_merged
-      assign merged_minus[c][j] = merged_slots[c] - acc_t'(j);
-    end
-
-    for (genvar i = 0; i < MaxPacketBeats; i++) begin : g_less
-      assign merged_less[c][i] = merged_return[c] ? merged_minus[c][i] : merged_minus[c][i+1];
-    end
-  end
-
-  for (genvar j = 0; j <= MaxPacketBeats; j++) begin : g_minus
-    assign slots_minus[j] = room_now.slots - acc_t'(j);
-  end
-
-  for (genvar i = 0; i < MaxPacketBeats; i++) begin : g_single
-    assign slots_less[i] = slot_return ? slots_minus[i] : slots_minus[i+1];
-  end
-
-  assign tags_less = tag_return ? room_now.tags : room_now.tags - acc_t'(1);
-
-  always_comb begin
-    room_checked = room_issued;
-    room_checked.tags = tags_less;
-    if (rd_req_decerr) begin
-      room_checked.slots = room_issued.slots;
-    end else if (rd_req_first && rd_req_last) begin
-      room_checked.slots = slots_less[req_index];
-    end else if (rd_req_first) begin
-      room_checked.slots = slots_less[MaxPacketBeats-1];
-      room_checked.open[req_class] = 1'b1;
-      room_checked.beats[req_class] = req_beats;
-      room_checked.tags_open[req_class] = acc_t'(1);
-    end else begin
-      if (room_issued.tags_open[req_class] == '0) room_checked.tags = room_issued.tags;
-      if (rd_req_last) begin
-        room_checked.slots = merged_less[req_class][req_index];
-        room_checked.open[req_class] = 1'b0;
-        room_checked.beats[req_class] = '0;
-        room_checked.tags_open[req_class] = '0;
-      end else begin
-        room_checked.slots = (req_beats <= floor_left[req_class]) ? room_issued.slots :
-            merged_less[req_class][req_index];
-        room_checked.beats[req_class] = room_issued.beats[req_class] + req_beats;
-        room_checked.tags_open[req_class] = room_issued.tags_open[req_class] + acc_t'(1);
-      end
-    end
-  end
-
-  // A fast grant is a bulk first packet
-  always_comb begin
-    room_fast = room_issued;
-    room_fast.tags = tags_less;
-    room_fast.slots = slots_less[rd_fast_last?fast_index : PacketBeatsWidth'(MaxPacketBeats-1)];
-    if (!rd_fast_last) begin
-      room_fast.open[0] = 1'b1;
-      room_fast.beats[0] = fast_beats;
-      room_fast.tags_open[0] = acc_t'(1);
-    end
-  end
-
-  // Next state, the grant picking one of the results
-  always_comb begin
-    if (rd_req_valid && rd_req_ready) room_next = room_checked;
-    else if (rd_fast_valid) room_next = room_fast;
-    else room_next = room_issued;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      room_state_q <= '{
-          slots: acc_t'(NumSlots),
-          tags: acc_t'(NumTags),
-          open: '0,
-          beats: '0,
-          tags_open: '0
-      };
-    end else begin
-      room_state_q <= room_next;
-    end
-  end
-
-  assign room_now        = room_state_q;
-
-  assign slots_free_next = room_next.slots;
-  assign tags_free_next  = room_next.tags;
-  assign beats_after     = room_next.beats;
-  assign tags_after      = room_next.tags_open;
+  // Slot and tag counts
+  gx_rob_room #(
+    .Cfg(Cfg)
+  ) u_room (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .run              (run_q),
+    .rd_req_valid     (rd_req_valid),
+    .rd_req_ready     (rd_req_ready),
+    .rd_req_crit      (rd_req_crit),
+    .rd_req_first     (rd_req_first),
+    .rd_req_last      (rd_req_last),
+    .rd_req_decerr    (rd_req_decerr),
+    .rd_req_beats_m1  (rd_req_beats_m1),
+    .rd_room          (rd_room),
+    .rd_grant_possible(rd_grant_possible),
+    .fast_pending     (pend_fast_q),
+    .fast_last        (pend_last_q),
+    .fast_beats_m1    (pend_beats_m1_q),
+    .grant_close      (grant_close),
+    .issue_valid      (issue_valid),
+    .issue_decerr     (issue_decerr),
+    .finish_valid     (finish_valid),
+    .issue_open       (issue_open),
+    .issue_class      (tag_crit_q[issue_tag]),
+    .slots_free       (slots_free),
+    .tags_free        (tags_free),
+    .burst_open       (open_now)
+  );
 
   // Tag attributes. Closing a burst clears the open bit of its earlier packets.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -649,13 +409,39 @@ module gx_rob
   logic       [   NumTags-1:0]               resp_started_q;
   logic       [Cfg.NumIds-1:0]               id_open_q;
 
-  // Tag of the return that the counts take in this cycle
+  // Return that the counts take in this cycle
   tag_t                                      issue_tag_q;
+  logic                                      issue_drain_q;
+  logic                                      issue_finish_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) issue_tag_q <= '0;
-    else issue_tag_q <= issue_tag;
+    if (!rst_n) begin
+      issue_tag_q    <= '0;
+      issue_drain_q  <= 1'b0;
+      issue_finish_q <= 1'b0;
+    end else begin
+      issue_tag_q    <= issue_tag;
+      issue_drain_q  <= issue_valid && !issue_decerr;
+      issue_finish_q <= finish_valid;
+    end
   end
+
+  // Grant as the counts take it, a fast grant a cycle late
+  logic checked_grant;
+  logic model_grant;
+  tag_t model_tag;
+  logic model_crit;
+  logic model_decerr;
+  logic model_multi;
+  logic model_last;
+
+  assign checked_grant = rd_req_valid && rd_req_ready;
+  assign model_grant = checked_grant || pend_fast_q;
+  assign model_tag = pend_fast_q ? pend_tag_q : tag_t'(rd_req_tag);
+  assign model_crit = !pend_fast_q && rd_req_crit;
+  assign model_decerr = !pend_fast_q && rd_req_decerr;
+  assign model_last = pend_fast_q ? pend_last_q : rd_req_last;
+  assign model_multi = pend_fast_q ? !pend_last_q : !rd_req_decerr && !(rd_req_first && rd_req_last);
 
   // Reference counts rebuilt per tag
   always_ff @(posedge clk or negedge rst_n) begin
@@ -671,15 +457,16 @@ module gx_rob
         resp_started_q[tag_t'(in_head.tag)] <= 1'b1;
       end
       if (rd_grant) begin
-        remaining_q[tag_t'(rd_req_tag)]    <= grant_decerr ? '0 : (BeatsWidth + 1)'(grant_beats);
-        arrived_q[tag_t'(rd_req_tag)]      <= '0;
+        remaining_q[tag_t'(rd_req_tag)]    <= grant_decerr ? '0 :
+            (BeatsWidth + 1)'(grant_beats_m1[PacketBeatsWidth-1:0]) + 1'b1;
+        arrived_q[tag_t'(rd_req_tag)] <= '0;
         resp_started_q[tag_t'(rd_req_tag)] <= 1'b0;
-        id_open_q[grant_id]                <= !grant_last;
+        id_open_q[grant_id] <= !grant_last;
       end
     end
   end
 
-  // Tag state as of the grant, one cycle ahead of the registered tables
+  // Tag state as the counts see it, ahead of the registered tables
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_busy_q   <= '0;
@@ -688,16 +475,16 @@ module gx_rob
       model_crit_q   <= '0;
     end else begin
       if (issue_finish_q) model_busy_q[issue_tag_q] <= 1'b0;
-      if (rd_grant && grant_multi && grant_last) begin
+      if (model_grant && model_multi && model_last) begin
         for (int t = 0; t < NumTags; t++) begin
-          if (model_crit_q[t] == grant_id_crit) model_open_q[t] <= 1'b0;
+          if (model_crit_q[t] == model_crit) model_open_q[t] <= 1'b0;
         end
       end
-      if (rd_grant) begin
-        model_busy_q[tag_t'(rd_req_tag)]   <= 1'b1;
-        model_decerr_q[tag_t'(rd_req_tag)] <= grant_decerr;
-        model_open_q[tag_t'(rd_req_tag)]   <= grant_multi && !grant_last;
-        model_crit_q[tag_t'(rd_req_tag)]   <= grant_id_crit;
+      if (model_grant) begin
+        model_busy_q[model_tag]   <= 1'b1;
+        model_decerr_q[model_tag] <= model_decerr;
+        model_open_q[model_tag]   <= model_multi && !model_last;
+        model_crit_q[model_tag]   <= model_crit;
       end
     end
   end
@@ -762,8 +549,7 @@ module gx_rob
   assert property (@(posedge clk) disable iff (!rst_n) pend_q |-> pend_tag_q == rd_alloc_tag);
 
   fast_grant_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_fast_valid |-> room_q && new_fits[0][MaxPacketBeats-1] && tag_room[0] && !rd_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_fast_valid |-> rd_room && !rd_req_valid);
 
   fast_grant_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -773,22 +559,6 @@ module gx_rob
   assert property (@(posedge clk) disable iff (!rst_n) rd_grant |-> rd_grant_possible);
 
   // Counts
-  slots_free_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      slots_free_next >= 0 && slots_free_next <= acc_t'(NumSlots));
-
-  tags_free_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tags_free_next >= 0 && tags_free_next <= acc_t'(NumTags));
-
-  closing_grant_closes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_grant && grant_multi && grant_last |-> !room_next.open[grant_id_crit]);
-
-  open_counts_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      beats_after[0] >= 0 && beats_after[1] >= 0 && tags_after[0] >= 0 && tags_after[1] >= 0);
-
   slots_match_reservations :
   assert property (@(posedge clk) disable iff (!rst_n) int'(slots_free) + held_slots(
       model_busy_q, model_decerr_q, model_open_q, model_crit_q, remaining_q, open_now
