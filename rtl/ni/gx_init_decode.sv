@@ -45,8 +45,35 @@ module gx_init_decode
 
   assign page = addr[AddrWidth-1:12];
 
+  // Page compares as a tree of less and equal pairs. Written as <=, synthesis
+  // built a ripple chain that took a third of the period.
+  localparam int unsigned CompareLevels = $clog2(PageWidth);
+  localparam int unsigned CompareBits = 1 << CompareLevels;
+
+  function automatic logic page_at_most(logic [PageWidth-1:0] low, logic [PageWidth-1:0] high);
+    logic [CompareBits-1:0] less;
+    logic [CompareBits-1:0] equal;
+    less  = '0;
+    equal = '1;
+    for (int i = 0; i < PageWidth; i++) begin
+      less[i]  = !low[i] && high[i];
+      equal[i] = low[i] == high[i];
+    end
+    for (int level = 0; level < CompareLevels; level++) begin
+      for (int i = 0; i < (CompareBits >> (level + 1)); i++) begin
+        less[i]  = less[2*i+1] || (equal[2*i+1] && less[2*i]);
+        equal[i] = equal[2*i+1] && equal[2*i];
+      end
+    end
+    return less[0] || equal[0];
+  endfunction
+
   for (genvar k = 0; k < Cfg.NumRegions; k++) begin : g_region
-    assign match[k] = regions[k].enable && regions[k].base <= page && page <= regions[k].limit;
+    assign match[k] = regions[k].enable && page_at_most(
+        regions[k].base, page
+    ) && page_at_most(
+        page, regions[k].limit
+    );
   end
 
   for (genvar n = 0; n < NumNodes; n++) begin : g_node

@@ -83,20 +83,22 @@ module gx_init_qos
   assign charge = pick_write ? write_charge : read_charge;
 
   // Bucket level, whole flits and 1/1024 flit
-  level_t                 whole_q;
-  logic   [FracWidth-1:0] frac_q;
-  logic   [  FracWidth:0] frac_sum;
-  logic                   carry;
-  level_t                 kept;
-  level_t                 spent;
-  level_t                 whole_next;
-  logic                   cap;
+  level_t                      whole_q;
+  logic   [     FracWidth-1:0] frac_q;
+  logic   [       FracWidth:0] frac_sum;
+  logic                        carry;
+  level_t                      kept;
+  level_t                      spent;
+  level_t                      whole_next;
+  logic                        cap;
+  logic   [MaxPacketBeats-1:0] afford_q;
 
-  // The read's decision is made from its own charge, because the write's
-  // charge comes through the staged queue's read multiplexer and would hold
-  // back the read path's reservation request
-  assign read_afford = !metered || whole_q >= level_t'(read_charge);
-  assign write_afford = !metered || whole_q >= level_t'(write_charge);
+  // The level is compared with every charge a cycle ahead, and each front's
+  // beats only pick a result. The read's decision is kept apart from the
+  // write's, whose beats come through the staged queue's read multiplexer,
+  // because the read path's reservation request waits for it.
+  assign read_afford = !metered || afford_q[read_beats_m1];
+  assign write_afford = !metered || afford_q[write_head.beats_m1];
   assign read_pay = read_wait && !pick_write && read_afford;
   assign pay = pick_write ? write_afford : read_pay;
   assign take = pay && metered;
@@ -109,6 +111,17 @@ module gx_init_qos
   assign spent = whole_q - level_t'(charge) + level_t'(carry);
   assign whole_next = take ? spent : kept;
   assign cap = whole_next >= level_t'(size);
+
+  // The size is at least the largest charge, so a capped level affords every one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      afford_q <= '1;
+    end else begin
+      for (int beats_m1 = 0; beats_m1 < MaxPacketBeats; beats_m1++) begin
+        afford_q[beats_m1] <= cap || whole_next >= level_t'(beats_m1 + 3);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,6 +161,14 @@ module gx_init_qos
 
   typedef logic [FineWidth-1:0] fine_t;
 
+  function automatic logic [MaxPacketBeats-1:0] afford_of(level_t level);
+    logic [MaxPacketBeats-1:0] result;
+    for (int beats_m1 = 0; beats_m1 < MaxPacketBeats; beats_m1++) begin
+      result[beats_m1] = level >= level_t'(beats_m1 + 3);
+    end
+    return result;
+  endfunction
+
   fine_t level_fine;
   fine_t size_fine;
   fine_t expected_fine;
@@ -173,6 +194,9 @@ module gx_init_qos
   end
 
   // verilog_format: off
+  afford_follows_level : assert property (@(posedge clk) disable iff (!rst_n)
+    afford_q == afford_of(whole_q));
+
   level_follows_rule : assert property (@(posedge clk) disable iff (!rst_n)
     expected_valid_q |-> level_fine == expected_q);
 
