@@ -72,8 +72,7 @@ port                    dir    width                     meaning
 ``rd_room``             out    1                         registered room for a bulk first
                                                          packet of 16 beats
 ``rd_fast_valid``       in     1                         bulk first packet granted on
-                                                         ``rd_room``, no check here,
-                                                         counted a cycle later
+                                                         ``rd_room``, no check here
 ``rd_fast_id``          in     ``LocalIdWidth``          its local AXI ID
 ``rd_fast_last``        in     1                         it is also the last packet
 ``rd_fast_beats_m1``    in     10                        its beats minus one (0 to 15)
@@ -124,8 +123,6 @@ been granted. ``rd_req_tag`` and ``wr_req_tag`` come from registers and show
 the tag that a grant in this cycle would take. The initiator writes that tag
 into the head of the packet it issues in the same cycle. Both ready outputs
 are low while ``rst_n`` is low and in the first cycle after it rises.
-``rd_req_ready`` is also low in the cycle after ``rd_fast_valid``, for the
-reason given below.
 
 ``rd_req_ready`` is the one output that is not a register. The initiator
 needs the answer in the cycle it asks, or a later piece of an open burst
@@ -133,45 +130,42 @@ could not follow the one before in the next cycle, and a registered answer
 would see a grant a cycle late and could give one tag to two reads. The
 request fields come from registers of the initiator through its request
 multiplexer, and the grant goes back into the initiator's registers and
-into the counts here. This round trip is timed as an exception with these
+into the registered grant here. This round trip is timed as an exception with these
 shares of the period: the initiator's registers to the request fields 25%,
 the fields and the ROB's registers to ``rd_req_ready`` 35%, and
-``rd_req_ready`` to the registers of either unit 35%. The fields of the
-checked port also reach the counts directly (initiator 30%, ROB 65%). The
-fields of the fast port, which the initiator decodes from the head of the
-converter's port buffer, only enter the ROB's registered grant (initiator
-85%, ROB 10%). The remaining 5% covers the clock uncertainty.
+``rd_req_ready`` to the registers of either unit 35%. Besides the ready,
+the fields of both ports only reach the registered grant. Those of the fast
+port, which the initiator decodes from the head of the converter's port
+buffer, are timed with the initiator at 85% and the ROB at 10%, and at an
+initiator port narrower than the flit with the converter's packing at 25%,
+the initiator at 60% and the ROB at 10%. The remaining 5% covers the clock
+uncertainty.
 
-The room checks read registers only. Each check compares the free slots,
-the free tags or an open burst's beats with constants, and the request
-fields only pick one result, so ``rd_req_ready`` passes no adder. The slot
-and tag counts take a checked grant at the end of its own cycle. The counts
-after a grant are computed beside the counts without one, for every packet
-size from 1 to 16 beats, and the grant and its size only pick between them.
-Beats and tags that the R channel returns enter the counts one cycle after
-their slot is read, from registers. The grant is also registered, and the
-registered grant takes its tag from the free FIFO, appends it to the list
-of its ID and writes the tag's attributes in the next cycle. Because that
-grant has not yet taken the front of the free FIFO, ``rd_req_tag`` is the
-entry behind the front while a registered grant is pending, and the front
-otherwise.
+Every grant of either port is registered, and the registered grant takes
+its tag from the free FIFO, appends it to the list of its ID and writes the
+tag's attributes in the next cycle. The slot and tag counts take it from
+the same registers. In that next cycle the counts that the room checks see
+are the registered counts with the registered grant added, which is an
+adder on registers only, so the room seen is the same as if the grant had
+been counted in its own cycle and no late signal reaches the counts. Each
+check then compares the free slots, the free tags or an open burst's beats
+with constants, and the request fields only pick one result. Beats and tags
+that the R channel returns enter the counts one cycle after their slot is
+read, from registers. Because the registered grant has not yet taken the
+front of the free FIFO, ``rd_req_tag`` is the entry behind the front while
+a registered grant is pending, and the front otherwise.
 
 The second read port takes a bulk first packet that the initiator grants in
 the AR handshake cycle, without any check here. The initiator may raise
 ``rd_fast_valid`` only while ``rd_room`` is high and ``rd_req_valid`` is
-low. Its fields go only into the registered grant, and the counts take it
-from there at the end of the next cycle. In that cycle the counts do not yet
-show the fast grant, so ``rd_req_ready`` is low and no checked grant can
-overbook them. The initiator can only present a paid critical piece then,
-because the fast grant left its AR slot empty and its splitter steps past
-the first piece, and such a piece is granted one cycle later.
+low. A checked request in the next cycle sees the fast grant counted like
+any other.
 
-``rd_room`` is a register. It is set when at least ``16 + CritSlots`` slots
-and ``1 + CritTags`` read tags are free, or ``32 + CritSlots`` slots and
-``2 + CritTags`` tags when ``rd_grant_possible`` was high, because a grant
-in that cycle can take up to 16 slots and one tag before the room is seen.
-A fast grant that the counts have not yet taken is counted at its own size
-(its beats, or 16 for a first packet that is not last) and one tag. For example, in the small
+``rd_room`` is a register. It is set when, counting the registered grant,
+at least ``16 + CritSlots`` slots and ``1 + CritTags`` read tags are free,
+or ``32 + CritSlots`` slots and ``2 + CritTags`` tags when
+``rd_grant_possible`` was high, because a grant in that cycle can take up
+to 16 slots and one tag before the room is seen. For example, in the small
 build an idle ROB has 32 free slots, so ``rd_room`` is high while nothing is
 requested. After a bulk grant of four beats 28 slots are free, and
 ``rd_room`` stays low until those beats have left on R. A bulk first packet

@@ -135,10 +135,7 @@ the 4 KB cut of the first piece and the room check. The AR proceeds at once
 when it is a mapped bulk AR, its ID can be mapped, no earlier burst is still
 being cut, the bulk stream register is free and the ROB's registered
 ``rd_room`` is high. Its head is then loaded into the stream register and
-its reservation goes to the ROB on ``rd_fast_*``, which only registers it
-and counts it a cycle later. The ROB refuses the checked port in that cycle,
-which only a paid critical piece can then want, so such a piece waits one
-cycle. A mapped critical AR goes
+its reservation goes to the ROB on ``rd_fast_*``, which only registers it. A mapped critical AR goes
 to the held register in the same way when it is empty. Any other AR is
 written into the slot with its decode and first piece, and proceeds from
 there on the checked ``rd_req_*`` port, with its exact need compared against
@@ -232,7 +229,12 @@ The gain adds to the fraction, and its carry, or bit 10 of the gain, adds
 one whole flit. The level after a payment and the level without one are
 computed side by side and the pay decision only picks between them, which
 keeps the path short. The sum is then capped at the size, which also cuts
-the level when the depth is written lower.
+the level when the depth is written lower. The new level is also compared
+with each of the 16 charges before it is registered, so a waiting piece's
+beats only pick one of the registered answers. The read piece's answer is
+picked apart from the write piece's, because the write's beats come through
+the staged queue's read multiplexer and the read path's reservation request
+waits for the read's answer.
 
 Target ports
 ------------
@@ -617,15 +619,12 @@ share of its own. The shares leave about 50 ps for clock uncertainty.
      - either unit 35% from the ready
      - Requests go straight into the reorder buffer's grant register and the
        ready is computed from registered request fields, so that two reads
-       handshaken back to back never get one tag.
-   * - checked request fields into the reorder buffer's counts
-     - initiator 30%
-     - reorder buffer 65%
-     - The counts after a grant of each size are computed side by side and
-       the fields only pick one.
+       handshaken back to back never get one tag. The counts take the grant
+       from that register a cycle later.
    * - fast reservation fields, decoded from the converter's buffer head,
        into the reorder buffer's registered grant
-     - initiator 85%
+     - initiator 85%, or converter 25% and initiator 60% at a port narrower
+       than the flit
      - reorder buffer 10%
      - The decode is the cycle after the port handshake, which 2H + 5 needs.
        The counts take the grant a cycle later from that register.

@@ -133,7 +133,6 @@ module gx_rob
   logic         [  NumClasses-1:0]                    grant_close;
   logic                                               issue_open;
   logic                                               pend_q;
-  logic                                               pend_fast_q;
   logic                                               pend_class_q;
   logic                                               pend_multi_q;
   logic                                               pend_last_q;
@@ -183,7 +182,6 @@ module gx_rob
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_q          <= 1'b0;
-      pend_fast_q     <= 1'b0;
       pend_class_q    <= 1'b0;
       pend_multi_q    <= 1'b0;
       pend_last_q     <= 1'b0;
@@ -193,7 +191,6 @@ module gx_rob
       pend_tag_q      <= '0;
     end else begin
       pend_q          <= rd_grant;
-      pend_fast_q     <= rd_fast_valid;
       pend_class_q    <= grant_id_crit;
       pend_multi_q    <= grant_multi;
       pend_last_q     <= grant_last;
@@ -242,7 +239,6 @@ module gx_rob
     .clk              (clk),
     .rst_n            (rst_n),
     .run              (run_q),
-    .rd_req_valid     (rd_req_valid),
     .rd_req_ready     (rd_req_ready),
     .rd_req_crit      (rd_req_crit),
     .rd_req_first     (rd_req_first),
@@ -251,9 +247,12 @@ module gx_rob
     .rd_req_beats_m1  (rd_req_beats_m1),
     .rd_room          (rd_room),
     .rd_grant_possible(rd_grant_possible),
-    .fast_pending     (pend_fast_q),
-    .fast_last        (pend_last_q),
-    .fast_beats_m1    (pend_beats_m1_q),
+    .take_valid       (rd_grant),
+    .take_crit        (grant_id_crit),
+    .take_first       (grant_first),
+    .take_last        (grant_last),
+    .take_decerr      (grant_decerr),
+    .take_beats_m1    (grant_beats_m1),
     .grant_close      (grant_close),
     .issue_valid      (issue_valid),
     .issue_decerr     (issue_decerr),
@@ -411,37 +410,20 @@ module gx_rob
 
   // Return that the counts take in this cycle
   tag_t                                      issue_tag_q;
-  logic                                      issue_drain_q;
-  logic                                      issue_finish_q;
+  logic                                      model_drain_q;
+  logic                                      model_finish_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_tag_q    <= '0;
-      issue_drain_q  <= 1'b0;
-      issue_finish_q <= 1'b0;
+      model_drain_q  <= 1'b0;
+      model_finish_q <= 1'b0;
     end else begin
       issue_tag_q    <= issue_tag;
-      issue_drain_q  <= issue_valid && !issue_decerr;
-      issue_finish_q <= finish_valid;
+      model_drain_q  <= issue_valid && !issue_decerr;
+      model_finish_q <= finish_valid;
     end
   end
-
-  // Grant as the counts take it, a fast grant a cycle late
-  logic checked_grant;
-  logic model_grant;
-  tag_t model_tag;
-  logic model_crit;
-  logic model_decerr;
-  logic model_multi;
-  logic model_last;
-
-  assign checked_grant = rd_req_valid && rd_req_ready;
-  assign model_grant = checked_grant || pend_fast_q;
-  assign model_tag = pend_fast_q ? pend_tag_q : tag_t'(rd_req_tag);
-  assign model_crit = !pend_fast_q && rd_req_crit;
-  assign model_decerr = !pend_fast_q && rd_req_decerr;
-  assign model_last = pend_fast_q ? pend_last_q : rd_req_last;
-  assign model_multi = pend_fast_q ? !pend_last_q : !rd_req_decerr && !(rd_req_first && rd_req_last);
 
   // Reference counts rebuilt per tag
   always_ff @(posedge clk or negedge rst_n) begin
@@ -451,7 +433,7 @@ module gx_rob
       resp_started_q <= '0;
       id_open_q      <= '0;
     end else begin
-      if (issue_drain_q) remaining_q[issue_tag_q] <= remaining_q[issue_tag_q] - 1'b1;
+      if (model_drain_q) remaining_q[issue_tag_q] <= remaining_q[issue_tag_q] - 1'b1;
       if (beat_valid) arrived_q[beat_tag] <= arrived_q[beat_tag] + 1'b1;
       if (in_ctl_q.valid && in_ctl_q.head && in_head.msg == MsgReadResp) begin
         resp_started_q[tag_t'(in_head.tag)] <= 1'b1;
@@ -466,7 +448,7 @@ module gx_rob
     end
   end
 
-  // Tag state as the counts see it, ahead of the registered tables
+  // Tag state as of the grant, one cycle ahead of the registered tables
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_busy_q   <= '0;
@@ -474,17 +456,17 @@ module gx_rob
       model_open_q   <= '0;
       model_crit_q   <= '0;
     end else begin
-      if (issue_finish_q) model_busy_q[issue_tag_q] <= 1'b0;
-      if (model_grant && model_multi && model_last) begin
+      if (model_finish_q) model_busy_q[issue_tag_q] <= 1'b0;
+      if (rd_grant && grant_multi && grant_last) begin
         for (int t = 0; t < NumTags; t++) begin
-          if (model_crit_q[t] == model_crit) model_open_q[t] <= 1'b0;
+          if (model_crit_q[t] == grant_id_crit) model_open_q[t] <= 1'b0;
         end
       end
-      if (model_grant) begin
-        model_busy_q[model_tag]   <= 1'b1;
-        model_decerr_q[model_tag] <= model_decerr;
-        model_open_q[model_tag]   <= model_multi && !model_last;
-        model_crit_q[model_tag]   <= model_crit;
+      if (rd_grant) begin
+        model_busy_q[tag_t'(rd_req_tag)]   <= 1'b1;
+        model_decerr_q[tag_t'(rd_req_tag)] <= grant_decerr;
+        model_open_q[tag_t'(rd_req_tag)]   <= grant_multi && !grant_last;
+        model_crit_q[tag_t'(rd_req_tag)]   <= grant_id_crit;
       end
     end
   end
@@ -571,7 +553,7 @@ module gx_rob
 
   model_follows_tables :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !pend_q |-> model_busy_q == (tag_busy | (issue_finish_q ? NumTags'(1) << issue_tag_q : '0)) &&
+      !pend_q |-> model_busy_q == (tag_busy | (model_finish_q ? NumTags'(1) << issue_tag_q : '0)) &&
       model_open_q == tag_open_q);
 
   tags_free_within_list :

@@ -1,11 +1,12 @@
 // Read reservation counts of the reorder buffer
 //
 // We count the free slots and free read tags, and for the open burst of each
-// class the beats it has reserved and the tags it has not finished. The ready
-// of the checked port compares these registers with constants, so the request
-// fields only pick a bit. A checked grant enters the counts at the end of its
-// own cycle. A fast grant enters them a cycle later from the registered grant,
-// and in that cycle the checked port grants nothing.
+// class the beats it has reserved and the tags it has not finished. Every
+// grant, checked or fast, is registered first, and the registered counts take
+// it a cycle later. The checks of that next cycle add the registered grant to
+// the registered counts, so the room they see is the same as if the grant had
+// been counted at once, and nothing that arrives late in a cycle reaches the
+// counts.
 module gx_rob_room
   import gx_pkg::*;
 #(
@@ -18,7 +19,6 @@ module gx_rob_room
   input  logic                         rst_n,
   input  logic                         run,
   // checked reservation
-  input  logic                         rd_req_valid,
   output logic                         rd_req_ready,
   input  logic                         rd_req_crit,
   input  logic                         rd_req_first,
@@ -28,10 +28,13 @@ module gx_rob_room
   // room for a fast grant
   output logic                         rd_room,
   input  logic                         rd_grant_possible,
-  // fast grant of the cycle before, and closing grants registered
-  input  logic                         fast_pending,
-  input  logic                         fast_last,
-  input  logic        [BeatsWidth-1:0] fast_beats_m1,
+  // grant of either port in this cycle, and closing grants registered
+  input  logic                         take_valid,
+  input  logic                         take_crit,
+  input  logic                         take_first,
+  input  logic                         take_last,
+  input  logic                         take_decerr,
+  input  logic        [BeatsWidth-1:0] take_beats_m1,
   input  logic        [NumClasses-1:0] grant_close,
   // R channel read of this cycle
   input  logic                         issue_valid,
@@ -39,7 +42,7 @@ module gx_rob_room
   input  logic                         finish_valid,
   input  logic                         issue_open,
   input  logic                         issue_class,
-  // registered counts
+  // counts with every grant up to the last edge
   output logic signed [  AccWidth-1:0] slots_free,
   output logic signed [  AccWidth-1:0] tags_free,
   output logic        [NumClasses-1:0] burst_open
@@ -51,11 +54,12 @@ module gx_rob_room
   localparam int unsigned CritSlots = (NumSlots / 4 > SlotFloor) ? NumSlots / 4 : SlotFloor;
   localparam int unsigned CritTags = NumTags / 8;
   localparam int unsigned PacketBeatsWidth = $clog2(MaxPacketBeats);
+  localparam int unsigned CostRange = 2 * MaxPacketBeats;
+  localparam int unsigned CostWidth = $clog2(CostRange + 1);
 
   typedef logic signed [AccWidth-1:0] acc_t;
   typedef logic [PacketBeatsWidth-1:0] index_t;
 
-  // Room state, with every checked grant up to the last edge counted
   typedef struct packed {
     acc_t                  slots;
     acc_t                  tags;
@@ -64,84 +68,190 @@ module gx_rob_room
     acc_t [NumClasses-1:0] tags_open;
   } room_t;
 
-  room_t                                           room_state_q;
-  room_t                                           room_now;
-  room_t                                           room_issued;
-  room_t                                           room_checked;
-  room_t                                           room_fast;
-  room_t                                           room_next;
-  logic                                            room_q;
+  // Counts without the registered grant, and with it
+  room_t                                         room_state_q;
+  room_t                                         room_now;
+  room_t                                         room_next;
+  logic                                          room_q;
+
+  // Registered grant and what its open burst's floor holds beyond its beats
+  acc_t   [  NumClasses-1:0]                     floor_left_q;
+  acc_t   [  NumClasses-1:0]                     floor_left_next;
+  logic                                          grant_class;
+  acc_t                                          grant_beats;
+  acc_t                                          floor_left;
+  acc_t                                          grant_cost;
+  logic                                          grant_valid;
+  logic                                          grant_crit;
+  logic                                          grant_first;
+  logic                                          grant_last;
+  logic                                          grant_decerr;
+  logic   [  BeatsWidth-1:0]                     grant_beats_m1;
+  logic   [  NumClasses-1:0][     CostWidth-1:0] lift_q;
+  logic   [   CostWidth-1:0]                     later_shift;
+  logic                                          grant_takes_tag;
+  logic   [   CostWidth-1:0]                     cost_shift;
+  logic   [MaxPacketBeats:0]                     grant_beats_is;
 
   // Checks
-  logic   [    NumClasses-1:0][  MaxPacketBeats:0] pool_at_least;
-  logic   [    NumClasses-1:0][MaxPacketBeats-1:0] new_fits;
-  logic   [    NumClasses-1:0][MaxPacketBeats-1:0] more_fits;
-  logic   [    NumClasses-1:0][  MaxPacketBeats:0] beats_are;
-  logic   [    NumClasses-1:0]                     tag_room;
-  logic   [    NumClasses-1:0]                     tags_open_any;
-  logic                                            req_class;
-  index_t                                          req_index;
-  acc_t                                            req_beats;
-  logic                                            slot_ok;
-  logic                                            tag_needed;
-  logic                                            tag_ok;
-  logic                                            checked_grant;
+  logic   [  NumClasses-1:0][  MaxPacketBeats:0] pool_at_least;
+  logic   [  NumClasses-1:0][MaxPacketBeats-1:0] new_fits;
+  logic   [  NumClasses-1:0][MaxPacketBeats-1:0] more_fits;
+  logic   [  NumClasses-1:0][  MaxPacketBeats:0] beats_are;
+  logic   [  NumClasses-1:0]                     tag_room;
+  logic   [  NumClasses-1:0]                     tags_open_any;
+  logic                                          req_class;
+  index_t                                        req_index;
+  logic                                          slot_ok;
+  logic                                          tag_needed;
+  logic                                          tag_ok;
 
   // R channel returns, counted a cycle late
-  logic                                            issue_drain_q;
-  logic                                            issue_finish_q;
-  logic                                            issue_open_q;
-  logic                                            issue_class_q;
-  logic                                            issue_live;
-  logic                                            live_drain;
-  logic                                            live_finish;
-  logic                                            slot_return;
-  logic                                            tag_return;
+  logic                                          issue_drain_q;
+  logic                                          issue_finish_q;
+  logic                                          issue_open_q;
+  logic                                          issue_class_q;
+  logic                                          issue_live;
+  logic                                          live_drain;
+  logic                                          live_finish;
+  logic                                          slot_return;
+  logic                                          tag_return;
 
-  // Counts after a grant, by packet size
-  acc_t   [    NumClasses-1:0]                     floor_left_now;
-  acc_t   [    NumClasses-1:0]                     floor_left;
-  acc_t   [    NumClasses-1:0]                     merged_slots;
-  logic   [    NumClasses-1:0]                     merged_return;
-  acc_t   [    NumClasses-1:0][  MaxPacketBeats:0] merged_minus;
-  acc_t   [    NumClasses-1:0][MaxPacketBeats-1:0] merged_less;
-  acc_t   [  MaxPacketBeats:0]                     slots_minus;
-  acc_t   [MaxPacketBeats-1:0]                     slots_less;
-  acc_t                                            tags_less;
+  // Registered grant added to the registered counts. A later packet of b
+  // beats takes max(0, b - floor_left) slots and a last one b - floor_left,
+  // where floor_left is 16 less the open burst's beats. A closing packet
+  // gives back what the floor held beyond its burst's beats.  // The grant is registered here beside the copy that the tag tables take,
+  // which fans out to every tag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_valid    <= 1'b0;
+      grant_crit     <= 1'b0;
+      grant_first    <= 1'b0;
+      grant_last     <= 1'b0;
+      grant_decerr   <= 1'b0;
+      grant_beats_m1 <= '0;
+    end else begin
+      grant_valid    <= take_valid;
+      grant_crit     <= take_crit;
+      grant_first    <= take_first;
+      grant_last     <= take_last;
+      grant_decerr   <= take_decerr;
+      grant_beats_m1 <= take_beats_m1;
+    end
+  end
 
-  // Fast grant taken from the registered grant
-  index_t                                          fast_index;
-  acc_t                                            fast_beats;
-  acc_t                                            fast_cost;
+  assign grant_class = grant_crit;
+  assign grant_beats = acc_t'(grant_beats_m1[PacketBeatsWidth-1:0]) + acc_t'(1);
+  assign floor_left  = floor_left_q[grant_class];
 
-  assign room_now   = room_state_q;
-  assign slots_free = room_now.slots;
-  assign tags_free  = room_now.tags;
-  assign burst_open = room_now.open;
+  // Slots the registered grant takes, negative when a closing packet gives
+  // back more than it takes
+  always_comb begin
+    if (!grant_valid || grant_decerr) grant_cost = '0;
+    else if (grant_first && grant_last) grant_cost = grant_beats;
+    else if (grant_first) grant_cost = acc_t'(SlotFloor);
+    else if (grant_last || grant_beats > floor_left) grant_cost = grant_beats - floor_left;
+    else grant_cost = '0;
+  end
+
+  always_comb begin
+    room_now = room_state_q;
+    room_now.slots = room_state_q.slots - grant_cost;
+    room_now.tags = room_state_q.tags - acc_t'(grant_takes_tag);
+    if (grant_valid) begin
+      if (grant_first && !grant_last && !grant_decerr) begin
+        room_now.open[grant_class] = 1'b1;
+        room_now.beats[grant_class] = grant_beats;
+        room_now.tags_open[grant_class] = acc_t'(1);
+      end else if (!grant_first && !grant_decerr) begin
+        if (grant_last) begin
+          room_now.open[grant_class] = 1'b0;
+          room_now.beats[grant_class] = '0;
+          room_now.tags_open[grant_class] = '0;
+        end else begin
+          room_now.beats[grant_class] = room_state_q.beats[grant_class] + grant_beats;
+          room_now.tags_open[grant_class] = room_state_q.tags_open[grant_class] + acc_t'(1);
+        end
+      end
+    end
+  end
+
+  assign slots_free  = room_now.slots;
+  assign tags_free   = room_now.tags;
+  assign burst_open  = room_now.open;
 
   // Checked request. Only DECERR entries, which reserve no slots, use the upper beat bits.
-  assign req_class  = rd_req_crit;
-  assign req_index  = rd_req_beats_m1[PacketBeatsWidth-1:0];
-  assign req_beats  = acc_t'(req_index) + acc_t'(1);
+  assign req_class   = rd_req_crit;
+  assign req_index   = rd_req_beats_m1[PacketBeatsWidth-1:0];
 
-  // Room checks from the registered counts through compares with constants.
-  // pool_at_least[c][d] says that d slots are free above the class's reserve.
-  // A later packet of i + 1 beats needs max(0, i + 1 - floor_left) slots of
-  // that pool, where floor_left is 16 less the open burst's beats. So for
-  // every count of open beats we know ahead which pool bit answers.
+  // Room checks compare the registered counts with constants and then shift
+  // the answers by what the registered grant takes, so no adder is on the way
+  // to the ready, and the request fields only pick a bit. slots_at_least[c][k]
+  // says that k - 16 slots are free above the class's reserve before the
+  // grant, and pool_at_least[c][d] that d are free after it. A later packet of
+  // i + 1 beats needs max(0, i + 1 - floor_left) slots of that pool, so for
+  // every count of open beats we know ahead which pool bit answers.  // The shift is the cost plus 16. For a later packet it is b - floor_left +
+  // 16, that is beats_m1 plus the registered 17 - floor_left.
+  assign later_shift = CostWidth'(grant_beats_m1[PacketBeatsWidth-1:0]) + lift_q[grant_class];
+
+  always_comb begin
+    if (!grant_valid || grant_decerr) cost_shift = CostWidth'(MaxPacketBeats);
+    else if (grant_first && grant_last)
+      cost_shift = CostWidth'(grant_beats_m1[PacketBeatsWidth-1:0]) + CostWidth'(MaxPacketBeats + 1);
+    else if (grant_first) cost_shift = CostWidth'(2 * MaxPacketBeats);
+    else if (grant_last || later_shift > CostWidth'(MaxPacketBeats)) cost_shift = later_shift;
+    else cost_shift = CostWidth'(MaxPacketBeats);
+  end
+  assign grant_takes_tag = grant_valid &&
+      (grant_first || grant_decerr || room_state_q.tags_open[grant_class] != '0);
+
+  for (genvar a = 0; a <= MaxPacketBeats; a++) begin : g_grant_beats
+    assign grant_beats_is[a] = grant_beats == acc_t'(a);
+  end
+
   for (genvar c = 0; c < NumClasses; c++) begin : g_check
     localparam int unsigned SlotReserve = (c == 1) ? 0 : CritSlots;
     localparam int unsigned TagReserve = (c == 1) ? 0 : CritTags;
 
-    for (genvar d = 0; d <= MaxPacketBeats; d++) begin : g_pool
-      assign pool_at_least[c][d] = room_now.slots >= acc_t'(SlotReserve + d);
+    logic [CostRange+MaxPacketBeats:0] slots_at_least;
+    logic [2*MaxPacketBeats+1:0] beats_at_least;
+    logic [MaxPacketBeats+1:0] grown_at_least;
+    logic grant_here;
+
+    for (genvar k = 0; k <= CostRange + MaxPacketBeats; k++) begin : g_slots
+      assign slots_at_least[k] =
+          room_state_q.slots >= acc_t'(SlotReserve + k) - acc_t'(MaxPacketBeats);
     end
 
+    assign pool_at_least[c] = (MaxPacketBeats + 1)'(slots_at_least >> cost_shift);
+
+    // Open beats before the grant, and after a later packet of b beats
+    for (genvar k = 0; k <= 2 * MaxPacketBeats + 1; k++) begin : g_beats_at_least
+      assign beats_at_least[k] = room_state_q.beats[c] >= acc_t'(k) - acc_t'(MaxPacketBeats);
+    end
+
+    assign grown_at_least = (MaxPacketBeats + 2)'(beats_at_least >>
+        index_t'(~grant_beats_m1[PacketBeatsWidth-1:0]));
+    assign grant_here = grant_valid && !grant_decerr && grant_class == c[0] &&
+        !(grant_first && grant_last);
+
     for (genvar a = 0; a <= MaxPacketBeats; a++) begin : g_beats
+      logic kept;
+      logic grown;
+
       if (a == MaxPacketBeats) begin : g_floor_used
-        assign beats_are[c][a] = room_now.beats[c] >= acc_t'(a);
+        assign kept  = beats_at_least[a+MaxPacketBeats];
+        assign grown = grown_at_least[a];
       end else begin : g_floor_left
-        assign beats_are[c][a] = room_now.beats[c] == acc_t'(a);
+        assign kept  = beats_at_least[a+MaxPacketBeats] && !beats_at_least[a+MaxPacketBeats+1];
+        assign grown = grown_at_least[a] && !grown_at_least[a+1];
+      end
+
+      always_comb begin
+        if (!grant_here) beats_are[c][a] = kept;
+        else if (grant_first) beats_are[c][a] = grant_beats_is[a];
+        else if (grant_last) beats_are[c][a] = a == 0;
+        else beats_are[c][a] = grown;
       end
     end
 
@@ -160,8 +270,9 @@ module gx_rob_room
       assign more_fits[c][i] = |fits_with;
     end
 
-    assign tag_room[c] = room_now.tags >= acc_t'(1 + TagReserve);
-    assign tags_open_any[c] = room_now.tags_open[c] != '0;
+    assign tag_room[c] = grant_takes_tag ? room_state_q.tags >= acc_t'(2 + TagReserve) :
+        room_state_q.tags >= acc_t'(1 + TagReserve);
+    assign tags_open_any[c] = grant_here ? !grant_last : room_state_q.tags_open[c] != '0;
   end
 
   always_comb begin
@@ -174,10 +285,7 @@ module gx_rob_room
   assign tag_needed = rd_req_decerr || rd_req_first || tags_open_any[req_class];
   assign tag_ok = !tag_needed || tag_room[req_class];
 
-  // The counts have not yet taken a pending fast grant, so nothing is granted
-  // against them in that cycle
-  assign rd_req_ready = run && !fast_pending && slot_ok && tag_ok;
-  assign checked_grant = rd_req_valid && rd_req_ready;
+  assign rd_req_ready = run && slot_ok && tag_ok;
 
   // R channel returns enter the counts a cycle after the read, from registers.
   // A beat then counts as returned when it enters the output queue. A closing
@@ -208,98 +316,29 @@ module gx_rob_room
       (live_finish && room_now.tags_open[issue_class_q] > acc_t'(1));
 
   always_comb begin
-    room_issued.slots = room_now.slots + acc_t'(slot_return);
-    room_issued.tags  = room_now.tags + acc_t'(tag_return);
-    room_issued.open  = room_now.open;
+    room_next.slots = room_now.slots + acc_t'(slot_return);
+    room_next.tags  = room_now.tags + acc_t'(tag_return);
+    room_next.open  = room_now.open;
     for (int c = 0; c < NumClasses; c++) begin
-      room_issued.beats[c] = room_now.beats[c] - acc_t'(live_drain && issue_class_q == c[0]);
-      room_issued.tags_open[c] = room_now.tags_open[c] -
-          acc_t'(live_finish && issue_class_q == c[0]);
+      room_next.beats[c] = room_now.beats[c] - acc_t'(live_drain && issue_class_q == c[0]);
+      room_next.tags_open[c] = room_now.tags_open[c] - acc_t'(live_finish && issue_class_q == c[0]);
     end
   end
 
-  // Counts after a grant for every packet size side by side, with the return
-  // of this cycle picking one of two neighbours. A later packet of k beats
-  // takes max(0, k - floor_left) slots, and a last one k - floor_left. F plus
-  // the floor surplus of a class, the merged count, grows with every return to
-  // F and with every drain of that class.
   for (genvar c = 0; c < NumClasses; c++) begin : g_floor
-    logic drained;
-
-    assign drained = live_drain && issue_class_q == c[0];
-    assign floor_left_now[c] = (room_now.beats[c] < acc_t'(SlotFloor)) ?
-        acc_t'(SlotFloor) - room_now.beats[c] : '0;
-    assign floor_left[c] = !drained ? floor_left_now[c] :
-        (room_now.beats[c] <= acc_t'(SlotFloor)) ? acc_t'(SlotFloor + 1) - room_now.beats[c] : '0;
-    assign merged_slots[c] = room_now.slots + floor_left_now[c];
-    assign merged_return[c] = slot_return || drained;
-
-    for (genvar j = 0; j <= MaxPacketBeats; j++) begin : g_merged
-      assign merged_minus[c][j] = merged_slots[c] - acc_t'(j);
-    end
-
-    for (genvar i = 0; i < MaxPacketBeats; i++) begin : g_less
-      assign merged_less[c][i] = merged_return[c] ? merged_minus[c][i] : merged_minus[c][i+1];
-    end
+    assign floor_left_next[c] = (room_next.beats[c] < acc_t'(SlotFloor)) ?
+        acc_t'(SlotFloor) - room_next.beats[c] : '0;
   end
-
-  for (genvar j = 0; j <= MaxPacketBeats; j++) begin : g_minus
-    assign slots_minus[j] = room_now.slots - acc_t'(j);
-  end
-
-  for (genvar i = 0; i < MaxPacketBeats; i++) begin : g_single
-    assign slots_less[i] = slot_return ? slots_minus[i] : slots_minus[i+1];
-  end
-
-  assign tags_less = tag_return ? room_now.tags : room_now.tags - acc_t'(1);
-
-  always_comb begin
-    room_checked = room_issued;
-    room_checked.tags = tags_less;
-    if (rd_req_decerr) begin
-      room_checked.slots = room_issued.slots;
-    end else if (rd_req_first && rd_req_last) begin
-      room_checked.slots = slots_less[req_index];
-    end else if (rd_req_first) begin
-      room_checked.slots = slots_less[MaxPacketBeats-1];
-      room_checked.open[req_class] = 1'b1;
-      room_checked.beats[req_class] = req_beats;
-      room_checked.tags_open[req_class] = acc_t'(1);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_left_q <= {NumClasses{acc_t'(SlotFloor)}};
+      lift_q       <= {NumClasses{CostWidth'(1)}};
     end else begin
-      if (room_issued.tags_open[req_class] == '0) room_checked.tags = room_issued.tags;
-      if (rd_req_last) begin
-        room_checked.slots = merged_less[req_class][req_index];
-        room_checked.open[req_class] = 1'b0;
-        room_checked.beats[req_class] = '0;
-        room_checked.tags_open[req_class] = '0;
-      end else begin
-        room_checked.slots = (req_beats <= floor_left[req_class]) ? room_issued.slots :
-            merged_less[req_class][req_index];
-        room_checked.beats[req_class] = room_issued.beats[req_class] + req_beats;
-        room_checked.tags_open[req_class] = room_issued.tags_open[req_class] + acc_t'(1);
+      floor_left_q <= floor_left_next;
+      for (int c = 0; c < NumClasses; c++) begin
+        lift_q[c] <= CostWidth'(acc_t'(SlotFloor + 1) - floor_left_next[c]);
       end
     end
-  end
-
-  // A fast grant is a bulk first packet, taken from the registered grant
-  assign fast_index = fast_last ? fast_beats_m1[PacketBeatsWidth-1:0] : index_t'(MaxPacketBeats - 1);
-  assign fast_beats = acc_t'(fast_beats_m1[PacketBeatsWidth-1:0]) + acc_t'(1);
-
-  always_comb begin
-    room_fast = room_issued;
-    room_fast.tags = tags_less;
-    room_fast.slots = slots_less[fast_index];
-    if (!fast_last) begin
-      room_fast.open[0] = 1'b1;
-      room_fast.beats[0] = fast_beats;
-      room_fast.tags_open[0] = acc_t'(1);
-    end
-  end
-
-  always_comb begin
-    if (checked_grant) room_next = room_checked;
-    else if (fast_pending) room_next = room_fast;
-    else room_next = room_issued;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -317,50 +356,47 @@ module gx_rob_room
   end
 
   // Room for a bulk first packet of 16 beats and its tag in the next cycle.
-  // The pending fast grant is taken at its own cost, and a grant in this
-  // cycle, which the room cannot see, is taken to cost 16 slots and one tag
-  // whenever one is possible.
-  assign fast_cost = !fast_pending ? '0 : fast_last ? fast_beats : acc_t'(SlotFloor);
-
+  // A grant in this cycle, which the room cannot see, is taken to cost 16
+  // slots and one tag whenever one is possible.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_q <= 1'b0;
     end else begin
       room_q <= run && (rd_grant_possible ?
-          room_now.slots >= acc_t'(2 * SlotFloor + CritSlots) + fast_cost &&
-          room_now.tags >= acc_t'(2 + CritTags) + acc_t'(fast_pending) :
-          room_now.slots >= acc_t'(SlotFloor + CritSlots) + fast_cost &&
-          room_now.tags >= acc_t'(1 + CritTags) + acc_t'(fast_pending));
+          room_now.slots >= acc_t'(2 * SlotFloor + CritSlots) &&
+          room_now.tags >= acc_t'(2 + CritTags) :
+          room_now.slots >= acc_t'(SlotFloor + CritSlots) && room_now.tags >= acc_t'(1 + CritTags));
     end
   end
 
   assign rd_room = room_q;
 
 `ifndef SYNTHESIS
-  no_checked_grant_beside_fast :
-  assert property (@(posedge clk) disable iff (!rst_n) fast_pending |-> !checked_grant);
-
-  fast_grant_legal :
+  grant_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fast_pending |-> fast_beats_m1 < BeatsWidth'(MaxPacketBeats));
-
-  // A fast grant leaves the critical shares free
-  fast_grant_keeps_share :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fast_pending |-> room_fast.slots >= acc_t'(CritSlots) && room_fast.tags >= acc_t'(CritTags));
+      grant_valid && !grant_decerr |-> grant_beats_m1 < BeatsWidth'(MaxPacketBeats));
 
   slots_free_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      room_next.slots >= 0 && room_next.slots <= acc_t'(NumSlots));
+      room_now.slots >= 0 && room_now.slots <= acc_t'(NumSlots) && room_next.slots >= 0 &&
+      room_next.slots <= acc_t'(NumSlots));
 
   tags_free_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      room_next.tags >= 0 && room_next.tags <= acc_t'(NumTags));
+      room_now.tags >= 0 && room_now.tags <= acc_t'(NumTags) && room_next.tags >= 0 &&
+      room_next.tags <= acc_t'(NumTags));
 
   closing_grant_closes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      checked_grant && !rd_req_decerr && !rd_req_first && rd_req_last |->
-      !room_next.open[req_class]);
+      grant_valid && !grant_decerr && !grant_first && grant_last |-> !room_now.open[grant_class]);
+  shift_follows_cost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cost_shift == CostWidth'(grant_cost + acc_t'(MaxPacketBeats)));
+
+  floor_left_follows_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      floor_left_q[grant_class] == ((room_state_q.beats[grant_class] < acc_t'(SlotFloor)) ?
+      acc_t'(SlotFloor) - room_state_q.beats[grant_class] : '0));
 
   open_counts_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
