@@ -270,14 +270,11 @@ module gx_init_rob_tb;
       end
     end
     if (rd_fast_valid) begin
-      serial = rob_ref_rd_grant(
+      serial = rob_ref_rd_fast_grant(
         cycle,
         int'(rd_req_tag),
         int'(rd_fast_id),
-        0,
-        1,
         int'(rd_fast_last),
-        0,
         int'(rd_fast_beats_m1)
       );
       if (serial < 0) fail_model();

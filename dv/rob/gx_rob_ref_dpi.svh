@@ -48,6 +48,13 @@ import "DPI-C" function int rob_ref_rd_grant(
   input int decerr,
   input int beats_m1
 );
+import "DPI-C" function int rob_ref_rd_fast_grant(
+  input longint cycle,
+  input int tag,
+  input int id,
+  input int last,
+  input int beats_m1
+);
 import "DPI-C" function int unsigned rob_ref_data_word(
   input int serial,
   input int beat,

@@ -51,6 +51,8 @@ module gx_rob_tb;
   localparam int StatGrantChecks = 16;
   localparam int StatGrantChecksQueued = 17;
   localparam int StatPriorityChecks = 18;
+  localparam int StatFastGrants = 19;
+  localparam int StatAfterFastChecks = 20;
 
   `include "gx_rob_ref_dpi.svh"
 
@@ -115,6 +117,13 @@ module gx_rob_tb;
   logic                    rd_req_decerr;
   logic [   BeatsWidth-1:0] rd_req_beats_m1;
   logic [    TagWidth-1:0] rd_req_tag;
+  logic                    rd_room;
+  logic                    rd_fast_try;
+  logic                    rd_fast_valid;
+  logic [LocalIdWidth-1:0] rd_fast_id;
+  logic                    rd_fast_last;
+  logic [   BeatsWidth-1:0] rd_fast_beats_m1;
+  logic                    rd_grant_possible;
   logic                    wr_req_valid;
   logic                    wr_req_ready;
   logic [LocalIdWidth-1:0] wr_req_id;
@@ -139,6 +148,10 @@ module gx_rob_tb;
   logic [Cfg.AxiIdWidth-1:0] b_axi_id;
   logic [             1:0] b_resp;
 
+  // A bulk first packet on offer to the fast port is granted whenever
+  // rd_room is high, as the initiator does
+  assign rd_fast_valid = rd_fast_try && rd_room;
+
   gx_rob #(
     .Cfg(Cfg)
   ) u_rob (
@@ -155,12 +168,12 @@ module gx_rob_tb;
     .rd_req_decerr  (rd_req_decerr),
     .rd_req_beats_m1(rd_req_beats_m1),
     .rd_req_tag     (rd_req_tag),
-    .rd_room        (),
-    .rd_fast_valid  (1'b0),
-    .rd_fast_id     ('0),
-    .rd_fast_last   (1'b0),
-    .rd_fast_beats_m1('0),
-    .rd_grant_possible(1'b1),
+    .rd_room        (rd_room),
+    .rd_fast_valid  (rd_fast_valid),
+    .rd_fast_id     (rd_fast_id),
+    .rd_fast_last   (rd_fast_last),
+    .rd_fast_beats_m1(rd_fast_beats_m1),
+    .rd_grant_possible(rd_grant_possible),
     .wr_req_valid   (wr_req_valid),
     .wr_req_ready   (wr_req_ready),
     .wr_req_id      (wr_req_id),
@@ -204,6 +217,10 @@ module gx_rob_tb;
   int lat_max[Targets];
   int hold_max;
   int withdraw_pct;
+  int fast_pct;
+  int gap_pct;
+  bit follow_fast;
+  bit crit_after_fast_only;
   bit hold_all;
   bit hold_id[Ids];
   bit net_manual;
@@ -269,6 +286,7 @@ module gx_rob_tb;
   longint credit_pulses;
   longint flits_sent;
   longint rd_withdrawn;
+  bit fast_granted_prev;
 
   function automatic void fail(string text);
     $fatal(1, "%s: cycle %0d: %s", test_name, cycle, text);
@@ -310,6 +328,10 @@ module gx_rob_tb;
     lat_max = '{20, 60, 120, 250};
     hold_max = 12;
     withdraw_pct = 5;
+    fast_pct = 0;
+    gap_pct = 0;
+    follow_fast = 1'b0;
+    crit_after_fast_only = 1'b0;
     hold_all = 1'b0;
     hold_id = '{default: 1'b0};
     net_manual = 1'b0;
@@ -381,6 +403,12 @@ module gx_rob_tb;
     rd_req_last <= 1'b1;
     rd_req_decerr <= 1'b0;
     rd_req_beats_m1 <= BeatsWidth'(pick(0, 15));
+    rd_fast_try <= 1'b0;
+    rd_fast_id <= LocalIdWidth'($urandom());
+    rd_fast_last <= 1'($urandom());
+    rd_fast_beats_m1 <= BeatsWidth'(pick(0, 15));
+    rd_grant_possible <= 1'($urandom());
+    fast_granted_prev = 1'b0;
     wr_req_valid <= 1'($urandom());
     wr_req_id <= LocalIdWidth'($urandom());
     wr_req_crit <= 1'($urandom());
@@ -425,15 +453,17 @@ module gx_rob_tb;
     else net_wait.push_back(rsp);
   endfunction
 
-  task automatic read_granted();
+  task automatic read_granted(bit fast);
     read_burst burst = rd_shown;
     int index = burst.next;
     bit first = index == 0;
     bit last = index == burst.beats.size() - 1;
     int beats_m1 = burst.decerr ? burst.arlen : burst.beats[index] - 1;
     int serial;
-    serial = rob_ref_rd_grant(cycle, int'(rd_req_tag), burst.id, int'(burst.crit), int'(first),
-                              int'(last), int'(burst.decerr), beats_m1);
+    if (fast) serial = rob_ref_rd_fast_grant(cycle, int'(rd_req_tag), burst.id, int'(last), beats_m1);
+    else
+      serial = rob_ref_rd_grant(cycle, int'(rd_req_tag), burst.id, int'(burst.crit), int'(first),
+                                int'(last), int'(burst.decerr), beats_m1);
     if (serial < 0) fail_model();
     burst.serials.push_back(serial);
     burst.grant_cycles.push_back(cycle);
@@ -493,8 +523,11 @@ module gx_rob_tb;
                                 int'(rd_req_first), int'(rd_req_last), int'(rd_req_decerr),
                                 int'(rd_req_beats_m1));
       if (status != 0) fail_model();
-      if (rd_req_valid && rd_req_ready) read_granted();
+      if (rd_req_valid && rd_fast_valid) fail("testbench: both read ports driven");
+      if (rd_req_valid && rd_req_ready) read_granted(1'b0);
+      if (rd_fast_valid) read_granted(1'b1);
     end
+    fast_granted_prev = rd_fast_valid;
     if (wr_shown != null) begin
       status = rob_ref_wr_check(cycle, int'(wr_req_ready), int'(wr_req_id), int'(wr_req_crit),
                                 int'(wr_req_decerr));
@@ -629,7 +662,12 @@ module gx_rob_tb;
     if (id_open[burst.id]) return 1'b0;
     if (burst.beats.size() > 1 && rd_open[burst.crit] != null) return 1'b0;
     if (rd_out[burst.id] > 0 && rd_out_crit[burst.id] != burst.crit) return 1'b0;
+    if (crit_after_fast_only && burst.crit && !fast_granted_prev) return 1'b0;
     return 1'b1;
+  endfunction
+
+  function automatic bit fast_eligible(read_burst burst);
+    return !burst.crit && !burst.decerr && burst.next == 0;
   endfunction
 
   // Any open burst may continue, and every ID's next burst may start
@@ -637,6 +675,7 @@ module gx_rob_tb;
     read_burst options[$];
     read_burst burst;
     int index;
+    bit fast;
     if (rd_shown != null) begin
       rd_hold_left--;
       if (rd_shown.cancel && rd_shown.next == 0) begin
@@ -651,7 +690,18 @@ module gx_rob_tb;
         rd_withdrawn++;
       end
     end
-    if (rd_shown == null) begin
+    // Right after a fast grant a waiting critical burst may be offered first
+    if (rd_shown == null && follow_fast && fast_granted_prev) begin
+      for (int id = 0; id < Ids; id++)
+        if (rd_shown == null && rd_pending[id].size() > 0 && rd_pending[id][0].crit &&
+            read_eligible(rd_pending[id][0])) begin
+          rd_shown = rd_pending[id][0];
+          rd_hold_left = hold_max;
+        end
+    end
+    // A cycle without a request lets rd_room rise without the margin for a grant
+    if (rd_shown == null && !(follow_fast && fast_granted_prev) && $urandom_range(99) >= gap_pct)
+    begin
       for (int cls = 0; cls < 2; cls++) if (rd_open[cls] != null) options.push_back(rd_open[cls]);
       for (int id = 0; id < Ids; id++)
         if (rd_pending[id].size() > 0 && read_eligible(rd_pending[id][0])) begin
@@ -668,7 +718,12 @@ module gx_rob_tb;
         rd_hold_left = pick(1, hold_max);
       end
     end
+    rd_grant_possible <= rd_shown != null;
     if (rd_shown == null) begin
+      rd_fast_try <= 1'b0;
+      rd_fast_id <= LocalIdWidth'($urandom());
+      rd_fast_last <= 1'($urandom());
+      rd_fast_beats_m1 <= BeatsWidth'($urandom());
       rd_req_valid <= 1'b0;
       rd_req_id <= LocalIdWidth'($urandom());
       rd_req_crit <= 1'($urandom());
@@ -680,7 +735,12 @@ module gx_rob_tb;
     end
     burst = rd_shown;
     index = burst.next;
-    rd_req_valid <= $urandom_range(99) >= withdraw_pct;
+    fast = fast_eligible(burst) && $urandom_range(99) < fast_pct;
+    rd_fast_try <= fast;
+    rd_fast_id <= LocalIdWidth'(burst.id);
+    rd_fast_last <= burst.beats.size() == 1;
+    rd_fast_beats_m1 <= BeatsWidth'(burst.decerr ? 0 : burst.beats[0] - 1);
+    rd_req_valid <= !fast && $urandom_range(99) >= withdraw_pct;
     rd_req_id <= LocalIdWidth'(burst.id);
     rd_req_crit <= burst.crit;
     rd_req_first <= index == 0;
@@ -1098,6 +1158,37 @@ module gx_rob_tb;
     r_ready_pct = 80;
     b_ready_pct = 80;
     drain(100000);
+  endtask
+
+  // A checked request in the cycle after a fast grant sees the fast grant
+  // counted and is granted at once, then random traffic uses both ports
+  task automatic run_fast();
+    read_burst bulk;
+    read_burst crit;
+    fast_pct = 100;
+    follow_fast = 1'b1;
+    crit_after_fast_only = 1'b1;
+    withdraw_pct = 0;
+    hold_max = 50;
+    for (int round = 0; round < 20; round++) begin
+      drain(20000);
+      wait_cycles(2);
+      bulk = add_read(1, 1'b0, '{pick(1, 16)});
+      crit = add_read(2, 1'b1, '{pick(1, 16)});
+      wait_read_granted(bulk, 200, "bulk read on the fast port");
+      wait_read_granted(crit, 200, "critical read after the fast grant");
+      if (crit.grant_cycles[0] != bulk.grant_cycles[0] + 1)
+        fail($sformatf("critical read granted %0d cycles after the fast grant, expected 1",
+                       crit.grant_cycles[0] - bulk.grant_cycles[0]));
+    end
+    if (rob_ref_stat(StatFastGrants) < 20 || rob_ref_stat(StatAfterFastChecks) < 20)
+      fail("too few fast grants, or too few requests checked right after one");
+    crit_after_fast_only = 1'b0;
+    fast_pct = 40;
+    gap_pct = 20;
+    withdraw_pct = 5;
+    hold_max = 12;
+    run_random(3000, 1000);
   endtask
 
   // Several targets of very different latency answer out of order
@@ -1627,6 +1718,8 @@ module gx_rob_tb;
              flits_sent, credit_pulses, ooo_packets, r_holds, b_holds);
     $display("  read requests withdrawn before a grant %0d, bulk burst starts checked %0d",
              rd_withdrawn, rob_ref_stat(StatPriorityChecks));
+    $display("  fast grants %0d, read requests checked in the cycle after one %0d",
+             rob_ref_stat(StatFastGrants), rob_ref_stat(StatAfterFastChecks));
   endfunction
 
   initial begin
@@ -1652,6 +1745,9 @@ module gx_rob_tb;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     rd_req_valid = 1'b0;
+    rd_fast_try = 1'b0;
+    rd_grant_possible = 1'b0;
+    fast_granted_prev = 1'b0;
     wr_req_valid = 1'b0;
     r_ready = 1'b0;
     b_ready = 1'b0;
@@ -1673,7 +1769,13 @@ module gx_rob_tb;
     if (!$value$plusargs("reads=%d", random_reads)) random_reads = 4000;
     if (!$value$plusargs("writes=%d", random_writes)) random_writes = 2000;
     case (test_name)
-      "random": run_random(random_reads, random_writes);
+      "random": begin
+        fast_pct = 30;
+        gap_pct = 15;
+        follow_fast = 1'b1;
+        run_random(random_reads, random_writes);
+      end
+      "fast": run_fast();
       "ooo": run_ooo();
       "full": run_full();
       "r6": run_r6();

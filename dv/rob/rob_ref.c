@@ -35,6 +35,8 @@ enum {
   STAT_GRANT_CHECKS,
   STAT_GRANT_CHECKS_QUEUED,
   STAT_PRIORITY_CHECKS,
+  STAT_FAST_GRANTS,
+  STAT_AFTER_FAST_CHECKS,
   STAT_LAST
 };
 
@@ -181,6 +183,9 @@ static void clear_r_history(void) {
 }
 
 // Setup and reset
+// Cycle of the last fast grant, to count the checks right after one
+static long long fast_grant_cycle = -2;
+
 void rob_ref_init(int slot_count, int read_tag_count, int write_tag_count, int slot_reserve,
                   int read_tag_reserve, int write_tag_reserve, int floor, int data_words,
                   int queue, int seed_value) {
@@ -217,6 +222,7 @@ void rob_ref_reset(void) {
   memset(open_valid, 0, sizeof open_valid);
   memset(open_size, 0, sizeof open_size);
   r_burst_active = 0;
+  fast_grant_cycle = -2;
   clear_r_history();
 }
 
@@ -376,6 +382,8 @@ void rob_ref_counts(int *free_slots_lo, int *free_slots_hi, int *free_tags_lo, i
 int rob_ref_rd_check(long long cycle, int ready, int id, int crit, int first, int last, int decerr,
                      int beats_m1) {
   if (check_read_request(id, crit, first, last, decerr, beats_m1)) return -1;
+  // A fast grant of the cycle before is counted like any grant
+  if (cycle == fast_grant_cycle + 1) stats[STAT_AFTER_FAST_CHECKS]++;
   int verdict = read_verdict(crit, first, last, decerr, beats_m1);
   stats[verdict == VERDICT_GRANT    ? STAT_RD_MUST_GRANT
         : verdict == VERDICT_REFUSE ? STAT_RD_MUST_REFUSE
@@ -607,6 +615,15 @@ int rob_ref_rd_grant(long long cycle, int tag, int id, int crit, int first, int 
   if (bounds.free_slots_hi < stats[STAT_MIN_FREE_SLOTS])
     stats[STAT_MIN_FREE_SLOTS] = bounds.free_slots_hi;
   if (bounds.free_tags_hi < stats[STAT_MIN_FREE_TAGS]) stats[STAT_MIN_FREE_TAGS] = bounds.free_tags_hi;
+  return serial;
+}
+
+// A bulk first packet granted on the fast port, checked like any grant
+int rob_ref_rd_fast_grant(long long cycle, int tag, int id, int last, int beats_m1) {
+  int serial = rob_ref_rd_grant(cycle, tag, id, 0, 1, last, 0, beats_m1);
+  if (serial < 0) return -1;
+  fast_grant_cycle = cycle;
+  stats[STAT_FAST_GRANTS]++;
   return serial;
 }
 

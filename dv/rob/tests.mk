@@ -19,7 +19,9 @@ ROB_TESTS := \
   rob_reset_large \
   rob_latency \
   rob_latency_large \
-  rob_axi
+  rob_axi \
+  rob_fast \
+  rob_fast_large
 
 TESTS += $(ROB_TESTS)
 .PHONY: $(addprefix test-,$(ROB_TESTS))
@@ -59,6 +61,10 @@ test-rob_latency_large:
 	$(call rob_sim,rob_latency_large,15,latency,+define+GX_LARGE)
 test-rob_axi:
 	$(call rob_sim,rob_axi,16,axi)
+test-rob_fast:
+	$(call rob_sim,rob_fast,19,fast)
+test-rob_fast_large:
+	$(call rob_sim,rob_fast_large,20,fast,+define+GX_LARGE)
 
 # Round-robin tag pick alone, grants held and taken at random
 TESTS += rob_pick
