@@ -130,8 +130,8 @@ could not follow the one before in the next cycle, and a registered answer
 would see a grant a cycle late and could give one tag to two reads. The
 request fields come from registers of the initiator through its request
 multiplexer, and the grant goes back into the initiator's registers and
-into the registered grant here. This round trip is timed as an exception with these
-shares of the period: the initiator's registers to the request fields 25%,
+into the registered grant here. This round trip is timed as an exception
+with these shares of the period: the initiator's registers to the request fields 25%,
 the fields and the ROB's registers to ``rd_req_ready`` 35%, and
 ``rd_req_ready`` to the registers of either unit 35%. Besides the ready,
 the fields of both ports only reach the registered grant. Those of the fast
@@ -144,12 +144,13 @@ uncertainty.
 Every grant of either port is registered, and the registered grant takes
 its tag from the free FIFO, appends it to the list of its ID and writes the
 tag's attributes in the next cycle. The slot and tag counts take it from
-the same registers. In that next cycle the counts that the room checks see
-are the registered counts with the registered grant added, which is an
-adder on registers only, so the room seen is the same as if the grant had
-been counted in its own cycle and no late signal reaches the counts. Each
-check then compares the free slots, the free tags or an open burst's beats
-with constants, and the request fields only pick one result. Beats and tags
+the same registers. In that next cycle the room checks see the registered
+counts with the registered grant added, so the room seen is the same as if
+the grant had been counted in its own cycle, and no late signal reaches the
+counts. Each check compares the registered free slots, free tags or open
+burst's beats with constants and shifts the answers by what the registered
+grant takes, and the request fields only pick one result, so no adder lies
+on the way to ``rd_req_ready``. Beats and tags
 that the R channel returns enter the counts one cycle after their slot is
 read, from registers. Because the registered grant has not yet taken the
 front of the free FIFO, ``rd_req_tag`` is the entry behind the front while

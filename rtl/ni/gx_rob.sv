@@ -244,7 +244,7 @@ module gx_rob
     .rd_req_first     (rd_req_first),
     .rd_req_last      (rd_req_last),
     .rd_req_decerr    (rd_req_decerr),
-    .rd_req_beats_m1  (rd_req_beats_m1),
+    .rd_req_index     (rd_req_beats_m1[PacketBeatsWidth-1:0]),
     .rd_room          (rd_room),
     .rd_grant_possible(rd_grant_possible),
     .take_valid       (rd_grant),

@@ -13,39 +13,40 @@ module gx_rob_room
   parameter gx_cfg_t Cfg = GxCfgSmall,
   localparam int unsigned BeatsWidth = 10,
   localparam int unsigned NumClasses = 2,
+  localparam int unsigned PacketBeatsWidth = $clog2(MaxPacketBeats),
   localparam int unsigned AccWidth = $clog2(Cfg.RobSlots + 1) + 3
 ) (
-  input  logic                         clk,
-  input  logic                         rst_n,
-  input  logic                         run,
+  input  logic                               clk,
+  input  logic                               rst_n,
+  input  logic                               run,
   // checked reservation
-  output logic                         rd_req_ready,
-  input  logic                         rd_req_crit,
-  input  logic                         rd_req_first,
-  input  logic                         rd_req_last,
-  input  logic                         rd_req_decerr,
-  input  logic        [BeatsWidth-1:0] rd_req_beats_m1,
+  output logic                               rd_req_ready,
+  input  logic                               rd_req_crit,
+  input  logic                               rd_req_first,
+  input  logic                               rd_req_last,
+  input  logic                               rd_req_decerr,
+  input  logic        [PacketBeatsWidth-1:0] rd_req_index,
   // room for a fast grant
-  output logic                         rd_room,
-  input  logic                         rd_grant_possible,
+  output logic                               rd_room,
+  input  logic                               rd_grant_possible,
   // grant of either port in this cycle, and closing grants registered
-  input  logic                         take_valid,
-  input  logic                         take_crit,
-  input  logic                         take_first,
-  input  logic                         take_last,
-  input  logic                         take_decerr,
-  input  logic        [BeatsWidth-1:0] take_beats_m1,
-  input  logic        [NumClasses-1:0] grant_close,
+  input  logic                               take_valid,
+  input  logic                               take_crit,
+  input  logic                               take_first,
+  input  logic                               take_last,
+  input  logic                               take_decerr,
+  input  logic        [      BeatsWidth-1:0] take_beats_m1,
+  input  logic        [      NumClasses-1:0] grant_close,
   // R channel read of this cycle
-  input  logic                         issue_valid,
-  input  logic                         issue_decerr,
-  input  logic                         finish_valid,
-  input  logic                         issue_open,
-  input  logic                         issue_class,
+  input  logic                               issue_valid,
+  input  logic                               issue_decerr,
+  input  logic                               finish_valid,
+  input  logic                               issue_open,
+  input  logic                               issue_class,
   // counts with every grant up to the last edge
-  output logic signed [  AccWidth-1:0] slots_free,
-  output logic signed [  AccWidth-1:0] tags_free,
-  output logic        [NumClasses-1:0] burst_open
+  output logic signed [        AccWidth-1:0] slots_free,
+  output logic signed [        AccWidth-1:0] tags_free,
+  output logic        [      NumClasses-1:0] burst_open
 );
 
   localparam int unsigned NumSlots = Cfg.RobSlots;
@@ -53,7 +54,6 @@ module gx_rob_room
   localparam int unsigned SlotFloor = MaxPacketBeats;
   localparam int unsigned CritSlots = (NumSlots / 4 > SlotFloor) ? NumSlots / 4 : SlotFloor;
   localparam int unsigned CritTags = NumTags / 8;
-  localparam int unsigned PacketBeatsWidth = $clog2(MaxPacketBeats);
   localparam int unsigned CostRange = 2 * MaxPacketBeats;
   localparam int unsigned CostWidth = $clog2(CostRange + 1);
 
@@ -180,9 +180,9 @@ module gx_rob_room
   assign tags_free   = room_now.tags;
   assign burst_open  = room_now.open;
 
-  // Checked request. Only DECERR entries, which reserve no slots, use the upper beat bits.
+  // Checked request
   assign req_class   = rd_req_crit;
-  assign req_index   = rd_req_beats_m1[PacketBeatsWidth-1:0];
+  assign req_index   = rd_req_index;
 
   // Room checks compare the registered counts with constants and then shift
   // the answers by what the registered grant takes, so no adder is on the way
@@ -215,7 +215,7 @@ module gx_rob_room
 
     logic [CostRange+MaxPacketBeats:0] slots_at_least;
     logic [2*MaxPacketBeats+1:0] beats_at_least;
-    logic [MaxPacketBeats+1:0] grown_at_least;
+    logic [MaxPacketBeats:0] grown_at_least;
     logic grant_here;
 
     for (genvar k = 0; k <= CostRange + MaxPacketBeats; k++) begin : g_slots
@@ -230,7 +230,7 @@ module gx_rob_room
       assign beats_at_least[k] = room_state_q.beats[c] >= acc_t'(k) - acc_t'(MaxPacketBeats);
     end
 
-    assign grown_at_least = (MaxPacketBeats + 2)'(beats_at_least >>
+    assign grown_at_least = (MaxPacketBeats + 1)'(beats_at_least >>
         index_t'(~grant_beats_m1[PacketBeatsWidth-1:0]));
     assign grant_here = grant_valid && !grant_decerr && grant_class == c[0] &&
         !(grant_first && grant_last);
