@@ -643,9 +643,13 @@ share of its own. The shares leave about 50 ps for clock uncertainty.
        response is handed over while the port's reset is being flushed.
 
 The unit constraints give every reservation port the pair of 35% and 63%,
-not the finer shares of the table, and ``make synth_small`` shows that the
-fast reservation fields into the counts do not yet meet their shares (see
-the known issues).
+not the finer shares of the table. ``make synth_small`` shows that two of
+these boundaries do not yet meet their shares (see the known issues): the
+registered grant through the room checks and ``rd_req_ready`` into the
+initiator's held and splitter registers misses by 306 ps, and the first
+piece that the initiator cuts from the converter's buffer head misses by
+317 ps into its own registers and by 254 ps into the reorder buffer's
+registered grant.
 
 The router's link boundaries keep the link share on both sides, except its
 local input and output above. The target's AR, AW and W at a mesh-clock
