@@ -117,10 +117,7 @@ module gx_rob_room
   logic                                          slot_return;
   logic                                          tag_return;
 
-  // Registered grant added to the registered counts. A later packet of b
-  // beats takes max(0, b - floor_left) slots and a last one b - floor_left,
-  // where floor_left is 16 less the open burst's beats. A closing packet
-  // gives back what the floor held beyond its burst's beats.  // The grant is registered here beside the copy that the tag tables take,
+  // The grant is registered here beside the copy that the tag tables take,
   // which fans out to every tag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,8 +141,10 @@ module gx_rob_room
   assign grant_beats = acc_t'(grant_beats_m1[PacketBeatsWidth-1:0]) + acc_t'(1);
   assign floor_left  = floor_left_q[grant_class];
 
-  // Slots the registered grant takes, negative when a closing packet gives
-  // back more than it takes
+  // Registered grant added to the registered counts. A later packet of b
+  // beats takes max(0, b - floor_left) slots and a last one b - floor_left,
+  // where floor_left is 16 less the open burst's beats, so a closing packet
+  // can give back more than it takes.
   always_comb begin
     if (!grant_valid || grant_decerr) grant_cost = '0;
     else if (grant_first && grant_last) grant_cost = grant_beats;
@@ -190,7 +189,9 @@ module gx_rob_room
   // says that k - 16 slots are free above the class's reserve before the
   // grant, and pool_at_least[c][d] that d are free after it. A later packet of
   // i + 1 beats needs max(0, i + 1 - floor_left) slots of that pool, so for
-  // every count of open beats we know ahead which pool bit answers.  // The shift is the cost plus 16. For a later packet it is b - floor_left +
+  // every count of open beats we know ahead which pool bit answers.
+  //
+  // The shift is the cost plus 16. For a later packet it is b - floor_left +
   // 16, that is beats_m1 plus the registered 17 - floor_left.
   assign later_shift = CostWidth'(grant_beats_m1[PacketBeatsWidth-1:0]) + lift_q[grant_class];
 
@@ -202,6 +203,7 @@ module gx_rob_room
     else if (grant_last || later_shift > CostWidth'(MaxPacketBeats)) cost_shift = later_shift;
     else cost_shift = CostWidth'(MaxPacketBeats);
   end
+
   assign grant_takes_tag = grant_valid &&
       (grant_first || grant_decerr || room_state_q.tags_open[grant_class] != '0);
 
