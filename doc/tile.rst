@@ -649,7 +649,8 @@ registered grant through the room checks and ``rd_req_ready`` into the
 initiator's held and splitter registers misses by 306 ps, and the first
 piece that the initiator cuts from the converter's buffer head misses by
 317 ps into its own registers and by 254 ps into the reorder buffer's
-registered grant.
+registered grant. In ``make synth`` the first of them misses by 446 ps and
+is the worst path of the large build, and the second by 191 ps.
 
 The router's link boundaries keep the link share on both sides, except its
 local input and output above. The target's AR, AW and W at a mesh-clock
