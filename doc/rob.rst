@@ -130,36 +130,43 @@ could not follow the one before in the next cycle, and a registered answer
 would see a grant a cycle late and could give one tag to two reads. The
 request fields come from registers of the initiator through its request
 multiplexer, and the grant goes back into the initiator's registers and
-into the counts here. This round trip is timed as an exception with these
-shares of the period: the initiator's registers to the request fields 25%,
+into the registered grant here. This round trip is timed as an exception
+with these shares of the period: the initiator's registers to the request fields 25%,
 the fields and the ROB's registers to ``rd_req_ready`` 35%, and
-``rd_req_ready`` to the registers of either unit 35%. The fields of the
-checked port also reach the counts directly (initiator 30%, ROB 65%), and
-so do those of the fast port, which the initiator decodes from the head of
-the converter's port buffer (initiator 50%, ROB 45%). The remaining 5%
-covers the clock uncertainty.
+``rd_req_ready`` to the registers of either unit 35%. Besides the ready,
+the fields of both ports only reach the registered grant. Those of the fast
+port, which the initiator decodes from the head of the converter's port
+buffer, are timed with the initiator at 85% and the ROB at 10%, and at an
+initiator port narrower than the flit with the converter's packing at 25%,
+the initiator at 60% and the ROB at 10%. The remaining 5% covers the clock
+uncertainty.
 
-The slot and tag counts take a read grant at the end of its own cycle, so
-the room checks of the next request read registers only. For each of the
-two read ports the counts after a grant are computed beside the counts
-without one, for every packet size from 1 to 16 beats, and the grant and
-its size only pick between them. Beats and tags that the R channel returns
-enter the counts one cycle after their slot is read, from registers. The
-grant is also
-registered, and the registered grant takes its tag from the free FIFO,
-appends it to the list of its ID and writes the tag's attributes in the
-next cycle. Because that grant has not yet taken the front of the free
-FIFO, ``rd_req_tag`` is the entry behind the front while a registered grant
-is pending, and the front otherwise.
+Every grant of either port is registered, and the registered grant takes
+its tag from the free FIFO, appends it to the list of its ID and writes the
+tag's attributes in the next cycle. The slot and tag counts take it from
+the same registers. In that next cycle the room checks see the registered
+counts with the registered grant added, so the room seen is the same as if
+the grant had been counted in its own cycle, and no late signal reaches the
+counts. Each check compares the registered free slots, free tags or open
+burst's beats with constants and shifts the answers by what the registered
+grant takes, and the request fields only pick one result, so no adder lies
+on the way to ``rd_req_ready``. Beats and tags
+that the R channel returns enter the counts one cycle after their slot is
+read, from registers. Because the registered grant has not yet taken the
+front of the free FIFO, ``rd_req_tag`` is the entry behind the front while
+a registered grant is pending, and the front otherwise.
 
 The second read port takes a bulk first packet that the initiator grants in
 the AR handshake cycle, without any check here. The initiator may raise
 ``rd_fast_valid`` only while ``rd_room`` is high and ``rd_req_valid`` is
-low. ``rd_room`` is a register. It is set when, counting the registered
-grant, at least ``16 + CritSlots`` slots and ``1 + CritTags`` read tags are
-free, or ``32 + CritSlots`` slots and ``2 + CritTags`` tags when
-``rd_grant_possible`` was high, because a grant in that cycle can take up to
-16 slots and one tag before the room is seen. For example, in the small
+low. A checked request in the next cycle sees the fast grant counted like
+any other.
+
+``rd_room`` is a register. It is set when, counting the registered grant,
+at least ``16 + CritSlots`` slots and ``1 + CritTags`` read tags are free,
+or ``32 + CritSlots`` slots and ``2 + CritTags`` tags when
+``rd_grant_possible`` was high, because a grant in that cycle can take up
+to 16 slots and one tag before the room is seen. For example, in the small
 build an idle ROB has 32 free slots, so ``rd_room`` is high while nothing is
 requested. After a bulk grant of four beats 28 slots are free, and
 ``rd_room`` stays low until those beats have left on R. A bulk first packet
