@@ -274,7 +274,9 @@ Other choices were these:
 * When a stall timeout and ``anchor_en`` low fall in the same cycle, the
   timeout sets ``blocked``.
 * An anchor request is driven only on links that reach a router. The
-  injectors ignore their request bit, so it is not modelled.
+  model's injectors ignore their request bit, so it is not modelled. The
+  local link of the design uses it to order two open bulk packets, which is
+  outside the model.
 * ``LastAnchor`` is kept only where two VCs compete (N1 east and the ejection
   port), and ``LastVC`` only at N1 east, where two input ports meet. Elsewhere
   they never change a grant.

@@ -264,8 +264,10 @@ READY signals only pop them.
 A read is presented only once the response staging RAM has room for all its
 beats. RREADY can then stay high even when the subordinate interleaves IDs,
 and each response packet is injected whole. 16 slots are reserved for
-critical reads, and bulk reads use at most ``RespStageSlots - 16``. A slot
-is held from the AR until its flit is injected. Every depth from 129 to 256
+critical reads, and bulk reads use at most ``RespStageSlots - 16``. A read
+reserves its beats at the AR and takes its run of slots when its first beat
+arrives, so the runs lie in the order the subordinate answers, and a slot is
+freed when its flit is read for injection. Every depth from 129 to 256
 takes ten 128 x 64 register file macros for the staging RAM and two for its
 attribute RAM, against five and one at 128, so we use the whole 256.
 
@@ -367,15 +369,29 @@ VC 1 that has no credit would block the responses on VC 3, whose staging
 slots are never freed, while the write waits for a target that waits for
 those very slots. We therefore let responses pass a stalled request:
 
-* A VC 1 head starts only when no VC 3 packet is in progress.
+* A VC 1 head starts only when no VC 3 packet is in progress, or, for a
+  one-flit packet (a read request), when the VC 3 packet in progress has no
+  credit in that cycle.
 * A VC 3 head starts when no VC 1 packet is in progress, or when the VC 1
   packet in progress has no credit in that cycle.
-* While both are in progress, VC 3 goes first.
+* While both are in progress, VC 3 goes first, unless the router's local
+  input requests an anchor for VC 1 and not for VC 3 in that cycle.
 
 We chose this over letting VC 3 ignore VC 1 altogether because it keeps the
 two packets apart in the common case, where the request is moving. A
 response never waits for a request that cannot move, and a request waits
 only for a response that is staged whole and so finishes.
+
+A read request may use a cycle in which the response in progress waits for
+a credit, because it is a single flit and leaves no second packet open. In
+the saturation test of the large build the bulk request stream of every
+node otherwise spent up to half of its cycles behind a response that had
+stalled in the network, and its read path waited for that stream. Letting
+every request head start in such a cycle accepted slightly more, but write
+packets started that way were spread when the response resumed, and the
+anchoring figure fell below its target. The anchor request of the local
+input tells the local link which of two open bulk packets the router has
+anchored downstream, so it is served first, as at every other hop.
 
 Converter
 ---------

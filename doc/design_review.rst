@@ -10,8 +10,9 @@ S6, and the specification adopts the rule given in each row. A third review
 of the change to the anchor protocol (anchor in force, body flits before
 heads, the kept input) found A1 and A2 before its RTL was written. Two
 later reviews, each by one reviewer before the RTL, found C1 to C14 in the
-registered boundaries of the tiles and K1 to K6 in the critical write
-staging. The last column
+registered boundaries of the tiles, K1 to K6 in the critical write
+staging and P1 to P6 in the injection order of the local link and the bulk
+response staging. The last column
 names the test or run that covers the row, and "not yet covered" where that
 test does not exist yet.
 
@@ -486,3 +487,70 @@ initiators at ``RATE`` 16.
      - The bound adds the write's own beats.
      - ``top_crit_writes_small`` and ``top_crit_writes_large``, which check each
        critical write from ejection to WLAST against ``T_w``.
+
+Review of the injection order and staging change
+------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 32 32 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - P1
+     - critical
+     - A bulk read's first beat takes its run of slots and releases its
+       reservation. If the ring took the run a cycle after the reservation
+       was released, the room would count the run as free for one cycle, and
+       a waiting 16-beat AR could be admitted onto slots still in use.
+     - One register (``place_q``) drives both the ring's allocation and the
+       release of the reservation, so both take effect at the same edge.
+       The AR side keeps the old timing, in which the request side subtracts
+       the AR taken up in the cycle and the room subtracts it from the next.
+     - Assertions that the reserved beats never exceed the ring's room and
+       that every allocation fits the ring, on in every target and top test.
+       No directed target test of the hand-over was written.
+   * - P2
+     - major
+     - With one ring for both classes, bulk runs would take the 16 critical
+       slots, and critical frees would wait for bulk packets on VC 3.
+     - Each class keeps its own ring, pointer and room, with bulk at most
+       ``RespStageSlots - 16``.
+     - ``top_crit_writes_small``, ``top_crit_writes_large``,
+       ``top_bound_one``.
+   * - P3
+     - major
+     - With interleaved R beats, a critical read placed behind a later read
+       would keep its slots until the later read is injected, past the
+       staging round that the latency bound charges.
+     - Only the bulk class takes its slots at the first beat. The critical
+       class takes them at the AR, in AR order, as before.
+     - ``top_crit_writes_small``, ``top_crit_writes_large``,
+       ``top_bound_one``.
+   * - P4
+     - minor
+     - The local link's grant reads the router's anchor request, a path that
+       no row of the timing boundaries covered.
+     - Kept in the same cycle, because a register there cost late packets
+       their cycles, and listed as a timing boundary of its own.
+     - ``make synth_small``.
+   * - P5
+     - minor
+     - The router and tile specifications, the anchor model and row S1 still
+       said that the network interface ignores the anchor request and that
+       VC 3 always goes first while both bulk packets are open.
+     - Each text now states the new order. Row S1 still holds: a response
+       waits only for a request flit that moves, at most 16 of them.
+     - ``local_link_random``, ``local_link_random_large``,
+       ``local_link_deadlock`` and ``local_link_deadlock_large``.
+   * - P6
+     - minor
+     - Figures that rest on the staging and the local link (``make
+       read_rate``, ``make target_read_rate``) were moved without being
+       measured again.
+     - Measured again where time allowed, and the rest is marked as measured
+       on an earlier tree.
+     - ``make read_rate``, ``target_read_rate_large``.

@@ -695,14 +695,19 @@ the local injection link. A new packet starts on VC ``v`` only when all
 Critical flits take the link first, alternating between VC 0 and VC 2. For
 the bulk VCs:
 
-* A VC 1 head starts only when no VC 3 packet is in progress.
+* A VC 1 head starts only when no VC 3 packet is in progress, or, for a
+  one-flit packet, when the VC 3 packet in progress has no credit in that
+  cycle.
 * A VC 3 head starts when no VC 1 packet is in progress, or when the VC 1
   packet in progress has no credit in that cycle.
 * While both are in progress, VC 3 goes first and VC 1 takes the cycles in
-  which VC 3 has no flit or no credit.
+  which VC 3 has no flit or no credit. VC 1 goes first instead in a cycle in
+  which the router's local input requests an anchor for VC 1 and not for
+  VC 3.
 
 Responses therefore never wait for a request packet that cannot move, and
-two bulk packets share the link only while the request is stalled.
+two bulk packets are open on the link together only after a response has
+started beside a stalled request.
 
 Ordering
 --------

@@ -286,8 +286,9 @@ cycle (``vc_tail_held`` low). The router sends it upstream on the input port tha
 owns output VC ``b``, as that input's ``anchor_req`` bit for ``b``. It
 therefore rises one cycle after the anchor is set, and falls one cycle after
 the tail enters the input VC or the anchor is released. On the local input
-port the request goes to the network interface, which holds whole packets
-and ignores it.
+port the request goes to the local link, which holds no flits of its own and
+uses it only to order two bulk packets that are both open on the injection
+link (see the tile specification).
 
 The anchor in force is reported to the allocator on ``anchored`` (one-hot
 or zero). Anchoring never withholds the link from a ready flit, so

@@ -63,15 +63,27 @@ send, it grants in this order:
 
 1. a critical flit (VC 0 or 2), round robin between the two;
 2. the bulk packet in progress, if there is one and it can send;
-3. a new bulk head, but a VC 1 head only when no VC 3 packet is in progress
-   on the link, and a VC 3 head when no VC 1 packet is in progress or the VC 1
-   packet in progress has no credit in this cycle.
+3. a new bulk head, but a VC 3 head only when no VC 1 packet is in progress
+   or the VC 1 packet in progress has no credit in this cycle, and a VC 1
+   head only when no VC 3 packet is in progress or, for a one-flit packet
+   (a read request), the VC 3 packet in progress has no credit in this
+   cycle.
 
-So two bulk packets do not share the injection link flit by flit while both
-can move, but a stalled request never holds back a response. If both bulk
-packets are in progress, VC 3 goes first. The anchor requests that the
-router returns on its local input are ignored, because the interfaces hold
-whole packets.
+If both bulk packets are in progress, VC 3 goes first, except in a cycle in
+which the router's local input requests an anchor for VC 1 and not for VC 3
+(``link_inj_rev.anchor_req``). Two bulk packets are therefore open on the
+link together only after a response has started beside a stalled request,
+and a stalled request never holds back a response. A read request fills a
+cycle in which the response in progress waits for a credit, and since it is
+a single flit it leaves no second packet open. The anchor request is what the
+router's link scheduler raises for the packet it has anchored at the local
+input's output, so the local link serves that packet first, as any upstream
+router would.
+
+For example, take a response on VC 3 that stalls at flit 5 because the
+router's local input has no VC 3 credit, with a read request and then a
+17-flit write waiting on VC 1. The read request goes in the first stalled
+cycle. The write head waits until the response's tail has been sent.
 
 Ejection. The router's local output flits on VC 0 and 1 go to the target
 and those on VC 2 and 3 to the reorder buffer, with no register in between.
@@ -83,7 +95,9 @@ Three of the local link's outputs are decided in the cycle they are used:
 ejection flits. They are listed in `Timing boundaries`_. To keep the grant
 short, whether a VC has a credit and whether it has all ``VcDepth`` of them
 are registers beside ``credits_q``, so the grant reads the streams' valids,
-heads and these flags alone.
+heads and tails, these flags and the router's anchor request alone. The
+anchor request leaves the router from a register and arrives with the link
+share, as the streams' valids do.
 
 Initiator ports
 ---------------
@@ -316,13 +330,59 @@ the AR buffer.
 A read loaded into the AR buffer and a write head dispatched take their
 return-ID entries a cycle later from a register, and the tables compare a
 lookup with that register as well, so a pair dispatched in one cycle finds
-its entry in the next. The response side likewise takes a read's staging
-slots and tracker a cycle after the load, and the room a read decision
+its entry in the next. The response side likewise takes a read's tracker
+and reserves its beats a cycle after the load, and the room a read decision
 compares with already leaves out the read taken up in that cycle. A write's
 tracker, its return-ID list entry and its attribute word are taken a cycle
 after its AW is loaded. A class makes no AW decision in the cycle that its
 previous one is taken up, which costs nothing because its next AW waits for
 the W burst of the previous one anyway.
+
+Response staging
+~~~~~~~~~~~~~~~~
+
+Each class has its own share of the response staging RAM (slots 0 to 15 for
+critical reads, the rest for bulk), used as a ring of its own with its own
+room. A ring frees its slots only in the order it handed them out, while the
+subordinate may answer reads of different IDs in any order.
+
+A critical read takes its run of slots at the AR, and its tracker is named
+after the first slot of the run. A later critical read therefore never waits
+for slots of a read presented after it, which the latency bound relies on.
+
+A bulk read only reserves its beats at the AR and takes its run of slots
+when its first R beat arrives, at the ring's placement pointer. If the slots
+were taken at the AR, one read answered late would keep the room at zero
+while the stream sends the reads behind it, and the AR channel would stall.
+Taken at the first beat, the runs lie in the order in which the responses
+arrive, which is the order the stream sends them unless the subordinate
+interleaves the beats of several reads.
+
+============================  ==============================================
+register or table             contents
+============================  ==============================================
+``reserved_q``                beats reserved by bulk ARs whose first beat has
+                              not arrived
+``place_slot_q``              the next slot of the bulk ring to hand out
+``next_slot_q``               per return-ID entry, the slot of its next beat
+``bulk_room_q``               the bulk room the request side compares a
+                              read with
+``u_rd_base``                 per tracker, the first slot of its run, read
+                              beside the attribute RAM when the head is built
+``u_names``, ``fresh_q``      the bulk tracker names, a counter of never-used
+                              names after reset and a FIFO of freed ones
+============================  ==============================================
+
+The bulk room is the ring's free slots, less the reserved beats and the
+beats of a bulk AR taken up in this cycle. It is a register and sees a freed
+slot one cycle late, so it is never high early. The ring takes the run from
+a register in the cycle after the first beat, and the same register releases
+the reservation, so the ring and the reservation never disagree for a cycle.
+A bulk tracker is one of 240 names (16 in the small build), as many as the
+bulk share has slots. A read takes it at its AR and gives it back when its
+response head is loaded into the stream. A name in use always belongs to a
+read that still holds at least one unreleased beat, so a read that the room
+admits always finds a free name.
 
 Configuration wires
 -------------------
@@ -580,9 +640,18 @@ share of its own. The shares leave about 50 ps for clock uncertainty.
        streams
      - local link 30%
      - interface 65%
-     - The grant is decided from the streams' registered valids and controls
-       and the local link's credit registers, and the stream must pop in the
-       cycle it is granted, or a packet bubbles.
+     - The grant is decided from the streams' registered valids and controls,
+       the local link's credit registers and the router's registered anchor
+       request, and the stream must pop in the cycle it is granted, or a
+       packet bubbles.
+   * - anchor request from the router's local input into the local link's
+       grant
+     - router register, link share
+     - local link, the rest of the ``inj_ready`` and flit shares
+     - A register here makes the local link serve the anchored packet a
+       cycle after every other hop would, which cost late packets their
+       cycles. The request arrives with the link share, as the streams'
+       valids do.
    * - flit from the local link to the router's local input
      - local link 35%
      - router 63%
