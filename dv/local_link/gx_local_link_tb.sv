@@ -115,6 +115,8 @@ module gx_local_link_tb;
   longint flits_out[NumVcs];
   int shared_cycles;
   int passed_stalled;
+  int reads_passed_stalled;
+  int anchored_first;
   int crit_conflicts;
   int head_waits;
   longint tails_while_held;
@@ -169,7 +171,9 @@ module gx_local_link_tb;
     bit any_crit = 0;
     bit body3 = can_send(3) && !shown[3].ctl.head;
     bit body1 = can_send(1) && !shown[1].ctl.head;
-    bit head1 = can_send(1) && shown[1].ctl.head && !in_progress[3];
+    bit head1 = can_send(1) && shown[1].ctl.head &&
+        (!in_progress[3] || (shown[1].ctl.tail && credits[3] == 0));
+    bit anchored1 = link_inj_rev.anchor_req[0] && !link_inj_rev.anchor_req[1];
     bit head3 = can_send(3) && shown[3].ctl.head && (!in_progress[1] || credits[1] == 0);
     grant_ok = '{default: 0};
     for (int v = 0; v < NumVcs; v += 2) begin
@@ -190,6 +194,8 @@ module gx_local_link_tb;
         grant_ok[0] = crit[0];
         grant_ok[2] = crit[2];
       end
+    end else if (in_progress[1] && body1 && anchored1) begin
+      grant_ok[1] = 1;
     end else if (in_progress[3] && body3) begin
       grant_ok[3] = 1;
     end else if (in_progress[1] && body1) begin
@@ -231,6 +237,8 @@ module gx_local_link_tb;
                      v, {in_progress[3], in_progress[2], in_progress[1], in_progress[0]}, credits[0],
                      credits[1], credits[2], credits[3], last_crit));
     if (v == 3 && shown[3].ctl.head && in_progress[1]) passed_stalled++;
+    if (v == 1 && shown[1].ctl.head && in_progress[3]) reads_passed_stalled++;
+    if (v == 1 && !shown[1].ctl.head && in_progress[3] && can_send(3)) anchored_first++;
     if (in_progress[1] && in_progress[3]) shared_cycles++;
     if (v % 2 == 0) last_crit = v;
     credits[v]--;
@@ -500,6 +508,8 @@ module gx_local_link_tb;
     last_progress = 0;
     shared_cycles = 0;
     passed_stalled = 0;
+    reads_passed_stalled = 0;
+    anchored_first = 0;
     crit_conflicts = 0;
     head_waits = 0;
     tails_while_held = 0;
@@ -547,6 +557,10 @@ module gx_local_link_tb;
              shared_cycles, passed_stalled);
     $display("critical conflicts %0d, cycles a VC 3 head waited for VC 1 %0d", crit_conflicts,
              head_waits);
+    $display("one-flit VC 1 packets beside a stalled VC 3 packet %0d, VC 1 flits sent first by its anchor %0d",
+             reads_passed_stalled, anchored_first);
+    if (test_name == "random" && (reads_passed_stalled == 0 || anchored_first == 0))
+      fail("the random run never sent a VC 1 packet beside a stalled VC 3 packet or by its anchor");
     $display("TEST PASSED");
     $finish;
   end

@@ -4,8 +4,8 @@
 // scheduler that keeps a credit counter per VC and sends at most one flit a
 // cycle, straight from the stream registers. Critical flits go first, then the
 // bulk packet in progress, then a new bulk head. A response head may start
-// beside a request that has no credit, so a stalled request never holds back a
-// response. The router's local output is steered by VC, with no register.
+// beside a request that has no credit, and a one-flit request beside a response
+// that has none. The router's local output is steered by VC, with no register.
 module gx_local_link
   import gx_pkg::*;
 #(
@@ -109,23 +109,34 @@ module gx_local_link
   logic head_rsp_grant;
   logic pick_crit_rsp;
   logic pick_head_rsp;
+  logic req_anchored;
 
   // Critical round robin, VC 0 against VC 2
   assign crit_grant = can_send[VcReqCrit] || can_send[VcRespCrit];
   assign pick_crit_rsp = can_send[VcRespCrit] && (!can_send[VcReqCrit] || !crit_last_q);
 
-  // New bulk heads, round robin when both may start
+  // New bulk heads, round robin when both may start. A read request is a
+  // single flit, so it may also use a cycle in which the response in progress
+  // has no credit without leaving a second packet open on the link.
   assign head_req_grant = can_send[VcReqBulk] && !in_progress_q[VcReqBulk] &&
-      !in_progress_q[VcRespBulk];
+      (!in_progress_q[VcRespBulk] || (!has_credit[VcRespBulk] && stream_ctl[VcReqBulk].tail));
   assign head_rsp_grant = can_send[VcRespBulk] && !in_progress_q[VcRespBulk] &&
       (!in_progress_q[VcReqBulk] || !has_credit[VcReqBulk]);
   assign pick_head_rsp = head_rsp_grant && (!head_req_grant || !bulk_last_q);
+
+  // With both bulk packets in progress the response goes first, unless the
+  // router asks for an anchor for the request alone. The request comes from
+  // a register of the router and is used in the same cycle, because the
+  // anchor chain grows by one hop a cycle and must not wait here.
+  assign req_anchored = link_inj_rev.anchor_req[0] && !link_inj_rev.anchor_req[1];
 
   always_comb begin
     grant = '0;
     if (crit_grant) begin
       if (pick_crit_rsp) grant[VcRespCrit] = 1'b1;
       else grant[VcReqCrit] = 1'b1;
+    end else if (in_progress_q[VcReqBulk] && can_send[VcReqBulk] && req_anchored) begin
+      grant[VcReqBulk] = 1'b1;
     end else if (in_progress_q[VcRespBulk] && can_send[VcRespBulk]) begin
       grant[VcRespBulk] = 1'b1;
     end else if (in_progress_q[VcReqBulk] && can_send[VcReqBulk]) begin
@@ -178,9 +189,6 @@ module gx_local_link
   assign rob_rsp_payload = link_ej_payload;
   assign link_ej_credit  = tgt_ej_credit | rob_rsp_credit;
 
-  logic unused_anchor_req;
-  assign unused_anchor_req = ^link_inj_rev.anchor_req;
-
 `ifndef SYNTHESIS
   for (genvar vc = 0; vc < NumVcs; vc++) begin : g_check
     a_credit_range :
@@ -219,10 +227,15 @@ module gx_local_link
   a_one_flit :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
 
-  // Two bulk packets share the link only while the request is stalled
+  // Bulk heads and order
   a_bulk_req_head_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant[VcReqBulk] && stream_ctl[VcReqBulk].head |-> !in_progress_q[VcRespBulk]);
+      grant[VcReqBulk] && stream_ctl[VcReqBulk].head |->
+      !in_progress_q[VcRespBulk] || (stream_ctl[VcReqBulk].tail && !has_credit[VcRespBulk]));
+  a_bulk_req_first_anchored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant[VcReqBulk] && in_progress_q[VcRespBulk] && can_send[VcRespBulk] |->
+      in_progress_q[VcReqBulk] && req_anchored);
   a_bulk_rsp_head_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant[VcRespBulk] && stream_ctl[VcRespBulk].head |->
