@@ -1,8 +1,9 @@
 // Response side of the target interface
 //
-// R beats are registered and written into the response staging RAM at the
-// slots that their AR reserved, found through the return-ID table's front
-// tracker. B responses retire their tracker and merge the BRESP of split
+// R beats are registered and written into the response staging RAM, each
+// read's beats at a run of slots that it takes at its first beat and that its
+// AR has reserved room for. The read is found through the return-ID table's
+// front tracker. B responses retire their tracker and merge the BRESP of split
 // pieces. Finished responses queue per class and direction, and a two-stage
 // head builder reads the request's attributes back and hands each response
 // packet to its class stream, which reads its data from the staging RAM. A
@@ -90,7 +91,6 @@ module gx_tgt_rsp
   localparam int unsigned WordWidth = Cfg.FlitWidth + 2;
   localparam int unsigned BeatsWidth = $clog2(MaxPacketBeats + 1);
   localparam int unsigned CritSlotWidth = $clog2(CritSlots);
-  localparam int unsigned BulkSlotWidth = $clog2(BulkSlots);
   localparam int unsigned Bulk = 0;
   localparam int unsigned Crit = 1;
 
@@ -221,27 +221,48 @@ module gx_tgt_rsp
     if (r_valid && resp_ready) r_data_q <= r_data;
   end
 
-  // Staging rings, critical at slots 0 to 15 and bulk above
-  logic   [                    1:0] ring_alloc;
-  slot_t  [                    1:0] ring_base;
-  logic   [                    1:0] ring_release;
-  slot_t  [                    1:0] ring_release_slot;
-  logic   [      CritSlotWidth-1:0] crit_base;
-  logic   [      BulkSlotWidth-1:0] bulk_base;
-  logic   [$clog2(CritSlots+1)-1:0] crit_room;
-  logic   [$clog2(BulkSlots+1)-1:0] bulk_room;
-  beats_t                           alloc_beats;
+  // Staging rings, critical at slots 0 to 15 and bulk above. A critical read
+  // takes its run of slots at its AR, and the tracker is named after the run.
+  // A bulk read only reserves its beats at its AR and takes its run at its
+  // first R beat, because the subordinate may answer reads of different IDs in
+  // any order and a ring frees its slots only in the order it handed them out.
+  // The critical class keeps AR order, so that no critical read waits for
+  // slots of a read that was presented after it.
+  localparam int unsigned BulkLocalWidth = $clog2(BulkSlots);
+  localparam int unsigned BulkCountWidth = $clog2(BulkSlots + 1);
+
+  typedef logic [BulkLocalWidth-1:0] bulk_local_t;
+  typedef logic [BulkCountWidth-1:0] bulk_count_t;
+
+  beats_t                                alloc_beats;
+  logic        [                    1:0] ring_release;
+  slot_t       [                    1:0] ring_release_slot;
+  logic        [      CritSlotWidth-1:0] crit_base;
+  logic        [$clog2(CritSlots+1)-1:0] crit_room;
+  logic                                  bulk_alloc;
+  slot_t                                 bulk_name;
+  logic                                  name_release;
+  slot_t                                 name_release_slot;
+  logic                                  place;
+  beats_t                                place_beats;
+  slot_t                                 place_slot_q;
+  slot_t                                 place_end;
+  logic                                  place_q;
+  beats_t                                place_beats_q;
+  bulk_local_t                           bulk_base;
+  bulk_count_t                           bulk_ring_room;
+  bulk_count_t                           reserved_q;
+  bulk_count_t                           bulk_room_q;
 
   assign alloc_beats = beats_t'(rd_alloc_head.beats_m1) + 1'b1;
-  assign ring_alloc[Crit] = rd_alloc_valid && rd_alloc_crit;
-  assign ring_alloc[Bulk] = rd_alloc_valid && !rd_alloc_crit;
+  assign bulk_alloc  = rd_alloc_valid && !rd_alloc_crit;
 
   gx_tgt_ring #(
     .Slots(CritSlots)
   ) u_crit_ring (
     .clk          (clk),
     .rst_n        (rst_n),
-    .alloc        (ring_alloc[Crit]),
+    .alloc        (rd_alloc_valid && rd_alloc_crit),
     .alloc_beats  (alloc_beats),
     .alloc_base   (crit_base),
     .release_valid(ring_release[Crit]),
@@ -249,29 +270,97 @@ module gx_tgt_rsp
     .room         (crit_room)
   );
 
+  assign rd_room[Crit] = RoomWidth'(crit_room);
+
+  // Bulk slots, taken a cycle after the first beat from the registered run,
+  // in the same cycle as the reservation is released
   gx_tgt_ring #(
     .Slots(BulkSlots)
   ) u_bulk_ring (
     .clk          (clk),
     .rst_n        (rst_n),
-    .alloc        (ring_alloc[Bulk]),
-    .alloc_beats  (alloc_beats),
+    .alloc        (place_q),
+    .alloc_beats  (place_beats_q),
     .alloc_base   (bulk_base),
     .release_valid(ring_release[Bulk]),
-    .release_slot (BulkSlotWidth'(ring_release_slot[Bulk] - slot_t'(CritSlots))),
-    .room         (bulk_room)
+    .release_slot (BulkLocalWidth'(ring_release_slot[Bulk] - slot_t'(CritSlots))),
+    .room         (bulk_ring_room)
   );
 
-  assign ring_base[Crit] = slot_t'(crit_base);
-  assign ring_base[Bulk] = slot_t'(bulk_base) + slot_t'(CritSlots);
-  assign rd_room[Crit]   = RoomWidth'(crit_room);
-  assign rd_room[Bulk]   = RoomWidth'(bulk_room);
+  assign place_end = slot_t'(32'(place_slot_q) + 32'(place_beats) >= RespSlots ?
+                             32'(place_slot_q) + 32'(place_beats) - BulkSlots :
+                             32'(place_slot_q) + 32'(place_beats));
 
-  // Read trackers, named by their first staging slot
+  // The room leaves out the reserved beats and the AR taken up in this cycle.
+  // It sees a freed slot a cycle late, which keeps it from ever being high early.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_q       <= 1'b0;
+      place_beats_q <= '0;
+      place_slot_q  <= slot_t'(CritSlots);
+      reserved_q    <= '0;
+      bulk_room_q   <= bulk_count_t'(BulkSlots);
+    end else begin
+      place_q <= place;
+      if (place) begin
+        place_beats_q <= place_beats;
+        place_slot_q  <= place_end;
+      end
+      reserved_q <= reserved_q + (bulk_alloc ? bulk_count_t'(alloc_beats) : '0) -
+          (place_q ? bulk_count_t'(place_beats_q) : '0);
+      bulk_room_q <= bulk_ring_room - reserved_q - (bulk_alloc ? bulk_count_t'(alloc_beats) : '0);
+    end
+  end
+
+  assign rd_room[Bulk] = RoomWidth'(bulk_room_q);
+
+  // Bulk tracker names, the never-used ones first after reset and then the
+  // freed ones in the order they were freed. A name in use always belongs to
+  // a read that still holds a beat, so a read the room admits finds a name.
+  bulk_local_t fresh_q;
+  bulk_local_t bulk_local;
+  logic        fresh_left_q;
+  logic        freed_valid;
+  bulk_local_t freed_front;
+  logic        freed_full;
+  bulk_count_t freed_count;
+
+  gx_fifo #(
+    .Depth(BulkSlots),
+    .Width(BulkLocalWidth)
+  ) u_names (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (name_release),
+    .push_data(BulkLocalWidth'(name_release_slot - slot_t'(CritSlots))),
+    .pop      (bulk_alloc && !fresh_left_q),
+    .valid    (freed_valid),
+    .front    (freed_front),
+    .full     (freed_full),
+    .count    (freed_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q      <= '0;
+      fresh_left_q <= 1'b1;
+    end else if (bulk_alloc && fresh_left_q) begin
+      fresh_q <= fresh_q + 1'b1;
+      if (fresh_q == bulk_local_t'(BulkSlots - 1)) fresh_left_q <= 1'b0;
+    end
+  end
+
+  assign bulk_local = fresh_left_q ? fresh_q : freed_front;
+  assign bulk_name  = slot_t'(bulk_local) + slot_t'(CritSlots);
+
+  logic unused_bulk_ring;
+  assign unused_bulk_ring = ^{bulk_base, freed_count};
+
+  // Read trackers
   slot_t                      rd_tracker_new;
   logic  [RespSlots-1:0][3:0] rd_beats_m1_q;
 
-  assign rd_tracker_new = ring_base[rd_alloc_crit];
+  assign rd_tracker_new = rd_alloc_crit ? slot_t'(crit_base) : bulk_name;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -453,21 +542,19 @@ module gx_tgt_rsp
   assign wr_front_entry = b_entry;
 
   // R beats into the staging RAM
-  beats_t [            1:0][Entries-1:0]      beat_q;
-  logic   [            1:0][Entries-1:0][1:0] r_acc_q;
-  logic   [            1:0][Entries-1:0][1:0] r_log_acc_q;
-  logic   [            1:0][Entries-1:0]      r_exokay_q;
-  slot_t                                      r_tracker;
-  beats_t                                     r_beat;
-  logic   [            1:0]                   r_resp_fixed;
-  logic   [            1:0]                   r_worst;
-  logic   [            1:0]                   r_log_worst;
-  logic                                       r_exokay;
-  logic   [RespSlotWidth:0]                   r_offset;
-  logic   [RespSlotWidth:0]                   r_sum;
-  slot_t                                      r_slot;
-  logic                                       r_write;
-  logic                                       r_done;
+  beats_t [1:0][Entries-1:0]      beat_q;
+  logic   [1:0][Entries-1:0][1:0] r_acc_q;
+  logic   [1:0][Entries-1:0][1:0] r_log_acc_q;
+  logic   [1:0][Entries-1:0]      r_exokay_q;
+  slot_t                          r_tracker;
+  beats_t                         r_beat;
+  logic   [1:0]                   r_resp_fixed;
+  logic   [1:0]                   r_worst;
+  logic   [1:0]                   r_log_worst;
+  logic                           r_exokay;
+  slot_t                          r_slot;
+  logic                           r_write;
+  logic                           r_done;
 
   assign r_tracker = rd_front_tracker[r_crit];
   assign r_beat = beat_q[r_crit][r_entry];
@@ -478,14 +565,26 @@ module gx_tgt_rsp
   );
   assign r_exokay = r_exokay_q[r_crit][r_entry] || r_resp_q == RespExokay;
 
-  // Beat slot, wrapped inside the class ring
-  always_comb begin
-    r_offset = r_crit ? '0 : (RespSlotWidth + 1)'(CritSlots);
-    r_sum    = (RespSlotWidth + 1)'(r_tracker) + (RespSlotWidth + 1)'(r_beat);
-    if (r_sum >= r_offset + (RespSlotWidth + 1)'(r_crit ? CritSlots : BulkSlots)) begin
-      r_sum = r_sum - (RespSlotWidth + 1)'(r_crit ? CritSlots : BulkSlots);
+  // Beat slot. The first beat of a bulk read takes its run where the bulk
+  // ring stands, and that of a critical read starts the run named by its
+  // tracker. Each later beat takes the slot after the one before.
+  slot_t [1:0][Entries-1:0] next_slot_q;
+  logic                     r_first;
+  slot_t                    r_next;
+
+  assign r_first = r_beat == '0;
+  assign r_slot = !r_first ? next_slot_q[r_crit][r_entry] : r_crit ? r_tracker : place_slot_q;
+  assign place = r_valid_q && r_known && r_first && !r_crit;
+  assign place_beats = beats_t'(rd_beats_m1_q[r_tracker]) + 1'b1;
+  assign r_next      = (r_slot == (r_crit ? slot_t'(CritSlots - 1) : slot_t'(RespSlots - 1))) ?
+      (r_crit ? '0 : slot_t'(CritSlots)) : r_slot + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_slot_q <= '0;
+    end else if (r_valid_q && r_known) begin
+      next_slot_q[r_crit][r_entry] <= r_next;
     end
-    r_slot = slot_t'(r_sum);
   end
 
   // Beats past the length of the AR are dropped so that no other packet's slot is hit
@@ -592,6 +691,26 @@ module gx_tgt_rsp
   assign unused_done = ^rd_done_valid;
   assign b_unknown   = b_valid_q && !b_known;
 
+  // First staging slot of each read, read back beside its attributes
+  slot_t data_slot;
+
+  gx_ram_1r1w #(
+    .Depth(RespSlots),
+    .Width(RespSlotWidth)
+  ) u_rd_base (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .wr_en  (r_valid_q && r_known && r_first),
+    .wr_addr(r_tracker),
+    .wr_data(r_slot),
+    .rd_en  (info_rd_req),
+    .rd_addr(info_rd_slot),
+    .rd_data(data_slot)
+  );
+
+  assign name_release      = stream_load[Bulk] && head_new.msg == MsgReadResp;
+  assign name_release_slot = head_slot;
+
   gx_tgt_build #(
     .Cfg(Cfg),
     .MyX(MyX),
@@ -671,7 +790,7 @@ module gx_tgt_rsp
     .stream_load      (stream_load),
     .head_new         (head_new),
     .head_beats       (head_beats),
-    .head_slot        (head_slot),
+    .head_slot        (data_slot),
     .timestamp        (timestamp),
     .ram_rd_en        (ram_rd_en),
     .ram_rd_addr      (ram_rd_addr),
@@ -719,6 +838,15 @@ module gx_tgt_rsp
   ));
   a_drop_count :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(drop_count) <= DropDepth);
+  a_place_follows_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !place_q |-> slot_t'(bulk_base) + slot_t'(CritSlots) == place_slot_q);
+  a_reserved_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_q <= bulk_ring_room);
+  a_name_left :
+  assert property (@(posedge clk) disable iff (!rst_n) bulk_alloc |-> fresh_left_q || freed_valid);
+  a_names_fit :
+  assert property (@(posedge clk) disable iff (!rst_n) name_release |-> !freed_full);
   a_wr_release_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
       |wr_free_release |-> wr_busy_q[wr_free_release[Crit]][wr_release_tracker]);
