@@ -296,11 +296,11 @@ build at 100 cycles of subordinate latency:
 readers   R beats per  R beats out  what held reads back
           port cycle   per cycle
 ========  ===========  ===========  ========================================
-1         0.617        0.617        the reader's reorder buffer (see the
+1         0.613        0.613        the reader's reorder buffer (see the
                                     interface specification)
-2         0.862        0.842        the local link, each reader waiting for
+2         0.817        0.813        the local link, each reader waiting for
                                     reorder buffer room behind it
-4         0.842        0.831        the local link, with the response
+4         0.835        0.831        the local link, with the response
                                     staging full
 ========  ===========  ===========  ========================================
 
@@ -312,9 +312,11 @@ the third those that leave on the local link as response data. The port can
 outrun the local link only while the staging fills, so where the two differ
 the third is the rate that lasts. The response stream of the target never
 idled in the windows of two and four readers, and every wait of the local
-link was a head waiting for its credits. The earlier stream gave the same
-0.830 R beats out per cycle in the four-reader run of CI, because its lost
-cycles fell inside that wait.
+link was a head waiting for its credits. With two readers the tree before
+the bulk staging change gave 0.864 and 0.842. There the staging filled
+early, which starts the window later, and the local link waited 296 cycles
+for VC 3 credits against 409 now. Which of the two moved the figure has not
+been traced.
 
 A critical read leaves VC 0 as soon as it has its return-ID entry and the
 critical read queue (``CritReadQueue`` entries) has room. It goes to AR past

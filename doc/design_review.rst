@@ -146,7 +146,7 @@ First review
      - ``target_read_rate_large`` (0.941, the 16/17 cap, 16 sources at 100
        cycles) and ``top_read_rate_large`` (four readers, at least 16/20
        and no idle response stream), both in CI. ``make read_rate`` gives
-       0.617, 0.862 and 0.842 with one, two and four readers, held by the
+       0.613, 0.817 and 0.835 with one, two and four readers, held by the
        reorder buffer and then by the local link at 16/19. The 0.95 asked
        of a DDR port is not reached (see the known issues).
 
@@ -551,6 +551,7 @@ Review of the injection order and staging change
      - Figures that rest on the staging and the local link (``make
        read_rate``, ``make target_read_rate``) were moved without being
        measured again.
-     - Measured again where time allowed, and the rest is marked as measured
-       on an earlier tree.
-     - ``make read_rate``, ``target_read_rate_large``.
+     - Both were run again and every figure updated. ``make read_rate``
+       with two readers fell from 0.864 to 0.817 R beats per port cycle,
+       which is listed in the known issues and has not been traced.
+     - ``make read_rate``, ``make target_read_rate``.

@@ -335,9 +335,9 @@ share, so a port that reads without pause keeps between ``S - 16`` and ``S``
 slots in use, not always ``S``.
 
 For example, a 256-bit manager of the large build one link from a DDR-port
-target with ``L`` = 100 holds each slot for 147 cycles and keeps 90.8 slots
-in use on average, so it reads 0.617 R beats per cycle (``make read_rate``),
-against ``96 / 147`` = 0.653 for a full share. One such manager gets about
+target with ``L`` = 100 holds each slot for 148 cycles and keeps 90.8 slots
+in use on average, so it reads 0.613 R beats per cycle (``make read_rate``),
+against ``96 / 148`` = 0.649 for a full share. One such manager gets about
 three quarters of what the port can deliver, and two are needed to keep it
 busy.
 

@@ -62,22 +62,6 @@ Missed targets
        7,564 critical packets among 100,498), a run made on the tree before
        the target's critical write staging and output buffers, and not
        repeated on this tree.
-   * - anchoring, 90% of 17-flit packets within 19 cycles at 0.40 load
-     - Missed again at the top level since the registered port buffers, the
-       reorder buffer's output registers and the target's output buffers
-       landed: 89.1% (772 of 866 packets, ``test-top_perf_large``), where the
-       tree before gave 91.5%. ``test-top_perf_large_long`` was not run on
-       this tree. With flit injectors at the mesh ports it stays at 87.7%
-       (``test-anchor_target_on``). Which of the added stages costs the
-       packets their cycles has not been found.
-   * - accepted throughput at saturation, at least 0.40 flits per node per
-       cycle, large build through the network interfaces
-     - Missed since the same change: 0.395 (``test-top_throughput_large``),
-       where the tree before gave 0.401. The small build and the mesh alone
-       are not affected (``test-top_throughput_small``,
-       ``test-mesh_saturation_large``). The extra register stages lengthen
-       each request's round trip, and the test's sources keep at most four
-       reads and four writes waiting.
    * - 384 MHz at the ASAP7 slow corner
      - Not met. Every AXI and APB input now goes into a register, every
        output comes from one, the units of a tile are joined by registers
@@ -141,11 +125,14 @@ Missed targets
        In the mesh the local link takes a bulk response head only when all
        four VC 3 credits are back, because a VC holds one packet at a
        time, so two cycles are lost per packet and a port delivers at most
-       16/19 (0.842). ``make read_rate`` gives 0.617, 0.862 and 0.842 R
+       16/19 (0.842). ``make read_rate`` gives 0.613, 0.817 and 0.835 R
        beats per port cycle arriving at target 5 with one, two and four
-       readers (0.617, 0.842 and 0.831 leaving as response data). One
+       readers (0.613, 0.813 and 0.831 leaving as response data). The tree
+       before the bulk staging change gave 0.864 and 0.842 with two
+       readers, and the drop has not been traced (see the architecture,
+       section Target). One
        reader is held by its 96 bulk reorder-buffer slots over a
-       147-cycle slot round trip, which the interface document gives as
+       148-cycle slot round trip, which the interface document gives as
        the per-initiator read bandwidth. Passing 16/19 would take a second
        bulk response VC or a change to the one-packet-per-VC rule of the
        requirements.
@@ -160,26 +147,32 @@ Tests that fail
    * - test
      - reason
    * - ``anchor_target_on``
-     - The anchoring target missed at mesh level, above.
+     - With flit injectors at the mesh ports, 87.7% of the 17-flit bulk
+       packets at 0.40 uniform load take at most 19 cycles from head
+       arrival to tail arrival, against the required 90%. The target is
+       met through the network interfaces, where it is judged
+       (``test-top_perf_large``, 93.3%).
    * - ``top_bound_short``
      - The required critical load has no bound, above. The run measures
        every critical packet and then fails.
-   * - ``top_throughput_large``, ``top_perf_large``
-     - The throughput and anchoring targets missed since the registered
-       boundaries landed, above.
-   * - ``top_read_rate_large``
-     - The target's bulk response stream idles inside the steady window of
-       the four-reader read at target 5 (0.862 R beats per port cycle
-       arriving, 0.793 leaving), which the test's floor refuses. It idled
-       already before the target's output buffers landed (0.886 arriving),
-       so the idle comes from the registered initiator side or the response
-       path, which has not been traced.
+   * - ``target_reset``
+     - Fails since the bulk response staging takes its slots at the first R
+       beat, which moves the timing of the run. The tree before fails the
+       same checks on other seeds (4 of the 12 seeds 18 to 29, and 4 of 12
+       with the change): the testbench's count of bulk write flits surely
+       staged (35 against a share of 34, while the target's own count was
+       31) and its model of return-ID entries in flight after a port reset.
+       Not traced further, so a fault in the target's request side is not
+       ruled out.
    * - ``top_four_state_small``, ``top_four_state_large``
-     - 561 signals in the small build are unknown after the power-on reset
-       and not waived: payload wires of the target's output buffers, the
-       target converter's shape and answer logic and the initiator's split
-       state among them. They have not yet been checked one by one to be
-       payload under a valid bit, so they are not waived.
+     - 593 signals in the small build and 2,304 in the large build are
+       unknown after the power-on reset and not waived: payload wires of the
+       target's output buffers, the target converter's shape and answer
+       logic and the initiator's split state among them. The bulk staging
+       adds the front of its free tracker names and the read port of the
+       first-slot RAM, which are used only under a valid name and a picked
+       read. They have not yet been checked one by one to be payload under
+       a valid bit, so they are not waived.
    * - ``top_bypass_hold_small``, ``top_bypass_hold_large``
      - The test sends four bulk reads from four managers, 40 cycles apart,
        to a target whose READYs are held, and expects them presented in the
@@ -465,9 +458,15 @@ Weaknesses
      - 32 of the 128 slots of the large build are the critical share, so
        an initiator holds six 16-beat bulk reads in flight, not eight.
    * - throughput margin
-     - ``test-top_throughput_large`` accepts 0.401 flits per node per
-       cycle against the floor of 0.40, so a small loss in the network
-       interfaces will fail it.
+     - ``test-top_throughput_large`` accepts 0.416 flits per node per
+       cycle against the floor of 0.40. At saturation the bulk request
+       stream of most nodes still waits for VC 1 credits of the router's
+       local input, and a write head waits behind a response in progress.
+   * - anchoring margin
+     - ``test-top_perf_large`` gives 93.3% against 90%, but the longer run
+       (``test-top_perf_large_long``) gives 90.1%, so a loss of about 0.2
+       points on the longer window fails it. The short window of CI moves by
+       several points when the injection order changes by one cycle.
    * - layout tops
      - The unit tops in ``syn/units`` go stale silently when a unit's
        ports change. The port-delay check of the layout catches a port

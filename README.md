@@ -58,10 +58,10 @@ row says synthesis. Targets are the customer's requirements.
 | zero-load latency per router, mesh only | 2 cycles | 2.00 for every pair, both builds | `test-mesh_zero_load_small`, `test-mesh_zero_load_large` |
 | uniform-random saturation throughput, 17-flit packets, large mesh | at least 0.40 flits per node per cycle | 0.560 | `test-mesh_saturation_large` |
 | the same on the two bulk VCs only | none | 0.456 | `test-mesh_saturation_bulk_large` |
-| uniform-random saturation throughput through the network interfaces, 16-beat AXI reads and writes at 1.0 flit per node per cycle offered, large build | at least 0.40 flits per node per cycle | 0.395 accepted (missed since the registered boundaries, see the known issues) | `test-top_throughput_large` |
+| uniform-random saturation throughput through the network interfaces, 16-beat AXI reads and writes at 1.0 flit per node per cycle offered, large build | at least 0.40 flits per node per cycle | 0.416 accepted | `test-top_throughput_large` |
 | the same, small build | at least 0.40 flits per node per cycle | 0.488 accepted | `test-top_throughput_small` |
-| 17-flit packets within 19 cycles head to tail, anchoring on, 0.40 offered load, AXI traffic through the network interfaces (the figure the target is judged on) | at least 90% | 89.1%, 772 of 866 (missed since the registered boundaries, see the known issues) | `test-top_perf_large` |
-| the same over a longer run | at least 90% | 90.8%, 5,422 of 5,971, on the tree before the registered boundaries, not run since | `test-top_perf_large_long` |
+| 17-flit packets within 19 cycles head to tail, anchoring on, 0.40 offered load, AXI traffic through the network interfaces (the figure the target is judged on) | at least 90% | 93.3%, 821 of 880 | `test-top_perf_large` |
+| the same over a longer run | at least 90% | 90.1%, 5,426 of 6,021 | `test-top_perf_large_long` |
 | the same with flit injectors at the mesh ports | at least 90% | 87.7% (missed, see the known issues) | `test-anchor_target_on` |
 | the same at mesh level, anchoring off | none | 80.8% | `test-anchor_target_off` |
 | critical packets within their flow's computed bound, four critical initiators at 1/64 flit a cycle with 1- to 4-beat reads and writes to all four DDR ports, every bulk initiator saturating a DDR port | none over the bound | no bound for this load (missed, see the known issues); 100,498 packets, 7,564 critical in 64 flows, worst 29 cycles, on the tree before the target's critical write staging and output buffers, not run since | `make bound` |
@@ -69,8 +69,8 @@ row says synthesis. Targets are the customer's requirements.
 | flits per packet, 64-bit manager, 16-beat modifiable INCR | none | 5.00 (17 without packing), on the tree before the registered boundaries, not run since | `make saturation` |
 | 64-bit initiator port bandwidth at saturation, writes / reads | none | 7.28 / 7.27 bytes per port cycle, on the tree before the registered boundaries, not run since | `make saturation` |
 | 512-bit target port bandwidth at saturation, writes / reads | none | 28.5 / 29.6 bytes per port cycle (10.9 / 11.4 GB/s at 384 MHz), on the tree before the registered boundaries, not run since | `make saturation` |
-| R beats per port cycle at a target at the flit width, 16 sources, 100 cycles of subordinate read latency, 256 staging slots | 0.95, design review R11, not a requirement | 0.941, the 16/17 cap of 17-flit responses (missed, see the known issues), on the tree before the registered boundaries, not run since | `make target_read_rate` |
-| R beats per port cycle at DDR-port target 5, same-clock large build, 16-beat reads at 100 cycles of subordinate read latency, one / two / four 256-bit readers | 0.95, design review R11, not a requirement | 0.617 / 0.862 / 0.842 arriving, 0.617 / 0.842 / 0.831 leaving (missed: one reader is held by its reorder buffer, more by the local link at 16/19, see the known issues), on the tree before the registered boundaries, not run since | `make read_rate` |
+| R beats per port cycle at a target at the flit width, 16 sources, 100 cycles of subordinate read latency, 256 staging slots | 0.95, design review R11, not a requirement | 0.941, the 16/17 cap of 17-flit responses (missed, see the known issues) | `make target_read_rate` |
+| R beats per port cycle at DDR-port target 5, same-clock large build, 16-beat reads at 100 cycles of subordinate read latency, one / two / four 256-bit readers | 0.95, design review R11, not a requirement | 0.613 / 0.817 / 0.835 arriving, 0.613 / 0.813 / 0.831 leaving (missed: one reader is held by its reorder buffer, more by the local link at 16/19, see the known issues) | `make read_rate` |
 | reset of one domain alone in mid-traffic (mesh, initiator port, target port), seeds passing in each build and in the directed reset testbench | 20 of 20 per domain | 180 of 180, on the tree before the registered boundaries, not run since | `make reset_sweep` |
 | RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 98.1% of lines, 90.6% of branches, in the CI run of this tree | `make coverage` |
 | mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 70 rows: 63 killed, 5 proved equivalent by their proofs (m011, m032, m045, m065, m070), 2 waived (m082, the converter's unused port form, and m085, which no test catches yet), all run on this tree | `make mutants` |
