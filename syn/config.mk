@@ -52,6 +52,8 @@ export PLACE_DENSITY ?= 0.60
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 
+export POST_FLOORPLAN_TCL = $(SYN_DIR)gx_units_ports.tcl
+
 # Resets are timed from the clock tree on, once placement has buffered them
 export PRE_CTS_TCL = $(SYN_DIR)gx_units_cts.tcl
 

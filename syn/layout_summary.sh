@@ -29,6 +29,10 @@ for name in setup_wns_wc setup_tns_wc setup_wns_bc hold_wns_bc hold_wns_wc cells
   fi
 done
 
+# Peak memory of synthesis and of the worst layout stage, where measured
+figure[peak_mb]=$(awk '$1 ~ /_peak_mb$/ && $2 > peak { peak = $2 } END { print peak + 0 }' "$summary")
+[[ ${figure[peak_mb]} == 0 ]] && figure[peak_mb]=unknown
+
 # Each violation of the detailed router starts with its type
 figure[drc]=$(grep -c 'violation type' "$dir/5_route_drc.rpt")
 figure[power_w]=$(awk '$1 == "Total" && NF >= 5 { print $5; exit }' "$dir/gx_power.rpt")
@@ -45,10 +49,11 @@ for name in unplaced unrouted antenna_violations drc; do
   [[ ${figure[$name]} == 0 ]] || fail "$name is ${figure[$name]}"
 done
 
-printf '%-12s %10s %10s %9s %8s %9s %9s %5s %6s %4s %8s %6s\n' unit setup_wns setup_tns hold_wns \
-  cells registers area_um2 util macros drc power_w time_s
-printf '%-12s %10.1f %10.1f %9.1f %8s %9s %9s %5s %6s %4s %8s %6s\n' "$unit" "${figure[setup_wns_wc]}" \
-  "${figure[setup_tns_wc]}" "${figure[hold_wns_bc]}" "${figure[cells]}" "${figure[registers]}" \
-  "${figure[area_um2]}" "${figure[utilisation]}" "${figure[macros]}" "${figure[drc]}" \
-  "${figure[power_w]}" "${figure[run_time_s]}"
+printf '%-12s %10s %10s %9s %8s %9s %9s %5s %6s %4s %4s %8s %6s %7s\n' unit setup_wns setup_tns \
+  hold_wns cells registers area_um2 util macros drc ant power_w time_s peak_mb
+printf '%-12s %10.1f %10.1f %9.1f %8s %9s %9s %5s %6s %4s %4s %8s %6s %7s\n' "$unit" \
+  "${figure[setup_wns_wc]}" "${figure[setup_tns_wc]}" "${figure[hold_wns_bc]}" "${figure[cells]}" \
+  "${figure[registers]}" "${figure[area_um2]}" "${figure[utilisation]}" "${figure[macros]}" \
+  "${figure[drc]}" "${figure[antenna_violations]}" "${figure[power_w]}" "${figure[run_time_s]}" \
+  "${figure[peak_mb]}"
 exit $failed
