@@ -133,7 +133,7 @@ switch $unit {
   }
   gx_unit_target {
     port_delays clk $mesh_period $link_share \
-      {timestamp* ej_credit* axi_* ar_* aw_* r_made b_made inj_* err*}
+      {timestamp* ej_credit* axi_* ar_* aw_* r_made b_made ep_in_reset inj_* err*}
     port_delays clk $mesh_period $ejection_link_share {ej_ctl* ej_payload*}
     port_delays clk $mesh_period $inj_ready_share {inj_ready*}
   }
