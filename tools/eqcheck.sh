@@ -41,12 +41,19 @@ for macro in fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46; do
 done
 lib_list=$(printf "'%s', " "${libs[@]}")
 
+# Both designs are compared from the end of a reset. Without it the target
+# gave no answer, because synthesis had encoded some state afresh and the
+# netlist may then power up in a state that the RTL lacks. Nothing in the RTL
+# relies on a power-up value.
+
 # Units with a port clock: the checker cannot judge pulses and crossings
 # between two clocks, so that rule is off for them
 clocks="'clk'"
+resets="rst_n: 0"
 extra=""
 if [[ $unit == conv_* ]]; then
   clocks="'clk', 'ep_clk'"
+  resets="rst_n: 0, ep_rst_n: 0"
   extra="control_rule: off"
 fi
 
@@ -61,6 +68,8 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: [$clocks]
+reset: {$resets}
+reset_cycles: ${GX_EQCHECK_RESET_CYCLES:-4}
 hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'eqcheck.log'
