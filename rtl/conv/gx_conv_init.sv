@@ -46,8 +46,9 @@ module gx_conv_init
   // response at the port, the initiator's own limit plus the buffers on both
   // sides of it, so it gets twice the initiator's ID slots. The read
   // converter holds one from the initiator's AR handshake to the last R flit,
-  // which adds the initiator's slot and the R flit register to that limit.
-  // Its lookup is on the R flit path, so it gets only as many as it needs.
+  // which adds the initiator's slot, the R flit register and the lookup stage
+  // to that limit. Its lookup is on the R flit path, so it gets only as many
+  // as it needs.
   localparam int unsigned PortSlots = 2 * Cfg.NumIds;
   localparam int unsigned TrackSlots = Cfg.NumIds + 8;
 
@@ -747,7 +748,9 @@ module gx_conv_init
       .Cam        (1'b1),
       .Depth      (TrackDepth),
       .PerSlot    (1'b0),
-      .WalkEach   (1'b1)
+      .WalkEach   (1'b1),
+      .LookStage  (1'b1),
+      .Pack       (PortLog < FlitLog)
     ) u_rconv (
       .clk        (clk),
       .rst_n      (rst_n),

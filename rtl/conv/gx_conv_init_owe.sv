@@ -125,24 +125,20 @@ module gx_conv_init_owe #(
   logic                      r_push_last;
   rd_count_t                 rd_count_q;
   logic                      r_upd_q;
-  logic      [  IdWidth-1:0] r_upd_id_q;
   logic                      r_upd_last_q;
   logic      [  IdWidth-1:0] make_id_q;
+  logic      [  IdWidth-1:0] look_id;
 
-  // A beat that enters the R output register is counted in its queue one
-  // cycle later, from a register, so the queue lookup is off the path from
-  // the mesh side. A made-up beat looks its queue up in the cycle it is made.
+  // A beat that enters the R output register looks its queue up in that
+  // cycle and is counted one cycle later from the registered lookup, so that
+  // the count update does not wait for the ID comparison.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_upd_q      <= 1'b0;
-      r_upd_id_q   <= '0;
       r_upd_last_q <= 1'b0;
     end else begin
       r_upd_q <= r_push;
-      if (r_push) begin
-        r_upd_id_q   <= r_push_id;
-        r_upd_last_q <= r_push_last;
-      end
+      if (r_push) r_upd_last_q <= r_push_last;
     end
   end
 
@@ -151,7 +147,8 @@ module gx_conv_init_owe #(
     .NumSlots (NumSlots),
     .Cam      (1'b1),
     .Depth    (ReadDepth),
-    .InfoWidth(CountWidth)
+    .InfoWidth(CountWidth),
+    .LookStage(1'b1)
   ) u_reads (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -160,7 +157,8 @@ module gx_conv_init_owe #(
     .push_ready (rd_push_ready),
     .push_key   (ar_pend_id_q),
     .push_info  (count_t'(ar_pend_len_q) + 1'b1),
-    .look_key   (r_upd_q ? r_upd_id_q : make_id_q),
+    .look_load  (1'b1),
+    .look_key   (look_id),
     .look_hit   (rd_hit),
     .look_slot  (rd_slot),
     .look_info  (rd_left),
@@ -365,26 +363,35 @@ module gx_conv_init_owe #(
 
   // The ID of a made-up beat is registered, so the lookup never starts from
   // the tracker's search for its first queue. It is stale until the queue
-  // has counted the beat before, so we make at most one beat every third
-  // cycle.
+  // has counted the beat before, so it is only looked up (probed) two cycles
+  // after a beat, and the beat is made in the cycle after the probe from the
+  // count found. That makes at most one beat every fourth cycle.
   logic                  make_ok_q;
+  logic                  probe_q;
+  logic    [IdWidth-1:0] look_id_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       make_ok_q <= 1'b0;
       make_id_q <= '0;
+      probe_q   <= 1'b0;
+      look_id_q <= '0;
     end else begin
       make_ok_q <= !r_push && !r_upd_q && (r_open_q || rd_first_valid);
       make_id_q <= r_open_q ? r_open_id_q : rd_first_id;
+      probe_q   <= make_ok_q && !up_r_valid && !r_push;
+      look_id_q <= look_id;
     end
   end
 
+  // A probe that did not lead to a beat is repeated with the same ID
+  assign look_id     = up_r_valid ? up_r_id : probe_q ? look_id_q : make_id_q;
   assign r_from_up   = up_r_valid;
-  assign r_make      = !up_r_valid && complete_q && make_ok_q && !r_upd_q;
+  assign r_make      = !up_r_valid && complete_q && probe_q && rd_hit;
   assign r_push      = r_room_q && (r_from_up || r_make);
   assign up_r_ready  = r_room_q;
   assign r_made      = complete_q || mesh_down || r_make;
-  assign r_push_id   = r_from_up ? up_r_id : make_id_q;
+  assign r_push_id   = r_from_up ? up_r_id : look_id_q;
   assign r_push_last = r_from_up ? up_r_last : rd_left == count_t'(1);
   assign r_pop       = r_head_valid_q && r_ready;
 

@@ -13,6 +13,8 @@
 // port reset can answer it with the bytes already received. With WalkEach
 // set, every queue's head burst is walked on its own and the input ID only
 // selects the result, which keeps the walk off the path from the input beat.
+// With LookStage set, an input beat is taken into a stage register together
+// with the lookup of its ID, and is converted from there one cycle later.
 module gx_conv_rconv
   import gx_conv_pkg::*;
 #(
@@ -25,6 +27,9 @@ module gx_conv_rconv
   parameter bit PerSlot = 1'b0,
   parameter bit Cut = 1'b0,
   parameter bit WalkEach = 1'b0,
+  parameter bit LookStage = 1'b0,
+  // Bursts can be packed, so the queues keep the pack flag
+  parameter bit Pack = 1'b1,
   localparam int unsigned InWidth = 8 << InBytesLog,
   localparam int unsigned OutWidth = 8 << OutBytesLog
 ) (
@@ -78,6 +83,55 @@ module gx_conv_rconv
 
   localparam int unsigned InfoWidth = $bits(info_t);
 
+  // Pool layout. Every burst is pushed with start equal to addr and wrap_len
+  // equal to the low bits of left, so the tracker's pool stores one of each
+  // pair, and the pack flag only where bursts can be packed.
+  localparam logic [7:0] PoolZero = 8'hfe;
+
+  function automatic int unsigned info_bit(info_t marked);
+    for (int bit_index = 0; bit_index < InfoWidth; bit_index++) begin
+      if (marked[bit_index]) return bit_index;
+    end
+    return 0;
+  endfunction
+
+  function automatic logic [InfoWidth-1:0][7:0] pool_layout();
+    logic  [InfoWidth-1:0][7:0] source;
+    info_t                      kept;
+    info_t                      copy;
+    source = '1;
+    for (int bit_index = 0; bit_index < $bits(kept.addr); bit_index++) begin
+      kept                   = '0;
+      copy                   = '0;
+      kept.addr[bit_index]   = 1'b1;
+      copy.start[bit_index]  = 1'b1;
+      source[info_bit(copy)] = 8'(info_bit(kept));
+    end
+    for (int bit_index = 0; bit_index < $bits(copy.wrap_len); bit_index++) begin
+      kept                     = '0;
+      copy                     = '0;
+      kept.left[bit_index]     = 1'b1;
+      copy.wrap_len[bit_index] = 1'b1;
+      source[info_bit(copy)]   = 8'(info_bit(kept));
+    end
+    if (!Pack) begin
+      copy                   = '0;
+      copy.pack              = 1'b1;
+      source[info_bit(copy)] = PoolZero;
+    end
+    return source;
+  endfunction
+
+  localparam logic [InfoWidth-1:0][7:0] PoolSource = pool_layout();
+
+  // Beat being converted
+  logic                  src_valid;
+  logic  [ KeyWidth-1:0] src_id;
+  logic  [  InWidth-1:0] src_data;
+  logic  [          1:0] src_resp;
+  logic                  src_last;
+  logic                  look_load;
+
   // Burst queues
   info_t                 push_info;
   logic                  hit;
@@ -92,21 +146,23 @@ module gx_conv_rconv
   logic                  unused_first;
 
   assign push_info = '{
-          addr: burst_addr,
-          start: burst_addr,
-          size: burst_size,
-          burst: burst_type,
-          wrap_len: burst_len[3:0],
-          left: burst_len,
-          pack: burst_pack
-      };
+      addr: burst_addr,
+      start: burst_addr,
+      size: burst_size,
+      burst: burst_type,
+      wrap_len: burst_len[3:0],
+      left: burst_len,
+      pack: burst_pack
+    };
 
   gx_conv_track #(
-    .KeyWidth (KeyWidth),
-    .NumSlots (NumSlots),
-    .Cam      (Cam),
-    .Depth    (Depth),
-    .InfoWidth(InfoWidth)
+    .KeyWidth  (KeyWidth),
+    .NumSlots  (NumSlots),
+    .Cam       (Cam),
+    .Depth     (Depth),
+    .InfoWidth (InfoWidth),
+    .PoolSource(PoolSource),
+    .LookStage (LookStage)
   ) u_track (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -115,13 +171,14 @@ module gx_conv_rconv
     .push_ready (burst_ready),
     .push_key   (burst_key),
     .push_info  (push_info),
+    .look_load  (look_load),
     .look_key   (in_id),
     .look_hit   (hit),
     .look_slot  (slot),
     .look_info  (cur),
     .head_info  (heads),
     .update     (step && hit),
-    .pop        (take && in_last),
+    .pop        (take && src_last),
     .update_info(next),
     .first_valid(first_valid),
     .first_key  (first_key)
@@ -219,11 +276,57 @@ module gx_conv_rconv
   logic [OutWidth-1:0] beat_data;
   logic [         1:0] beat_resp;
 
-  // An input beat is taken once its last output step is made
-  assign step     = in_valid && (!out_valid_q || out_ready);
-  assign in_ready = (!out_valid_q || out_ready) && in_done;
-  assign take     = step && in_done;
-  assign emit     = step && (beat_end || !hit);
+  // A beat is taken once its last output step is made
+  assign step = src_valid && (!out_valid_q || out_ready);
+  assign take = step && in_done;
+  assign emit = step && (beat_end || !hit);
+
+  if (LookStage) begin : g_stage
+    logic                stage_valid_q;
+    logic [KeyWidth-1:0] stage_id_q;
+    logic [ InWidth-1:0] stage_data_q;
+    logic [         1:0] stage_resp_q;
+    logic                stage_last_q;
+
+    // A flush drops the staged beat and takes one input beat a cycle
+    assign in_ready  = flush || !stage_valid_q || take;
+    assign look_load = in_valid && in_ready && !flush;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stage_valid_q <= 1'b0;
+      end else if (flush) begin
+        stage_valid_q <= 1'b0;
+      end else if (look_load) begin
+        stage_valid_q <= 1'b1;
+      end else if (take) begin
+        stage_valid_q <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (look_load) begin
+        stage_id_q   <= in_id;
+        stage_data_q <= in_data;
+        stage_resp_q <= in_resp;
+        stage_last_q <= in_last;
+      end
+    end
+
+    assign src_valid = stage_valid_q;
+    assign src_id    = stage_id_q;
+    assign src_data  = stage_data_q;
+    assign src_resp  = stage_resp_q;
+    assign src_last  = stage_last_q;
+  end else begin : g_no_stage
+    assign in_ready  = (!out_valid_q || out_ready) && in_done;
+    assign look_load = 1'b1;
+    assign src_valid = in_valid;
+    assign src_id    = in_id;
+    assign src_data  = in_data;
+    assign src_resp  = in_resp;
+    assign src_last  = in_last;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,10 +340,10 @@ module gx_conv_rconv
 
   always_ff @(posedge clk) begin
     if (emit) begin
-      out_id_q   <= in_id;
+      out_id_q   <= src_id;
       out_data_q <= beat_data;
       out_resp_q <= beat_resp;
-      out_last_q <= in_last && in_done;
+      out_last_q <= src_last && in_done;
     end
   end
 
@@ -260,8 +363,8 @@ module gx_conv_rconv
     logic unused_slot;
     assign unused_slot = ^slot;
     assign in_done     = wide_end || !hit;
-    assign beat_data   = hit ? in_data[chunk*OutWidth+:OutWidth] : in_data[OutWidth-1:0];
-    assign beat_resp   = in_resp;
+    assign beat_data   = hit ? src_data[chunk*OutWidth+:OutWidth] : src_data[OutWidth-1:0];
+    assign beat_resp   = src_resp;
     assign cut_data    = '0;
     assign cut_resp    = RespSlverr;
 
@@ -309,10 +412,10 @@ module gx_conv_rconv
 
     always_comb begin
       beat_data = acc_data;
-      beat_data[chunk*InWidth+:InWidth] = in_data;
-      beat_resp = in_resp;
-      if (!hit) beat_data = {(OutWidth / InWidth) {in_data}};
-      else if (acc_resp > in_resp) beat_resp = acc_resp;
+      beat_data[chunk*InWidth+:InWidth] = src_data;
+      beat_resp = src_resp;
+      if (!hit) beat_data = {(OutWidth / InWidth) {src_data}};
+      else if (acc_resp > src_resp) beat_resp = acc_resp;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -328,7 +431,7 @@ module gx_conv_rconv
     end
 
     always_ff @(posedge clk) begin
-      if (take && hit) acc_q[acc][chunk] <= in_data;
+      if (take && hit) acc_q[acc][chunk] <= src_data;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -355,8 +458,8 @@ module gx_conv_rconv
     logic unused_slot;
     assign unused_slot = ^{slot, chunk, wide_end};
     assign in_done     = 1'b1;
-    assign beat_data   = in_data;
-    assign beat_resp   = in_resp;
+    assign beat_data   = src_data;
+    assign beat_resp   = src_resp;
     assign cut_data    = '0;
     assign cut_resp    = RespSlverr;
 
@@ -367,7 +470,7 @@ module gx_conv_rconv
 `ifndef SYNTHESIS
   // verilog_format: off
   last_matches_walk : assert property (@(posedge clk) disable iff (!rst_n)
-      take && hit |-> in_last == burst_end);
+      take && hit |-> src_last == burst_end);
 
   out_valid_held : assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && !out_ready |=> out_valid);

@@ -581,7 +581,9 @@ module gx_conv_tgt
       .Depth      (TrackDepth),
       .PerSlot    (1'b1),
       .Cut        (1'b1),
-      .WalkEach   (1'b1)
+      .WalkEach   (1'b1),
+      .LookStage  (1'b0),
+      .Pack       (1'b0)
     ) u_rconv (
       .clk        (clk),
       .rst_n      (rst_n),
