@@ -73,7 +73,7 @@ module gx_conv_init
   localparam int unsigned BundleIdWidth = $bits(port_req.ar.id);
 
   localparam bit BundlesMatch = bundles_match(
-      FlitBits, Cfg.FlitWidth, BundleBits, BundleIdWidth, PortBits, IdWidth
+    FlitBits, Cfg.FlitWidth, BundleBits, BundleIdWidth, PortBits, IdWidth
   );
 
   if (!BundlesMatch) begin : g_bundle_check
@@ -83,6 +83,17 @@ module gx_conv_init
   typedef type (port_req.aw) port_ax_t;
   typedef type (port_rsp.b) port_b_t;
   typedef type (axi_req.aw) ax_t;
+
+  // A request together with its packed form
+  typedef struct packed {
+    ax_t            ax;
+    gx_conv_shape_t shape;
+  } packed_ax_t;
+
+  // A mesh-clock port narrower than the flit packs a request as it enters
+  // its input buffer
+  localparam bit PackAtPort = !Async && PortLog < FlitLog;
+  localparam int unsigned BufAxWidth = PackAtPort ? $bits(packed_ax_t) : AxWidth;
 
   // Port side, on the port clock
   w_t                     ep_w;
@@ -113,10 +124,10 @@ module gx_conv_init
   port_b_t                ep_b;
 
   assign ep_w = '{
-          data: port_req.w.data[PortBits-1:0],
-          strb: port_req.w.strb[PortBits/8-1:0],
-          last: port_req.w.last
-      };
+      data: port_req.w.data[PortBits-1:0],
+      strb: port_req.w.strb[PortBits/8-1:0],
+      last: port_req.w.last
+    };
 
   assign ar_fields = port_ax_t'(port_req.ar);
   assign aw_fields = port_ax_t'(port_req.aw);
@@ -151,33 +162,35 @@ module gx_conv_init
   end
 
   // Mesh side at the port width
-  logic                 mesh_open;
-  logic                 req_drop;
-  logic                 m_aw_valid;
-  logic                 m_aw_pop;
-  ax_t                  m_aw;
-  logic                 m_w_valid;
-  logic                 m_w_pop;
-  w_t                   m_w;
-  logic                 m_ar_valid;
-  logic                 m_ar_pop;
-  ax_t                  m_ar;
-  logic                 m_r_valid;
-  logic                 m_r_ready;
-  r_t                   m_r;
-  logic                 m_b_valid;
-  logic                 m_b_ready;
-  logic    [BWidth-1:0] m_b;
+  logic                    mesh_open;
+  logic                    req_drop;
+  logic                    m_aw_valid;
+  logic                    m_aw_pop;
+  ax_t                     m_aw;
+  logic                    m_w_valid;
+  logic                    m_w_pop;
+  w_t                      m_w;
+  logic                    m_ar_valid;
+  logic                    m_ar_pop;
+  ax_t                     m_ar;
+  packed_ax_t              ar_here;
+  packed_ax_t              aw_here;
+  logic                    m_r_valid;
+  logic                    m_r_ready;
+  r_t                      m_r;
+  logic                    m_b_valid;
+  logic                    m_b_ready;
+  logic       [BWidth-1:0] m_b;
 
   // Responses between the mesh side and the port side
-  logic                 up_r_valid;
-  logic                 up_r_ready;
-  r_t                   up_r;
-  logic                 up_b_valid;
-  logic                 up_b_ready;
-  port_b_t              up_b;
-  logic                 r_sink_ready;
-  logic                 b_sink_ready;
+  logic                    up_r_valid;
+  logic                    up_r_ready;
+  r_t                      up_r;
+  logic                    up_b_valid;
+  logic                    up_b_ready;
+  port_b_t                 up_b;
+  logic                    r_sink_ready;
+  logic                    b_sink_ready;
 
   assign ep_in_reset = !mesh_open;
   assign req_drop    = !mesh_open;
@@ -281,15 +294,23 @@ module gx_conv_init
     );
 
     // The crossing's read registers are the mesh-side heads
-    assign m_aw       = ax_t'(cross_aw);
-    assign m_ar       = ax_t'(cross_ar);
-    assign up_b       = port_b_t'(cross_b);
+    assign m_aw = ax_t'(cross_aw);
+    assign m_ar = ax_t'(cross_ar);
+    assign ar_here.ax = m_ar;
+    assign ar_here.shape = pack_shape(
+      m_ar.addr[11:0], m_ar.len, m_ar.size, m_ar.burst, PortLog < FlitLog && m_ar.cache[1], FlitLog
+    );
+    assign aw_here.ax = m_aw;
+    assign aw_here.shape = pack_shape(
+      m_aw.addr[11:0], m_aw.len, m_aw.size, m_aw.burst, PortLog < FlitLog && m_aw.cache[1], FlitLog
+    );
+    assign up_b = port_b_t'(cross_b);
     assign m_aw_ready = m_aw_pop;
-    assign m_w_ready  = m_w_pop;
+    assign m_w_ready = m_w_pop;
     assign m_ar_ready = m_ar_pop;
-    assign port_clk   = ep_clk;
-    assign ep_rst     = ep_live;
-    assign mesh_down  = !ep_open;
+    assign port_clk = ep_clk;
+    assign ep_rst = ep_live;
+    assign mesh_down = !ep_open;
   end else begin : g_same_clock
     logic ep_live;
     logic buf_rst_n;
@@ -328,30 +349,84 @@ module gx_conv_init
 
     assign unused_full = ^{ar_full, aw_full, w_full};
 
+    // Packing at a narrow port, so that the initiator's decode starts from
+    // the buffer head register
+    logic [BufAxWidth-1:0] ar_in;
+    logic [BufAxWidth-1:0] ar_head;
+    logic [BufAxWidth-1:0] aw_in;
+    logic [BufAxWidth-1:0] aw_head;
+
+    if (PackAtPort) begin : g_pack_in
+      packed_ax_t ar_packed;
+      packed_ax_t aw_packed;
+
+      assign ar_packed.ax = ax_t'(port_req.ar);
+      assign ar_packed.shape = pack_shape(
+        port_req.ar.addr[11:0],
+        port_req.ar.len,
+        port_req.ar.size,
+        port_req.ar.burst,
+        port_req.ar.cache[1],
+        FlitLog
+      );
+      assign aw_packed.ax = ax_t'(port_req.aw);
+      assign aw_packed.shape = pack_shape(
+        port_req.aw.addr[11:0],
+        port_req.aw.len,
+        port_req.aw.size,
+        port_req.aw.burst,
+        port_req.aw.cache[1],
+        FlitLog
+      );
+      assign ar_in = ar_packed;
+      assign aw_in = aw_packed;
+      assign ar_here = packed_ax_t'(ar_head);
+      assign aw_here = packed_ax_t'(aw_head);
+    end else begin : g_plain_in
+      ax_t ar_plain;
+      ax_t aw_plain;
+
+      assign ar_in = port_req.ar;
+      assign aw_in = port_req.aw;
+      assign ar_plain = ax_t'(ar_head);
+      assign aw_plain = ax_t'(aw_head);
+      assign ar_here.ax = ar_plain;
+      assign ar_here.shape = pack_shape(
+        ar_plain.addr[11:0], ar_plain.len, ar_plain.size, ar_plain.burst, 1'b0, FlitLog
+      );
+      assign aw_here.ax = aw_plain;
+      assign aw_here.shape = pack_shape(
+        aw_plain.addr[11:0], aw_plain.len, aw_plain.size, aw_plain.burst, 1'b0, FlitLog
+      );
+    end
+
+    assign m_ar = ar_here.ax;
+    assign m_aw = aw_here.ax;
+
     gx_conv_buf #(
-      .Width(AxWidth)
+      .Width(BufAxWidth)
     ) u_ar_buf (
       .clk      (clk),
       .rst_n    (buf_rst_n),
       .push     (ar_fire),
-      .push_data(port_req.ar),
+      .push_data(ar_in),
       .pop      (m_ar_pop),
       .valid    (m_ar_valid),
-      .head     (m_ar),
+      .head     (ar_head),
       .full     (ar_full),
       .count    (ar_count)
     );
 
     gx_conv_buf #(
-      .Width(AxWidth)
+      .Width(BufAxWidth)
     ) u_aw_buf (
       .clk      (clk),
       .rst_n    (buf_rst_n),
       .push     (aw_fire),
-      .push_data(port_req.aw),
+      .push_data(aw_in),
       .pop      (m_aw_pop),
       .valid    (m_aw_valid),
-      .head     (m_aw),
+      .head     (aw_head),
       .full     (aw_full),
       .count    (aw_count)
     );
@@ -464,6 +539,8 @@ module gx_conv_init
   // Requests of a port that goes into reset are dropped if the initiator has
   // not taken them yet, as it takes nothing while ep_in_reset is high
   if (PortLog == FlitLog) begin : g_flit_width
+    logic unused_here;
+    assign unused_here = ^{ar_here, aw_here};
     assign nif_aw = m_aw;
     assign nif_ar = m_ar;
     assign nif_aw_valid = m_aw_valid && !req_drop;
@@ -479,16 +556,15 @@ module gx_conv_init
     assign m_ar_pop = m_ar_valid && (axi_rsp.ar_ready || req_drop);
     assign m_r_valid = axi_rsp.r_valid;
     assign m_r = '{
-            id: axi_rsp.r.id,
-            data: axi_rsp.r.data,
-            resp: axi_rsp.r.resp,
-            last: axi_rsp.r.last
-        };
+        id: axi_rsp.r.id,
+        data: axi_rsp.r.data,
+        resp: axi_rsp.r.resp,
+        last: axi_rsp.r.last
+      };
   end else begin : g_convert
-    typedef struct packed {
-      ax_t            ax;
-      gx_conv_shape_t shape;
-    } packed_ax_t;
+    // The heads are taken with their packed form
+    logic unused_heads;
+    assign unused_heads = ^{m_ar, m_aw};
 
     logic       info_ready;
     logic       ar_src_valid;
@@ -497,8 +573,6 @@ module gx_conv_init
     logic       aw_src_valid;
     logic       aw_src_pop;
     packed_ax_t aw_src;
-    packed_ax_t ar_here;
-    packed_ax_t aw_here;
     logic       burst_push;
     logic       burst_ready;
     logic       burst_pend_q;
@@ -506,26 +580,6 @@ module gx_conv_init
     logic       w_take;
     logic       burst_room_q;
     logic       unused_w_last;
-
-    // Packing, only from a port narrower than the flit
-    assign ar_here.ax = m_ar;
-    assign ar_here.shape = pack_shape(
-        m_ar.addr[11:0],
-        m_ar.len,
-        m_ar.size,
-        m_ar.burst,
-        PortLog < FlitLog && m_ar.cache[1],
-        FlitLog
-    );
-    assign aw_here.ax = m_aw;
-    assign aw_here.shape = pack_shape(
-        m_aw.addr[11:0],
-        m_aw.len,
-        m_aw.size,
-        m_aw.burst,
-        PortLog < FlitLog && m_aw.cache[1],
-        FlitLog
-    );
 
     if (Async && PortLog < FlitLog) begin : g_pack_reg
       // The packed burst is registered after the crossing, so the initiator
@@ -713,11 +767,11 @@ module gx_conv_init
 
     assign unused_in_full = in_full;
     assign in_r = '{
-            id: axi_rsp.r.id,
-            data: axi_rsp.r.data,
-            resp: axi_rsp.r.resp,
-            last: axi_rsp.r.last
-        };
+        id: axi_rsp.r.id,
+        data: axi_rsp.r.data,
+        resp: axi_rsp.r.resp,
+        last: axi_rsp.r.last
+      };
     assign nif_r_ready = in_room_q;
     assign in_pop = in_valid && in_ready;
 
