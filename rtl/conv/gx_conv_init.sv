@@ -655,14 +655,15 @@ module gx_conv_init
 
     // A burst reaches the read converter's queues one cycle after the
     // initiator takes it, from a register, because the initiator's ready is
-    // late in the cycle. Its first R flit comes back much later.
+    // late in the cycle. Its first R flit comes back much later. The burst
+    // is copied in every cycle, so that the ready only reaches the valid.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         burst_pend_q    <= 1'b0;
         burst_pend_ax_q <= '0;
       end else begin
-        burst_pend_q <= burst_push && !req_drop;
-        if (burst_push) burst_pend_ax_q <= ar_src;
+        burst_pend_q    <= burst_push && !req_drop;
+        burst_pend_ax_q <= ar_src;
       end
     end
 
