@@ -186,6 +186,16 @@ module gx_conv_track #(
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_key_q <= '0;
+      end else begin
+        for (int s = 0; s < NumSlots; s++) begin
+          if (push_take && push_new[s]) slot_key_q[s] <= push_key;
+        end
+      end
+    end
+
     // Lowest free queue
     assign push_new    = ~slot_used_q & (slot_used_q + 1'b1);
     assign push_new_ok = slot_used_q != '1;
@@ -201,8 +211,8 @@ module gx_conv_track #(
 
     assign push_new_ok = 1'b1;
 
-    logic unused_keys;
-    assign unused_keys = ^slot_key_q;
+    // The slot is the key, so no key is stored
+    assign slot_key_q  = '0;
   end
 
   // Lowest queue in use
@@ -322,14 +332,12 @@ module gx_conv_track #(
   // the push, which keeps the key comparison and the flush off these enables.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_key_q  <= '0;
       slot_head_q <= '0;
       slot_tail_q <= '0;
       slot_next_q <= '0;
     end else begin
       for (int s = 0; s < NumSlots; s++) begin
         if (push_take && push_new[s]) begin
-          slot_key_q[s]  <= push_key;
           slot_head_q[s] <= alloc_entry;
           slot_tail_q[s] <= alloc_entry;
         end
