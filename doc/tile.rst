@@ -404,24 +404,26 @@ take the requests from the port with only their write enable, and the
 crossing's read register is what the mesh side sees.
 
 A port narrower than the flit packs a modifiable INCR or WRAP burst as the
-interface specification describes. At a mesh-clock port it rewrites
-AxADDR's low bits, AxLEN, AxSIZE and AxBURST from the buffer head without a
-register, which is one of the listed timing exceptions (the converter has a
-quarter of the period and the initiator's decode the rest). An extra
-register there would cost a cycle of the zero-load figure. At an
-asynchronous port the packed AR and AW go into a two-entry register after
-the crossing, which costs nothing that is specified. The W beats are merged
-by address from the W buffer head (or the crossing's register) into
-flit-width beats that leave through a register, and R flits enter a
-two-entry register with registered room before they are unpacked back into
-the manager's beats. The reorder buffer's ``r_ready`` and ``b_ready`` are
-therefore registered room, and the read converter's per-ID lookup starts
-from a register. On its interface side W and R carry the network beats of
-the burst splitting rules: a manager beat wider than the flit becomes
-several flit-width beats, and WLAST and RLAST mark the last network beat of
-the burst. The initiator works from those beats, so its splitting, its
-reorder buffer reservation and the target's staging all count flits as they
-travel.
+interface specification describes. At a mesh-clock port the packed AxADDR
+low bits, AxLEN, AxSIZE and AxBURST are computed from the port's AR and AW
+as they enter the input buffer and stored beside the request, so the
+initiator decodes the packed burst straight from the buffer head register
+and the packing costs no cycle. At an asynchronous port the packed AR and AW
+go into a two-entry register after the crossing, which costs nothing that is
+specified. The W beats are merged by address from the W buffer head (or the
+crossing's register) into flit-width beats that leave through a register,
+and R flits enter a two-entry register with registered room before they are
+unpacked back into the manager's beats. The reorder buffer's ``r_ready`` and
+``b_ready`` are therefore registered room. The read converter takes each R
+flit from that register into a stage register together with the lookup of
+its ID, and unpacks it from there in the next cycle, so the walk and the
+queue update start from registers. The stage costs an R beat one mesh cycle
+at every initiator port whose width differs from the flit. On its interface
+side W and R carry the network beats of the burst splitting rules: a manager
+beat wider than the flit becomes several flit-width beats, and WLAST and
+RLAST mark the last network beat of the burst. The initiator works from
+those beats, so its splitting, its reorder buffer reservation and the
+target's staging all count flits as they travel.
 
 The port side of ``gx_conv_init`` (``gx_conv_init_owe``, on the port clock)
 tracks every read and write from its handshake to its last response at the
@@ -429,13 +431,15 @@ port. A request's ID and length are registered at the handshake and reach
 the trackers one cycle later, because a tracker push compares the ID with
 every slot. R and B leave the port from two-entry output registers, and
 RREADY and BREADY only pop them. The trackers count a response when it
-enters the output register. Both trackers have twice the initiator's
+enters the output register. The read tracker compares the ID of an R beat
+with its slots in the cycle the beat enters, and counts the beat one cycle
+later from the registered result. Both trackers have twice the initiator's
 ``NumIds`` slots, because they hold IDs from before the initiator counts
-them (the input buffers) until after it has stopped (the output
-registers). The read converter's own per-ID queues run from the
-initiator's AR handshake to the last R flit and have ``NumIds + 8`` slots,
-which covers the initiator's limit, its AR slot and the R flit register. The
-burst count of the read converter is kept from registers as well, so the
+them (the input buffers) until after it has stopped (the output registers).
+The read converter's own per-ID queues run from the initiator's AR handshake
+to the last R flit and have ``NumIds + 8`` slots, which covers the
+initiator's limit, its AR slot, the R flit register and the lookup stage.
+The burst count of the read converter is kept from registers as well, so the
 initiator sees ``ar_valid`` from the buffer count and that count alone.
 
 With ``Async`` low and ``Width`` equal to the flit width the converter has
@@ -453,6 +457,17 @@ response at the head of an output register stays as it is until its
 handshake, and one behind it becomes a made-up beat (zero data and SLVERR,
 or BRESP SLVERR) with its ID and RLAST. The tracker counted it when it
 entered, so every owed response is still answered exactly once.
+
+The beats still owed after a mesh reset are made up one at a time. We look
+up the ID of the open burst, or else of the lowest queue, and make the beat
+in the next cycle from the count found there, with RLAST when one beat was
+left. The next ID is chosen only once that beat is counted, so a made-up beat
+follows the one before after four port cycles at the earliest.
+
+A port reset also empties the read converter's queues and its stage
+register. While ``ep_in_reset`` is high the stage takes and drops one flit a
+cycle from the R flit register, so no flit from before the reset reaches the
+port side.
 
 ``gx_target`` presents each piece in network beats (AxSIZE of the network
 beat, AxLEN of the piece's network beats minus one), or in port beats at a
@@ -551,11 +566,36 @@ packed form of a burst, and their data paths are built from the same
 parts: ``gx_conv_wconv`` (W beats split, spread or merged by address),
 ``gx_conv_rconv`` (R beats picked out, gathered or unpacked per ID),
 ``gx_conv_walk`` (one address step of a burst) and ``gx_conv_track`` (per-ID
-queues of burst state). ``gx_conv_tgt`` also has parts of its own:
+queues of burst state, below). ``gx_conv_tgt`` also has parts of its own:
 ``gx_conv_tgt_owe`` (the port side through a mesh reset),
 ``gx_conv_tgt_stage`` (the R and B stages of a same-clock port),
 ``gx_conv_tgt_answer`` (the answer queues and the room) and
 ``gx_conv_tgt_shape`` (the network-beat and port-beat forms of a burst).
+
+``gx_conv_track`` keeps its queues as linked lists in a pool of entries, and
+the state of each queue's head burst in a register of its own. A push takes
+its entry from a counter that hands out every entry once after a reset or a
+flush, and then from a FIFO of the entries that pops have released, so the
+entry written by a push is known from registers and nothing searches the
+pool. An entry released by a pop can be taken from the next cycle. The
+callers count their room ahead and push only when the tracker has room. The
+pool stores only the bits that cannot be rebuilt. Every read burst is pushed
+with ``start`` equal to ``addr`` and ``wrap_len`` equal to the low bits of
+``left``, and the pack flag is always 0 where no burst is packed (every
+target port and the initiator ports at least as wide as the flit), so these
+bits are not stored. The pool of the 512-bit target port holds 25 bits an
+entry instead of 42.
+
+At the initiator converter both read trackers register their lookup. An ID
+is compared with every queue in one cycle, and the queue that holds it is
+registered with one bit per queue. In the next cycle the head state is read
+and updated from the head registers by that registered queue, so two beats
+of one ID in consecutive cycles see the stepped state without a bypass. The
+registered match itself must follow the queues: a queue emptied by a pop in
+the cycle of the lookup (or while a lookup is held) is taken out of it, and a
+queue opened by a push of the same ID is put in. No other change of the
+queues can move an ID. At the target converter the queues are selected by
+the low ID bits, and the lookup has no stage.
 
 Timing boundaries
 -----------------
@@ -596,12 +636,6 @@ share of its own. The shares leave about 50 ps for clock uncertainty.
        register in the cycle it crosses the link, which takes back the cycle
        of the port register. The reorder buffer sees the same wires, since
        the local link only steers them by VC.
-   * - AR and AW payload from a mesh-clock initiator converter narrower than
-       the flit into the initiator's decode
-     - converter 25%
-     - initiator 73%
-     - The packing works from the registered buffer head. A register after
-       it would add a cycle to 2H + 5.
    * - ``ar_ready`` and ``aw_ready`` from the initiator to its converter
      - initiator 90%
      - converter 8%
