@@ -206,13 +206,35 @@ module gx_conv_tgt_answer #(
   // Made-up beats, held until taken. Real responses come only from before the
   // reset, so once they are all out nothing real shows up until the answers
   // end.
+  // The queue a made-up response starts from is registered, so that the
+  // choice of the lowest queue does not reach the lookup. The choice is stale
+  // after a push or a pop, so it waits a cycle then.
+  logic [IdWidth-1:0] rd_pick_q;
+  logic               rd_pick_ok_q;
+  logic [IdWidth-1:0] wr_pick_q;
+  logic               wr_pick_ok_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_pick_q    <= '0;
+      rd_pick_ok_q <= 1'b0;
+      wr_pick_q    <= '0;
+      wr_pick_ok_q <= 1'b0;
+    end else begin
+      rd_pick_q    <= rd_first_id;
+      rd_pick_ok_q <= rd_first_valid && !rd_push && !(rd_take && r_last);
+      wr_pick_q    <= wr_first_id;
+      wr_pick_ok_q <= wr_first_valid && !wr_push && !wr_take;
+    end
+  end
+
   assign made_r_valid = answer_q && !real_r_valid && !staged_r_valid &&
-      (made_r_shown_q || (rsp_clear && rd_first_valid));
-  assign made_r_id = made_r_shown_q ? IdWidth'(made_r_slot_q) : rd_first_id;
+      (made_r_shown_q || (rsp_clear && rd_pick_ok_q));
+  assign made_r_id = made_r_shown_q ? IdWidth'(made_r_slot_q) : rd_pick_q;
   assign made_r_last = rd_left == '0;
   assign made_b_valid = answer_q && !real_b_valid &&
-      (made_b_shown_q || (rsp_clear && wr_first_valid && w_owed_q == '0));
-  assign made_b_id = made_b_shown_q ? IdWidth'(made_b_slot_q) : wr_first_id;
+      (made_b_shown_q || (rsp_clear && wr_pick_ok_q && w_owed_q == '0));
+  assign made_b_id = made_b_shown_q ? IdWidth'(made_b_slot_q) : wr_pick_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
