@@ -1106,13 +1106,14 @@ Register map
 
 The APB4 slave is on the mesh clock and is reset by ``rst_n``. Registers
 are 32 bits at word offsets, and ``apb_paddr[1:0]`` is ignored. Every APB
-input is registered as it arrives, and ``apb_pready``, ``apb_prdata`` and
-``apb_pslverr`` come from registers, so an access has wait states:
+input is registered as it arrives, the address is decoded in the first
+access cycle, and ``apb_pready``, ``apb_prdata`` and ``apb_pslverr`` come
+from registers, so every access has two wait states:
 
 ======  ===========  ===============================================
 access  wait states  ``apb_pready`` high in
 ======  ===========  ===============================================
-read    1            the second cycle of the access phase
+read    2            the third cycle of the access phase
 write   2            the third cycle of the access phase
 ======  ===========  ===============================================
 
@@ -1305,4 +1306,8 @@ LAT_BULK(n)        31:0    same        0      the same for bulk packets
 A packet replaces the captured one when its latency is larger. A packet
 whose tail is ejected in the first access cycle of the clearing write or
 later is captured after the clear, and one ejected earlier is cleared with
-the record.
+the record. A read returns every packet whose tail was ejected before the
+setup cycle of the read, and none ejected in the setup cycle or later. For
+example, a read with its setup phase in cycle 100 has ``apb_pready`` high in
+cycle 103 and returns the worst of the packets ejected from the first access
+cycle of the last clear up to cycle 99.
