@@ -1251,6 +1251,12 @@ module gx_target_tb;
         tgt_piece p = waiting_writes[c][i];
         if (p.flits_out > 0 && p.shown_cycle == 0 && p.doomed_at == 0) begin
           p.doomed_at = now;
+          // Its slots may be freed from now on
+          foreach (writes_held[k])
+            if (writes_held[k] == p) begin
+              writes_held.delete(k);
+              break;
+            end
           if (p.unit.entry < 0 && !p.unit.dropped) begin
             p.unit.dropped = 1;
             loose_units++;

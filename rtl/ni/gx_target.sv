@@ -74,6 +74,13 @@ module gx_target
   logic                   [                1:0]                     wr_lookup_ok;
   logic                   [                1:0][    EntryWidth-1:0] wr_lookup_entry;
   logic                   [                1:0]                     rd_table_alloc;
+  logic                   [                1:0]                     rd_table_alloc_link;
+  logic                   [   SourceWidth-1:0]                     link_source;
+  logic                   [  LocalIdWidth-1:0]                     link_id;
+  logic                   [                1:0]                     rd_link_ok;
+  logic                   [                1:0][    EntryWidth-1:0] rd_link_entry;
+  logic                   [                1:0]                     wr_link_unused;
+  logic                   [                1:0][    EntryWidth-1:0] wr_link_entry_unused;
   logic                   [                1:0]                     wr_table_alloc;
   logic                   [                1:0]                     wr_table_last;
 
@@ -144,7 +151,12 @@ module gx_target
     .rd_lookup_entry(rd_lookup_entry),
     .wr_lookup_ok   (wr_lookup_ok),
     .wr_lookup_entry(wr_lookup_entry),
+    .link_source    (link_source),
+    .link_id        (link_id),
+    .rd_link_ok     (rd_link_ok),
+    .rd_link_entry  (rd_link_entry),
     .rd_table_alloc (rd_table_alloc),
+    .rd_table_alloc_link(rd_table_alloc_link),
     .wr_table_alloc (wr_table_alloc),
     .wr_table_last  (wr_table_last),
     .rd_alloc_valid (rd_alloc_valid),
@@ -190,7 +202,12 @@ module gx_target
       .lookup_id     (lookup_id[cls]),
       .lookup_ok     (rd_lookup_ok[cls]),
       .lookup_entry  (rd_lookup_entry[cls]),
+      .link_source   (link_source),
+      .link_id       (link_id),
+      .link_ok       (rd_link_ok[cls]),
+      .link_entry    (rd_link_entry[cls]),
       .alloc         (rd_table_alloc[cls]),
+      .alloc_link    (rd_table_alloc_link[cls]),
       .alloc_last    (1'b1),
       .append        (rd_append[cls]),
       .append_entry  (rd_append_entry),
@@ -221,7 +238,12 @@ module gx_target
       .lookup_id     (lookup_id[cls]),
       .lookup_ok     (wr_lookup_ok[cls]),
       .lookup_entry  (wr_lookup_entry[cls]),
+      .link_source   ('0),
+      .link_id       ('0),
+      .link_ok       (wr_link_unused[cls]),
+      .link_entry    (wr_link_entry_unused[cls]),
       .alloc         (wr_table_alloc[cls]),
+      .alloc_link    (1'b0),
       .alloc_last    (wr_table_last[cls]),
       .append        (wr_append[cls]),
       .append_entry  (wr_append_entry),

@@ -26,8 +26,14 @@ module gx_tgt_idtable
   input  logic [LocalIdWidth-1:0] lookup_id,
   output logic                    lookup_ok,
   output logic [  EntryWidth-1:0] lookup_entry,
-  // dispatch of that request
+  // lookup of a head on the ejection link, in parallel
+  input  logic [ SourceWidth-1:0] link_source,
+  input  logic [LocalIdWidth-1:0] link_id,
+  output logic                    link_ok,
+  output logic [  EntryWidth-1:0] link_entry,
+  // dispatch of the front request, or of the link head
   input  logic                    alloc,
+  input  logic                    alloc_link,
   input  logic                    alloc_last,
   // tracker of a request presented at the port
   input  logic                    append,
@@ -75,13 +81,16 @@ module gx_tgt_idtable
   logic     [LocalIdWidth-1:0]               pend_id_q;
   logic                                      pend_last_q;
 
-  // Lookup
+  // Lookups
   logic     [ Entries-1:0]                   hit;
   logic                                      pend_hit;
   logic                                      any_hit;
   logic                                      any_free;
   entry_t                                    hit_entry;
   entry_t                                    free_entry;
+  logic                                      link_pend_hit;
+  logic                                      link_any_hit;
+  entry_t                                    link_hit_entry;
 
   always_comb begin
     hit        = '0;
@@ -101,6 +110,19 @@ module gx_tgt_idtable
       any_hit   = 1'b1;
       hit_entry = pend_entry_q;
     end
+    link_any_hit   = 1'b0;
+    link_hit_entry = '0;
+    link_pend_hit  = pend_valid_q && pend_source_q == link_source && pend_id_q == link_id;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (valid_q[entry] && source_q[entry] == link_source && id_q[entry] == link_id) begin
+        link_any_hit   = 1'b1;
+        link_hit_entry = entry_t'(entry);
+      end
+    end
+    if (link_pend_hit) begin
+      link_any_hit   = 1'b1;
+      link_hit_entry = pend_entry_q;
+    end
     for (int entry = Entries - 1; entry >= 0; entry--) begin
       if (!valid_q[entry] && !(pend_valid_q && pend_entry_q == entry_t'(entry))) begin
         any_free   = 1'b1;
@@ -119,9 +141,9 @@ module gx_tgt_idtable
     end else begin
       pend_valid_q <= alloc;
       if (alloc) begin
-        pend_entry_q  <= lookup_entry;
-        pend_source_q <= lookup_source;
-        pend_id_q     <= lookup_id;
+        pend_entry_q  <= alloc_link ? link_entry : lookup_entry;
+        pend_source_q <= alloc_link ? link_source : lookup_source;
+        pend_id_q     <= alloc_link ? link_id : lookup_id;
         pend_last_q   <= alloc_last;
       end
     end
@@ -129,6 +151,8 @@ module gx_tgt_idtable
 
   assign lookup_ok    = any_hit || any_free;
   assign lookup_entry = any_hit ? hit_entry : free_entry;
+  assign link_ok      = link_any_hit || any_free;
+  assign link_entry   = link_any_hit ? link_hit_entry : free_entry;
 
   // Front of the named ID
   assign front_valid   = listed_q[front_entry];
@@ -218,7 +242,7 @@ module gx_tgt_idtable
 
 `ifndef SYNTHESIS
   a_alloc_ok :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> lookup_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> (alloc_link ? link_ok : lookup_ok));
   a_retire_listed :
   assert property (@(posedge clk) disable iff (!rst_n) retire |-> front_valid);
   a_append_taken :

@@ -35,7 +35,12 @@ module gx_tgt_req
   input  logic                   [                1:0][  EntryWidth-1:0] rd_lookup_entry,
   input  logic                   [                1:0]                   wr_lookup_ok,
   input  logic                   [                1:0][  EntryWidth-1:0] wr_lookup_entry,
+  output logic                   [    SourceWidth-1:0]                   link_source,
+  output logic                   [   LocalIdWidth-1:0]                   link_id,
+  input  logic                   [                1:0]                   rd_link_ok,
+  input  logic                   [                1:0][  EntryWidth-1:0] rd_link_entry,
   output logic                   [                1:0]                   rd_table_alloc,
+  output logic                   [                1:0]                   rd_table_alloc_link,
   output logic                   [                1:0]                   wr_table_alloc,
   output logic                   [                1:0]                   wr_table_last,
   // reads loaded into the AR buffer, a cycle later
@@ -99,7 +104,6 @@ module gx_tgt_req
   flit_t    [1:0]                            front;
   logic     [1:0]                            front_valid;
   gx_head_t [1:0]                            front_head;
-  gx_head_t [1:0]                            cand_head;
   logic     [1:0]                            ej_full;
   logic     [1:0][$clog2(Cfg.VcDepth+1)-1:0] ej_count;
 
@@ -108,7 +112,8 @@ module gx_tgt_req
   for (genvar cls = 0; cls < 2; cls++) begin : g_ej
     localparam gx_vc_t Vc = (cls == Crit) ? VcReqCrit : VcReqBulk;
 
-    // A read head taken off the link does not enter the buffer
+    // Every flit on the link is stored into the buffer's free place, and one
+    // taken straight to AR is not counted, so the bypass reaches the count only
     assign link_here[cls] = ej_ctl.valid && ej_ctl.vc == Vc;
     assign ej_push[cls]   = link_here[cls] && !bypass[cls];
 
@@ -123,6 +128,7 @@ module gx_tgt_req
       .clk       (clk),
       .rst_n     (rst_n),
       .load      (ej_push[cls]),
+      .store     (link_here[cls]),
       .load_data ({ej_ctl.head, ej_ctl.tail, ej_payload}),
       .pop       (ej_pop[cls]),
       .valid     (front_valid[cls]),
@@ -134,12 +140,15 @@ module gx_tgt_req
     assign ej_full[cls]       = 32'(ej_count[cls]) == Cfg.VcDepth;
     assign unused_count_next  = ^ej_count_next;
 
-    // The tables look up the link head while the buffer is empty
     assign front_head[cls]    = gx_head_t'(front[cls].payload[HeadWidth-1:0]);
-    assign cand_head[cls]     = front_valid[cls] ? front_head[cls] : link_head;
-    assign lookup_source[cls] = {cand_head[cls].src_x, cand_head[cls].src_y};
-    assign lookup_id[cls]     = cand_head[cls].local_id;
+    assign lookup_source[cls] = {front_head[cls].src_x, front_head[cls].src_y};
+    assign lookup_id[cls]     = front_head[cls].local_id;
   end
+
+  // The read tables look up the link head beside the buffer fronts, so that
+  // no decision on a front waits for the link
+  assign link_source = {link_head.src_x, link_head.src_y};
+  assign link_id     = link_head.local_id;
 
   // Front and link decode, [class]
   beats_t          [1:0] data_left_q;
@@ -148,7 +157,7 @@ module gx_tgt_req
   logic            [1:0] is_write;
   logic            [1:0] link_read;
   logic            [1:0] read_fits;
-  beats_t          [1:0] cand_beats;
+  logic            [1:0] link_fits;
   room_t           [1:0] room;
 
   // A read loaded in the last cycle is taken up by the response side in this
@@ -168,10 +177,10 @@ module gx_tgt_req
         front_head[cls].msg == MsgWriteReq;
     assign link_read[cls] = !front_valid[cls] && link_here[cls] && ej_ctl.head &&
         link_head.msg == MsgReadReq;
-    assign cand_beats[cls] = beats_t'(cand_head[cls].beats_m1) + 1'b1;
     assign room[cls] = rd_room[cls] -
         ((alloc_valid_q && alloc_crit_q == cls[0]) ? RoomWidth'(alloc_beats) : '0);
-    assign read_fits[cls] = RoomWidth'(cand_beats[cls]) <= room[cls];
+    assign read_fits[cls] = RoomWidth'(beats_t'(front_head[cls].beats_m1) + 1'b1) <= room[cls];
+    assign link_fits[cls] = RoomWidth'(beats_t'(link_head.beats_m1) + 1'b1) <= room[cls];
   end
 
   // Critical read queue
@@ -206,24 +215,32 @@ module gx_tgt_req
   assign ar_take[Crit] = ar_room && 32'(ar_count) < ArDepth;
   assign ar_take[Bulk] = ar_room && ar_count == '0;
 
-  // Read decisions. A read off the link needs the port out of reset, and a
-  // critical one also an empty critical read queue, like any critical read
-  // that goes to AR directly.
+  // Read decisions. Pops of the buffers depend on the fronts alone. A read
+  // off the link needs the port out of reset and an AR buffer place that no
+  // read from a front takes, and a critical one also an empty critical read
+  // queue, like any critical read that goes to AR directly.
   logic port_open;
   logic crq_empty;
   logic crq_fits;
   logic crq_go;
+  logic crit_front;
+  logic crit_link;
   logic crit_direct;
   logic crit_read_go;
+  logic bulk_front;
+  logic bulk_link;
   logic bulk_read_go;
 
   assign port_open = !ep_in_reset;
   assign crq_empty = crq_count == '0;
   assign crq_fits = RoomWidth'(beats_t'(crq_front.beats_m1) + 1'b1) <= room[Crit];
   assign crq_go = crq_valid && ar_take[Crit] && crq_fits;
-  assign crit_direct = crq_empty && ar_take[Crit] && read_fits[Crit] && rd_lookup_ok[Crit] &&
-      (is_read[Crit] || (link_read[Crit] && port_open));
-  assign crq_push = is_read[Crit] && rd_lookup_ok[Crit] && !crit_direct && !crq_full;
+  assign crit_front = crq_empty && ar_take[Crit] && read_fits[Crit] && rd_lookup_ok[Crit] &&
+      is_read[Crit];
+  assign crit_link = crq_empty && ar_take[Crit] && link_fits[Crit] && rd_link_ok[Crit] &&
+      link_read[Crit] && port_open && !bulk_front;
+  assign crit_direct = crit_front || crit_link;
+  assign crq_push = is_read[Crit] && rd_lookup_ok[Crit] && !crit_front && !crq_full;
   assign crq_pop = crq_go;
   assign crit_read_go = crit_direct || crq_push;
 
@@ -234,23 +251,31 @@ module gx_tgt_req
   logic [1:0] stage_fits;
   logic [1:0] awq_full;
   logic       crit_go;
+  logic       crit_front_go;
 
   for (genvar cls = 0; cls < 2; cls++) begin : g_go
     assign write_go[cls] = is_write[cls] && wr_lookup_ok[cls] && stage_fits[cls] &&
-        (cls == Crit || (!awq_full[cls] && !crit_go));
-    assign data_go[cls] = is_data[cls] && (cls == Crit || !crit_go);
+        (cls == Crit || (!awq_full[cls] && !crit_front_go));
+    assign data_go[cls] = is_data[cls] && (cls == Crit || !crit_front_go);
     assign data_tail[cls] = data_go[cls] && data_left_q[cls] == beats_t'(1);
   end
 
-  assign crit_go = crit_read_go || write_go[Crit] || data_go[Crit];
-  assign bulk_read_go = !crit_go && !crq_go && ar_take[Bulk] && read_fits[Bulk] &&
-      rd_lookup_ok[Bulk] && (is_read[Bulk] || (link_read[Bulk] && port_open));
+  // A critical read off the link leaves the bulk writes alone, and yields to
+  // a bulk read at the front, which then goes to AR ahead of it
+  assign crit_front_go = crit_front || crq_push || write_go[Crit] || data_go[Crit];
+  assign crit_go = crit_front_go || crit_link;
+  assign bulk_front = !crit_front_go && !crq_go && ar_take[Bulk] && read_fits[Bulk] &&
+      rd_lookup_ok[Bulk] && is_read[Bulk];
+  assign bulk_link = !crit_go && !crq_go && ar_take[Bulk] && link_fits[Bulk] && rd_link_ok[Bulk] &&
+      link_read[Bulk] && port_open;
+  assign bulk_read_go = bulk_front || bulk_link;
 
-  assign bypass = {crit_direct && link_read[Crit], bulk_read_go && link_read[Bulk]};
-  assign ej_pop[Crit] = crit_go && !bypass[Crit];
-  assign ej_pop[Bulk] = (bulk_read_go && !bypass[Bulk]) || write_go[Bulk] || data_go[Bulk];
+  assign bypass = {crit_link, bulk_link};
+  assign ej_pop[Crit] = crit_front_go;
+  assign ej_pop[Bulk] = bulk_front || write_go[Bulk] || data_go[Bulk];
 
   assign rd_table_alloc = {crit_read_go, bulk_read_go};
+  assign rd_table_alloc_link = bypass;
   assign wr_table_alloc = write_go;
   assign wr_table_last = {front_head[Crit].split_last, front_head[Bulk].split_last};
 
@@ -275,9 +300,13 @@ module gx_tgt_req
 
   always_comb begin
     if (crq_go) ar_request = crq_front;
-    else if (crit_direct)
-      ar_request = gx_tgt_request(cand_head[Crit], gx_tgt_entry_t'(rd_lookup_entry[Crit]));
-    else ar_request = gx_tgt_request(cand_head[Bulk], gx_tgt_entry_t'(rd_lookup_entry[Bulk]));
+    else if (crit_front)
+      ar_request = gx_tgt_request(front_head[Crit], gx_tgt_entry_t'(rd_lookup_entry[Crit]));
+    else if (crit_link)
+      ar_request = gx_tgt_request(link_head, gx_tgt_entry_t'(rd_link_entry[Crit]));
+    else if (bulk_front)
+      ar_request = gx_tgt_request(front_head[Bulk], gx_tgt_entry_t'(rd_lookup_entry[Bulk]));
+    else ar_request = gx_tgt_request(link_head, gx_tgt_entry_t'(rd_link_entry[Bulk]));
   end
 
   gx_tgt_outbuf #(
@@ -287,6 +316,7 @@ module gx_tgt_req
     .clk       (clk),
     .rst_n     (rst_n),
     .load      (ar_load),
+    .store     (ar_load),
     .load_data (gx_tgt_ax(ar_request, ar_load_crit, Entries, PortLog, FlitLog)),
     .pop       (ar_valid && ar_ready),
     .valid     (ar_valid),
@@ -434,7 +464,7 @@ module gx_tgt_req
   assert property (@(posedge clk) disable iff (!rst_n) ej_ctl.valid |-> !ej_ctl.vc[1]);
   a_one_ar_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-    {crq_go, crit_direct, bulk_read_go}
+    {crq_go, crit_front, crit_link, bulk_front, bulk_link}
   ));
   a_ar_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -452,7 +482,7 @@ module gx_tgt_req
   a_bulk_alone :
   assert property (@(posedge clk) disable iff (!rst_n) bulk_read_go |-> ar_count == '0);
   a_one_dispatch :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ej_pop | bypass));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ej_pop));
   a_owed_buffer_empty :
   assert property (@(posedge clk) disable iff (!rst_n) bulk_owed_q |-> !front_valid[Bulk]);
   a_bulk_head_fits :
