@@ -300,10 +300,13 @@ straight into the AR buffer in that cycle, and ARVALID rises in the next:
 * its VC's ejection buffer is empty, and for VC 0 the critical read queue too;
 * the AR buffer can take it (for a bulk read, the buffer is empty) and
   ``ar_room`` is high;
-* nothing else is dispatched in that cycle, and for a bulk head no critical
-  read goes to AR;
-* its return-ID lookup succeeds (the tables look up the link head while the
-  buffer is empty, and allocate the entry the buffered path would);
+* no read from a buffer front or the critical read queue goes to AR in that
+  cycle, and for a bulk head nothing of VC 0 is dispatched (a bulk read at
+  the front of VC 1 goes to AR ahead of a critical head on the link, which
+  then waits behind it in the AR buffer);
+* its return-ID lookup succeeds (the read tables look up the link head with
+  a compare of its own beside the buffer fronts, and allocate the entry the
+  buffered path would);
 * the response staging has room for its beats;
 * ``ep_in_reset`` is low.
 
