@@ -341,11 +341,15 @@ the copy of each router's anchor enables and of the anchor timeout next to
 the mesh. Both copies reset to the register map's reset values, so a unit
 never sees anything else during or after a mesh reset.
 
-The extra register is why a write access is one cycle longer than the
-register itself needs. The configuration unit commits a write at the end of
-the second access cycle, the node copies take the value at the end of the
-third, which is the handshake cycle, and the new value is used from the
-cycle after the access ends, as the interface specification states.
+The configuration unit registers every APB input and decodes the address
+into registers in the first access cycle. In the second a read picks its
+value from those registers and a write commits, and PREADY follows from a
+register in the third, so both take two wait states. The node copies take a
+written value at the end of the third cycle, which is the handshake cycle,
+and the new value is used from the cycle after the access ends, as the
+interface specification states. A write merges its strobes with the
+register's own value as it commits, so no write goes through the read
+multiplexer.
 
 A mesh-wide ``timestamp`` counter runs from the mesh reset and is
 distributed to every tile, so all heads are stamped against the same count.
@@ -353,6 +357,18 @@ Error events and latency samples go back to the configuration unit from
 registers in their tile (the initiator's and target's ``err`` and the latency
 probe's outputs), and the configuration unit registers them again as they
 arrive before it logs, counts or captures them.
+
+A latency sample reaches its record at the end of the third cycle after its
+tail was ejected, because the probe registers the link and then the sample,
+and the configuration unit registers it once more. A clearing write commits
+at the end of its second access cycle and also drops the sample of the cycle
+after, which belongs to a tail ejected in the setup cycle. A read takes the
+addressed record as it stands after its second access cycle, sample of that
+cycle included, which covers the tails ejected up to the cycle before the
+setup cycle. These are the two rules of the interface specification, section
+"Latency capture". For example, with the setup phase of a read in cycle 100,
+a tail ejected in cycle 99 reaches the record at the end of cycle 102 and is
+read, and one ejected in cycle 100 is not.
 
 Converters
 ----------

@@ -2,12 +2,11 @@
 //
 // Every APB input is registered as it arrives, and an access starts from the
 // registered setup phase (or from a registered access phase with no setup
-// seen, as after a reset). The address is decoded and the read value picked
-// in that first cycle, so a read gets PREADY, PRDATA and PSLVERR from
-// registers one cycle later. A write commits one cycle after that and its
-// PREADY follows one more cycle later, the cycle in which each node's copy of
-// the setting takes the new value. Settings leave from registers, and the
-// error log lives in gx_cfg_err.
+// seen, as after a reset). The address is decoded in that first cycle into
+// registers, and in the second a read picks its value from them and a write
+// commits. PREADY, PRDATA and PSLVERR follow from registers in the third
+// cycle, in which each node's copy of a written setting takes the new value.
+// Settings leave from registers, and the error log lives in gx_cfg_err.
 module gx_cfg_regs
   import gx_pkg::*;
 #(
@@ -197,6 +196,7 @@ module gx_cfg_regs
   logic        [          NumNodes-1:0][  QosRateWidth-1:0] qos_rate_q;
   logic        [          NumNodes-1:0][ QosDepthWidth-1:0] qos_depth_q;
   lat_record_t [          NumNodes-1:0][    NumClasses-1:0] lat_q;
+  lat_record_t [          NumNodes-1:0][    NumClasses-1:0] lat_next;
 
   // Error log
   gx_err_t                                                  err_record;
@@ -234,6 +234,7 @@ module gx_cfg_regs
   logic                  busy_q;
   logic                  done_q;
   logic                  stage_q;
+  logic                  write_q;
   logic                  pready_q;
   logic                  pslverr_q;
   logic [          31:0] prdata_q;
@@ -241,17 +242,14 @@ module gx_cfg_regs
   logic [IndexWidth-1:0] index_q;
   logic [          31:0] wdata_q;
   logic [           3:0] strb_q;
-  logic [          31:0] old_q;
   logic                  start;
   logic                  commit;
-  reg_e                  start_sel;
-  logic [IndexWidth-1:0] start_index;
+  logic                  read_out;
   logic [          31:0] read_value;
 
   assign start       = psel_q && !busy_q && !(penable_q && done_q);
-  assign start_sel   = decode_reg(paddr_q[11:2]);
-  assign start_index = decode_index(paddr_q[11:2]);
-  assign commit      = stage_q && (sel_q != RegNone);
+  assign commit      = stage_q && write_q && (sel_q != RegNone);
+  assign read_out    = stage_q && !write_q;
   assign apb_pready  = pready_q;
   assign apb_pslverr = pslverr_q;
   assign apb_prdata  = prdata_q;
@@ -261,6 +259,7 @@ module gx_cfg_regs
       busy_q    <= 1'b0;
       done_q    <= 1'b0;
       stage_q   <= 1'b0;
+      write_q   <= 1'b0;
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
       prdata_q  <= '0;
@@ -268,44 +267,86 @@ module gx_cfg_regs
       index_q   <= '0;
       wdata_q   <= '0;
       strb_q    <= '0;
-      old_q     <= '0;
     end else begin
       busy_q    <= start || (busy_q && !pready_q);
       done_q    <= pready_q;
-      stage_q   <= start && pwrite_q;
-      pready_q  <= (start && !pwrite_q) || stage_q;
-      pslverr_q <= (start && !pwrite_q && start_sel == RegNone) || (stage_q && sel_q == RegNone);
-      prdata_q  <= (start && !pwrite_q) ? read_value : '0;
+      stage_q   <= start;
+      pready_q  <= stage_q;
+      pslverr_q <= stage_q && sel_q == RegNone;
+      prdata_q  <= read_out ? read_value : '0;
       if (start) begin
-        sel_q   <= start_sel;
-        index_q <= start_index;
+        sel_q   <= decode_reg(paddr_q[11:2]);
+        index_q <= decode_index(paddr_q[11:2]);
+        write_q <= pwrite_q;
         wdata_q <= pwdata_q;
         strb_q  <= pstrb_q;
-        old_q   <= read_value;
       end
     end
   end
 
-  // Read data from the decode of the registered address
-  logic        [RegionIndexWidth-1:0] sel_region;
-  logic        [  NodeIndexWidth-1:0] sel_node;
-  logic        [RegionIndexWidth-1:0] read_region;
-  logic        [  NodeIndexWidth-1:0] read_node;
-  logic                               read_class;
-  lat_record_t                        read_lat;
+  // Register words as they read. A write keeps the bytes of the word that it
+  // does not strobe, and only software writes an RW register, so the word is
+  // still current when the write commits.
+  function automatic logic [31:0] lat_word(lat_record_t record);
+    logic [31:0] word;
+    word                     = '0;
+    word[TimestampWidth-1:0] = record.worst;
+    word[16+:NodeWidth]      = record.source;
+    word[20]                 = record.response;
+    word[31]                 = record.valid;
+    return word;
+  endfunction
 
-  assign sel_region  = index_q[RegionIndexWidth-1:0];
-  assign sel_node    = index_q[NodeIndexWidth-1:0];
-  assign read_region = start_index[RegionIndexWidth-1:0];
-  assign read_node   = start_index[NodeIndexWidth-1:0];
-  assign read_class  = (start_sel == RegLatBulk) ? 1'(ClassBulk) : 1'(ClassCrit);
-  assign read_lat    = lat_q[read_node][read_class];
+  logic [          31:0]       irq_enable_word;
+  logic [          31:0]       anchor_timeout_word;
+  logic [NumRegions-1:0][31:0] region_base_word;
+  logic [NumRegions-1:0][31:0] region_limit_word;
+  logic [NumRegions-1:0][31:0] region_ctrl_word;
+  logic [  NumNodes-1:0][31:0] anchor_en_word;
+  logic [  NumNodes-1:0][31:0] qos_thresh_word;
+  logic [  NumNodes-1:0][31:0] qos_reg_word;
+
+  always_comb begin
+    irq_enable_word = '0;
+    irq_enable_word[NumCauses-1:0] = irq_enable_q;
+    anchor_timeout_word = '0;
+    anchor_timeout_word[AnchorTimeoutWidth-1:0] = anchor_timeout_q;
+    for (int k = 0; k < NumRegions; k++) begin
+      region_base_word[k] = '0;
+      region_base_word[k][PageWidth-1:0] = region_base_q[k];
+      region_limit_word[k] = '0;
+      region_limit_word[k][PageWidth-1:0] = region_limit_q[k];
+      region_ctrl_word[k] = '0;
+      region_ctrl_word[k][NodeWidth-1:0] = region_target_q[k];
+      region_ctrl_word[k][31] = region_enable_q[k];
+    end
+    for (int n = 0; n < NumNodes; n++) begin
+      anchor_en_word[n] = '0;
+      anchor_en_word[n][NumPorts-1:0] = anchor_en_q[n];
+      qos_thresh_word[n] = '0;
+      qos_thresh_word[n][QosThreshWidth-1:0] = qos_thresh_q[n];
+      qos_reg_word[n] = '0;
+      qos_reg_word[n][QosRateWidth-1:0] = qos_rate_q[n];
+      qos_reg_word[n][16+:QosDepthWidth] = qos_depth_q[n];
+    end
+  end
+
+  // Read data, picked in the second access cycle from the registered decode.
+  // A latency record is read as it stands after that cycle, so a read sees
+  // every sample that reached the record by then.
+  logic [RegionIndexWidth-1:0] sel_region;
+  logic [  NodeIndexWidth-1:0] sel_node;
+  logic                        sel_class;
+
+  assign sel_region = index_q[RegionIndexWidth-1:0];
+  assign sel_node   = index_q[NodeIndexWidth-1:0];
+  assign sel_class  = (sel_q == RegLatBulk) ? 1'(ClassBulk) : 1'(ClassCrit);
 
   always_comb begin
     read_value = '0;
-    case (start_sel)
-      RegBuildId:        read_value = BuildIdValue;
-      RegBuildVersion:   read_value = BuildVersionValue;
+    case (sel_q)
+      RegBuildId:             read_value = BuildIdValue;
+      RegBuildVersion:        read_value = BuildVersionValue;
       RegBuildMesh: begin
         read_value[3:0]   = 4'(Cfg.MeshX);
         read_value[7:4]   = 4'(Cfg.MeshY);
@@ -323,11 +364,11 @@ module gx_cfg_regs
         read_value[15:0]  = 16'(Cfg.RobSlots);
         read_value[31:16] = 16'(Cfg.RespStageSlots);
       end
-      RegBuildInitWidth: read_value = Cfg.InitWidth;
-      RegBuildTgtWidth:  read_value = Cfg.TgtWidth;
-      RegBuildAsync:     read_value = {Cfg.TgtAsync, Cfg.InitAsync};
-      RegIrqStatus:      read_value[NumCauses-1:0] = irq_status;
-      RegIrqEnable:      read_value[NumCauses-1:0] = irq_enable_q;
+      RegBuildInitWidth:      read_value = Cfg.InitWidth;
+      RegBuildTgtWidth:       read_value = Cfg.TgtWidth;
+      RegBuildAsync:          read_value = {Cfg.TgtAsync, Cfg.InitAsync};
+      RegIrqStatus:           read_value[NumCauses-1:0] = irq_status;
+      RegIrqEnable:           read_value = irq_enable_word;
       RegErrInfo: begin
         read_value[3:0]  = err_record.node;
         read_value[4]    = err_record.write;
@@ -335,60 +376,59 @@ module gx_cfg_regs
         read_value[10:8] = err_record.kind;
         read_value[31]   = err_record.valid;
       end
-      RegErrAddrLo:      read_value = err_record.addr[31:0];
-      RegErrAddrHi:      read_value[7:0] = err_record.addr[AddrWidth-1:32];
-      RegErrCountDecode: read_value[CountWidth-1:0] = err_counts[0];
-      RegErrCountSub:    read_value[CountWidth-1:0] = err_counts[1];
-      RegErrCountProto:  read_value[CountWidth-1:0] = err_counts[2];
-      RegAnchorTimeout:  read_value[AnchorTimeoutWidth-1:0] = anchor_timeout_q;
-      RegRegionBase:     read_value[PageWidth-1:0] = region_base_q[read_region];
-      RegRegionLimit:    read_value[PageWidth-1:0] = region_limit_q[read_region];
-      RegRegionCtrl: begin
-        read_value[NodeWidth-1:0] = region_target_q[read_region];
-        read_value[31]            = region_enable_q[read_region];
-      end
-      RegAnchorEn:       read_value[NumPorts-1:0] = anchor_en_q[read_node];
-      RegQosThresh:      read_value[QosThreshWidth-1:0] = qos_thresh_q[read_node];
-      RegQosReg: begin
-        read_value[QosRateWidth-1:0]  = qos_rate_q[read_node];
-        read_value[16+:QosDepthWidth] = qos_depth_q[read_node];
-      end
-      RegLatCrit, RegLatBulk: begin
-        read_value[TimestampWidth-1:0] = read_lat.worst;
-        read_value[16+:NodeWidth]      = read_lat.source;
-        read_value[20]                 = read_lat.response;
-        read_value[31]                 = read_lat.valid;
-      end
-      default:           read_value = '0;
+      RegErrAddrLo:           read_value = err_record.addr[31:0];
+      RegErrAddrHi:           read_value[7:0] = err_record.addr[AddrWidth-1:32];
+      RegErrCountDecode:      read_value[CountWidth-1:0] = err_counts[0];
+      RegErrCountSub:         read_value[CountWidth-1:0] = err_counts[1];
+      RegErrCountProto:       read_value[CountWidth-1:0] = err_counts[2];
+      RegAnchorTimeout:       read_value = anchor_timeout_word;
+      RegRegionBase:          read_value = region_base_word[sel_region];
+      RegRegionLimit:         read_value = region_limit_word[sel_region];
+      RegRegionCtrl:          read_value = region_ctrl_word[sel_region];
+      RegAnchorEn:            read_value = anchor_en_word[sel_node];
+      RegQosThresh:           read_value = qos_thresh_word[sel_node];
+      RegQosReg:              read_value = qos_reg_word[sel_node];
+      RegLatCrit, RegLatBulk: read_value = lat_word(lat_next[sel_node][sel_class]);
+      default:                read_value = '0;
     endcase
   end
 
-  // Write data over the value read when the access started. Only software
-  // writes an RW register, so that value is still current when it commits.
-  logic [31:0] write_value;
+  // Byte lanes are ignored
+  logic unused_lanes;
+  assign unused_lanes = ^paddr_q[1:0];
 
-  assign write_value = apply_strobes(old_q, wdata_q, strb_q);
+  // Global settings. Only the fields of a merged word are written back.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] irq_enable_new;
+  logic [31:0] anchor_timeout_new;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Byte lanes are ignored, and no register has fields in bits 30:28
-  logic unused_bits;
-  assign unused_bits = ^{paddr_q[1:0], write_value[30:28]};
+  assign irq_enable_new     = apply_strobes(irq_enable_word, wdata_q, strb_q);
+  assign anchor_timeout_new = apply_strobes(anchor_timeout_word, wdata_q, strb_q);
 
-  // Global settings
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_enable_q     <= '0;
       anchor_timeout_q <= AnchorTimeoutReset;
     end else if (commit) begin
-      if (sel_q == RegIrqEnable) irq_enable_q <= write_value[NumCauses-1:0];
-      if (sel_q == RegAnchorTimeout) anchor_timeout_q <= write_value[AnchorTimeoutWidth-1:0];
+      if (sel_q == RegIrqEnable) irq_enable_q <= irq_enable_new[NumCauses-1:0];
+      if (sel_q == RegAnchorTimeout) anchor_timeout_q <= anchor_timeout_new[AnchorTimeoutWidth-1:0];
     end
   end
 
   // Region table
   for (genvar k = 0; k < NumRegions; k++) begin : g_region
-    logic write_this;
+    logic        write_this;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [31:0] base_new;
+    logic [31:0] limit_new;
+    logic [31:0] ctrl_new;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign write_this = commit && (sel_region == RegionIndexWidth'(k));
+    assign base_new   = apply_strobes(region_base_word[k], wdata_q, strb_q);
+    assign limit_new  = apply_strobes(region_limit_word[k], wdata_q, strb_q);
+    assign ctrl_new   = apply_strobes(region_ctrl_word[k], wdata_q, strb_q);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -397,11 +437,11 @@ module gx_cfg_regs
         region_target_q[k] <= '0;
         region_enable_q[k] <= 1'b0;
       end else if (write_this) begin
-        if (sel_q == RegRegionBase) region_base_q[k] <= write_value[PageWidth-1:0];
-        if (sel_q == RegRegionLimit) region_limit_q[k] <= write_value[PageWidth-1:0];
+        if (sel_q == RegRegionBase) region_base_q[k] <= base_new[PageWidth-1:0];
+        if (sel_q == RegRegionLimit) region_limit_q[k] <= limit_new[PageWidth-1:0];
         if (sel_q == RegRegionCtrl) begin
-          region_target_q[k] <= write_value[NodeWidth-1:0] & TargetMask;
-          region_enable_q[k] <= write_value[31];
+          region_target_q[k] <= ctrl_new[NodeWidth-1:0] & TargetMask;
+          region_enable_q[k] <= ctrl_new[31];
         end
       end
     end
@@ -414,15 +454,23 @@ module gx_cfg_regs
 
   // Per-node settings and latency records
   for (genvar n = 0; n < NumNodes; n++) begin : g_node
-    logic        write_this;
-    logic        clear_crit;
-    logic        clear_bulk;
-    lat_record_t sample;
+    logic               write_this;
+    logic               clear_crit;
+    logic               clear_bulk;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic        [31:0] anchor_en_new;
+    logic        [31:0] qos_thresh_new;
+    logic        [31:0] qos_reg_new;
+    /* verilator lint_on UNUSEDSIGNAL */
+    lat_record_t        sample;
 
-    assign write_this = commit && (sel_node == NodeIndexWidth'(n));
+    assign write_this     = commit && (sel_node == NodeIndexWidth'(n));
+    assign anchor_en_new  = apply_strobes(anchor_en_word[n], wdata_q, strb_q);
+    assign qos_thresh_new = apply_strobes(qos_thresh_word[n], wdata_q, strb_q);
+    assign qos_reg_new    = apply_strobes(qos_reg_word[n], wdata_q, strb_q);
     // Any write clears a latency record, whatever its data and strobes.
-    assign clear_crit = write_this && (sel_q == RegLatCrit);
-    assign clear_bulk = write_this && (sel_q == RegLatBulk);
+    assign clear_crit     = write_this && (sel_q == RegLatCrit);
+    assign clear_bulk     = write_this && (sel_q == RegLatBulk);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -431,11 +479,11 @@ module gx_cfg_regs
         qos_rate_q[n]   <= '0;
         qos_depth_q[n]  <= QosDepthReset;
       end else if (write_this) begin
-        if (sel_q == RegAnchorEn) anchor_en_q[n] <= write_value[NumPorts-1:0];
-        if (sel_q == RegQosThresh) qos_thresh_q[n] <= write_value[QosThreshWidth-1:0];
+        if (sel_q == RegAnchorEn) anchor_en_q[n] <= anchor_en_new[NumPorts-1:0];
+        if (sel_q == RegQosThresh) qos_thresh_q[n] <= qos_thresh_new[QosThreshWidth-1:0];
         if (sel_q == RegQosReg) begin
-          qos_rate_q[n]  <= write_value[QosRateWidth-1:0];
-          qos_depth_q[n] <= write_value[16+:QosDepthWidth];
+          qos_rate_q[n]  <= qos_reg_new[QosRateWidth-1:0];
+          qos_depth_q[n] <= qos_reg_new[16+:QosDepthWidth];
         end
       end
     end
@@ -468,26 +516,42 @@ module gx_cfg_regs
     assign sample.source   = lat_source_q;
     assign sample.worst    = lat_cycles_q;
 
-    // Samples arrive two cycles after ejection and a clear commits at the end
-    // of the second access cycle, so a packet ejected from the first access
-    // cycle of the clearing write on is captured after the clear.
+    // A sample reaches its record at the end of the third cycle after its
+    // tail was ejected. The clear commits at the end of the second access
+    // cycle and drops the sample of the cycle after, so every tail ejected
+    // before the first access cycle goes with the record. A read takes the
+    // record of its second access cycle, which holds every tail ejected
+    // before the setup cycle.
     for (genvar c = 0; c < NumClasses; c++) begin : g_class
       logic clear;
+      logic cleared_q;
       logic take;
 
       assign clear = (c == ClassCrit) ? clear_crit : clear_bulk;
-      assign take  = lat_valid_q && (lat_crit_q == (c == ClassCrit))
+      assign take  = lat_valid_q && (lat_crit_q == (c == ClassCrit)) && !cleared_q
                      && (!lat_q[n][c].valid || lat_cycles_q > lat_q[n][c].worst);
+
+      always_comb begin
+        if (clear) lat_next[n][c] = '0;
+        else if (take) lat_next[n][c] = sample;
+        else lat_next[n][c] = lat_q[n][c];
+      end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           lat_q[n][c] <= '0;
-        end else if (clear) begin
-          lat_q[n][c] <= '0;
-        end else if (take) begin
-          lat_q[n][c] <= sample;
+          cleared_q   <= 1'b0;
+        end else begin
+          lat_q[n][c] <= lat_next[n][c];
+          cleared_q   <= clear;
         end
       end
+
+`ifndef SYNTHESIS
+      cleared_two_cycles :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          clear |=> lat_q[n][c] == '0 ##1 lat_q[n][c] == '0);
+`endif
     end
   end
 
@@ -555,12 +619,8 @@ module gx_cfg_regs
 
   // Wait states as specified, counted from the cycle in which an access
   // starts, which is the first access cycle when its setup was registered
-  read_one_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) start && !pwrite_q |=> apb_pready);
-
-  write_two_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      start && pwrite_q |=> !apb_pready ##1 apb_pready);
+  two_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> !apb_pready ##1 apb_pready);
 
   ready_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pready |=> !apb_pready);
