@@ -293,22 +293,42 @@ once that AW has reached the head of the AW buffer, so a W beat is never
 presented ahead of its AW. With WREADY high the beats of a burst go back to
 back.
 
-The zero-load cycle of the target is the ejection bypass. A read head that
-crosses the ejection link in a cycle in which all of these hold is loaded
+The zero-load cycle of the target is the ejection bypass. In every cycle one
+flit is dispatched from the fronts of the two ejection buffers, critical
+first, and a read head on the ejection link can go to AR beside it. A read
+head that crosses the link in a cycle in which all of these hold is loaded
 straight into the AR buffer in that cycle, and ARVALID rises in the next:
 
 * its VC's ejection buffer is empty, and for VC 0 the critical read queue too;
 * the AR buffer can take it (for a bulk read, the buffer is empty) and
   ``ar_room`` is high;
-* no read from a buffer front or the critical read queue goes to AR in that
-  cycle, and for a bulk head nothing of VC 0 is dispatched (a bulk read at
-  the front of VC 1 goes to AR ahead of a critical head on the link, which
-  then waits behind it in the AR buffer);
-* its return-ID lookup succeeds (the read tables look up the link head with
-  a compare of its own beside the buffer fronts, and allocate the entry the
-  buffered path would);
+* no read from the critical read queue or a buffer front goes to AR in that
+  cycle, and for a bulk head nothing of VC 0 is dispatched;
+* the return-ID table of its class has a free entry;
 * the response staging has room for its beats;
 * ``ep_in_reset`` is low.
+
+A bulk write head or data flit can leave the front of VC 1 in the cycle in
+which a critical read head is taken off the link. A bulk read at the front of
+VC 1 waits in every cycle in which a critical read head crosses the link
+while the critical read queue is empty and the port is open, so it never goes
+to AR ahead of that read. For example, a bulk read that waits at the front
+for ``ar_room`` and a critical read head that crosses the link in the cycle
+in which ``ar_room`` rises are presented critical first, and the bulk read is
+loaded once the critical AR has been taken. The bulk read loses a cycle when
+the critical head then cannot go straight to AR.
+
+The read tables look up the link head with a compare of their own beside the
+buffer fronts, and the head takes the entry of its pair or the lowest free
+one, as it would from the buffer. The bypass waits for a free entry even
+when the pair has one, so that the decision does not wait for the compare.
+The decision itself reaches only counts and valid bits: every link flit is
+stored into the free place of its ejection buffer and a bypassed one is not
+counted, and the AR buffer (``gx_tgt_storebuf``, like the ejection buffers),
+the tables' pending entry and the response side's request register take the
+candidate read in every cycle. The candidate is picked from the critical read
+queue, the fronts and the VC of the link flit, and the late decision only
+says whether it counts.
 
 Its credit is raised in the next cycle as for any flit. Otherwise the head
 is written into the ejection buffer and goes to AR one cycle later at the
@@ -608,13 +628,14 @@ share of its own. The shares leave about 50 ps for clock uncertainty.
      - The grant and the multiplexer of the four streams. A register here
        would add a cycle to 2H + 5 and to the credit loop of the local input.
    * - ejection link, the router's local output through the local link into
-       the target's AR register and the reorder buffer's input register
+       the target's ejection and AR buffers and the reorder buffer's input
+       register
      - router 55%, local link 5%
      - target and reorder buffer 38%
-     - The target's ejection bypass writes the read head into its AR
-       register in the cycle it crosses the link, which takes back the cycle
-       of the port register. The reorder buffer sees the same wires, since
-       the local link only steers them by VC.
+     - The target's ejection bypass loads the read head into its AR buffer
+       in the cycle it crosses the link, which takes back the cycle of the
+       port register. The reorder buffer sees the same wires, since the
+       local link only steers them by VC.
    * - AR and AW payload from a mesh-clock initiator converter narrower than
        the flit into the initiator's decode
      - converter 25%

@@ -114,6 +114,8 @@ module gx_target_tb;
   bit hold_r[int];
   bit hold_b[int];
   int b_let[int];
+  // A waiting critical packet is sent right after a data flit of VC 1
+  bit crit_after_data;
 
   // Random traffic
   int bursts_left;
@@ -142,6 +144,9 @@ module gx_target_tb;
   longint flits_sent[2];
   longint credits_back[2];
   int vc_on_link;
+  bit vc1_data_last;
+  bit credit_log_on;
+  bit credit_log[2][longint];
   tgt_piece ej_fifo[2][$];
   tgt_piece waiting_reads[2][$];
   tgt_piece waiting_writes[2][$];
@@ -372,6 +377,7 @@ module gx_target_tb;
     w_ready_percent = 80;
     room_percent = 100;
     aw_after_wlast = 0;
+    crit_after_data = 0;
     r_valid_percent = 80;
     b_valid_percent = 80;
     inj_ready_percent[0] = 80;
@@ -552,6 +558,7 @@ module gx_target_tb;
   function automatic void take_credits();
     for (int v = 0; v < 2; v++) begin
       if (!ej_credit[v]) continue;
+      if (credit_log_on) credit_log[v][now] = 1;
       credits_back[v]++;
       if (credits_back[v] > flits_sent[v] - (vc_on_link == v ? 1 : 0))
         fail($sformatf("credit on VC %0d for a flit that has not reached the target", v));
@@ -584,9 +591,11 @@ module gx_target_tb;
     if (choices.size() == 0 || chance(gap_percent)) begin
       ej_ctl <= '0;
       ej_payload <= '0;
+      vc1_data_last = 0;
       return;
     end
     v = choices[$urandom_range(choices.size() - 1)];
+    if (crit_after_data && vc1_data_last && choices[0] == 0) v = 0;
     if (net_packet[v] == null) begin
       net_packet[v] = vc_queue[v].pop_front();
       net_flit[v] = 0;
@@ -610,6 +619,7 @@ module gx_target_tb;
     end else begin
       net_flit[v]++;
     end
+    vc1_data_last = v == 1 && !ctl.head;
     ej_fifo[v].push_back(p);
     credits[v]--;
     flits_sent[v]++;
@@ -1784,8 +1794,83 @@ module gx_target_tb;
     expect_order(aw_log, order, "AW order with W held");
     expect_order(w_log, order, "W burst order");
 
+    crit_beside_front();
+    crit_beside_write_data();
     default_knobs();
     run_random(60);
+  endtask
+
+  // A bulk read waits at the VC 1 front for converter room, which comes back
+  // in the cycle a critical read head crosses the link. The critical read
+  // goes straight to AR in that cycle and the bulk read follows it.
+  task automatic crit_beside_front();
+    tgt_piece bulk[$];
+    tgt_piece critical[$];
+    tgt_piece order[$];
+    wait_idle();
+    default_knobs();
+    gap_percent = 0;
+    ar_ready_percent = 100;
+    room_percent = 0;
+    ar_log.delete();
+    burst(1 % Nodes, 5, 0, 0, page_addr(48, 0), 3, 3, BurstIncr, bulk);
+    send(bulk);
+    while (bulk[0].head_cycle == 0 || now < bulk[0].head_cycle + 3) @(posedge clk);
+    expect_not_shown(bulk[0], 4, "bulk read without converter room");
+    burst(2 % Nodes, 6, 0, 1, page_addr(49, 0), 3, 0, BurstIncr, critical);
+    room_percent = 100;
+    send(critical);
+    wait_idle();
+    if (critical[0].shown_cycle != critical[0].head_cycle + 1)
+      fail($sformatf("critical read beside a bulk read at the front: ARVALID %0d cycles after its head, expected 1",
+                     critical[0].shown_cycle - critical[0].head_cycle));
+    order = '{critical[0], bulk[0]};
+    expect_order(ar_log, order, "AR order of a critical head on the link and a bulk read at the front");
+  endtask
+
+  // Critical read heads sent right after data flits of bulk writes. Each goes
+  // straight to AR while VC 1 dispatches its data, and both VCs raise their
+  // credit in the next cycle.
+  task automatic crit_beside_write_data();
+    tgt_piece writes[$];
+    tgt_piece reads[$];
+    tgt_piece batch[$];
+    int beside;
+    wait_idle();
+    default_knobs();
+    gap_percent = 0;
+    ar_ready_percent = 100;
+    aw_ready_percent = 100;
+    w_ready_percent = 100;
+    inj_ready_percent = '{100, 100};
+    crit_after_data = 1;
+    foreach (credit_log[v]) credit_log[v].delete();
+    credit_log_on = 1;
+    for (int k = 0; k < 3; k++) begin
+      burst((1 + k) % Nodes, 2, 1, 0, page_addr(56 + k, 0), log2i(FlitBytes), 15, BurstIncr, batch);
+      writes.push_back(batch[0]);
+    end
+    for (int k = 0; k < 6; k++) begin
+      burst(0, 7, 0, 1, page_addr(64 + k, 0), 3, 0, BurstIncr, batch);
+      reads.push_back(batch[0]);
+    end
+    send(writes);
+    send(reads);
+    wait_idle();
+    credit_log_on = 0;
+    beside = 0;
+    foreach (reads[k]) begin
+      longint next = reads[k].head_cycle + 1;
+      if (reads[k].shown_cycle != next)
+        fail($sformatf("critical read %0d beside bulk write data: ARVALID %0d cycles after its head, expected 1",
+                       k, reads[k].shown_cycle - reads[k].head_cycle));
+      if (!credit_log[0].exists(next))
+        fail($sformatf("critical read %0d taken off the link without its credit in the next cycle", k));
+      if (credit_log[1].exists(next)) beside++;
+    end
+    if (beside == 0) fail("no critical read head crossed the link while VC 1 dispatched a flit");
+    $display("critical reads beside VC 1 dispatches: %0d of %0d", beside, reads.size());
+    crit_after_data = 0;
   endtask
 
   // Split writes whose pieces get chosen BRESPs, then random writes with many errors

@@ -67,124 +67,124 @@ module gx_target
   end
 
   // Request side to tables
-  logic                   [                1:0][   SourceWidth-1:0] lookup_source;
-  logic                   [                1:0][  LocalIdWidth-1:0] lookup_id;
-  logic                   [                1:0]                     rd_lookup_ok;
-  logic                   [                1:0][    EntryWidth-1:0] rd_lookup_entry;
-  logic                   [                1:0]                     wr_lookup_ok;
-  logic                   [                1:0][    EntryWidth-1:0] wr_lookup_entry;
-  logic                   [                1:0]                     rd_table_alloc;
-  logic                   [                1:0]                     rd_table_alloc_link;
-  logic                   [   SourceWidth-1:0]                     link_source;
-  logic                   [  LocalIdWidth-1:0]                     link_id;
-  logic                   [                1:0]                     rd_link_ok;
-  logic                   [                1:0][    EntryWidth-1:0] rd_link_entry;
-  logic                   [                1:0]                     wr_link_unused;
-  logic                   [                1:0][    EntryWidth-1:0] wr_link_entry_unused;
-  logic                   [                1:0]                     wr_table_alloc;
-  logic                   [                1:0]                     wr_table_last;
+  logic                   [                1:0][  SourceWidth-1:0] lookup_source;
+  logic                   [                1:0][ LocalIdWidth-1:0] lookup_id;
+  logic                   [                1:0]                    rd_lookup_ok;
+  logic                   [                1:0][   EntryWidth-1:0] rd_lookup_entry;
+  logic                   [                1:0]                    wr_lookup_ok;
+  logic                   [                1:0][   EntryWidth-1:0] wr_lookup_entry;
+  logic                   [                1:0]                    rd_table_alloc;
+  logic                   [                1:0]                    rd_table_alloc_link;
+  logic                   [    SourceWidth-1:0]                    link_source;
+  logic                   [   LocalIdWidth-1:0]                    link_id;
+  logic                   [                1:0]                    rd_link_ok;
+  logic                   [                1:0][   EntryWidth-1:0] rd_link_entry;
+  logic                   [                1:0]                    wr_link_unused;
+  logic                   [                1:0][   EntryWidth-1:0] wr_link_entry_unused;
+  logic                   [                1:0]                    wr_table_alloc;
+  logic                   [                1:0]                    wr_table_last;
 
   // Request side to response side
-  logic                                                             rd_alloc_valid;
-  logic                                                             rd_alloc_crit;
-  logic                   [     EntryWidth-1:0]                     rd_alloc_entry;
-  gx_head_t                                                         rd_alloc_head;
-  logic                   [                1:0][     RoomWidth-1:0] rd_room;
-  logic                                                             wr_alloc_valid;
-  logic                                                             wr_alloc_crit;
-  logic                   [     EntryWidth-1:0]                     wr_alloc_entry;
-  gx_head_t                                                         wr_alloc_head;
-  logic                   [                1:0]                     wr_tracker_free;
-  logic                                                             wr_alloc_drop;
-  logic                   [                1:0]                     wr_drop_free;
+  logic                                                            rd_alloc_valid;
+  logic                                                            rd_alloc_crit;
+  logic                   [     EntryWidth-1:0]                    rd_alloc_entry;
+  gx_head_t                                                        rd_alloc_head;
+  logic                   [                1:0][    RoomWidth-1:0] rd_room;
+  logic                                                            wr_alloc_valid;
+  logic                                                            wr_alloc_crit;
+  logic                   [     EntryWidth-1:0]                    wr_alloc_entry;
+  gx_head_t                                                        wr_alloc_head;
+  logic                   [                1:0]                    wr_tracker_free;
+  logic                                                            wr_alloc_drop;
+  logic                   [                1:0]                    wr_drop_free;
 
   // Response side to tables
-  logic                   [                1:0]                     rd_append;
-  logic                   [     EntryWidth-1:0]                     rd_append_entry;
-  logic                   [  RespSlotWidth-1:0]                     rd_append_tracker;
-  logic                   [     EntryWidth-1:0]                     rd_front_entry;
-  logic                   [                1:0]                     rd_front_valid;
-  logic                   [                1:0][ RespSlotWidth-1:0] rd_front_tracker;
-  logic                   [                1:0]                     rd_retire;
-  logic                   [                1:0]                     wr_append;
-  logic                   [     EntryWidth-1:0]                     wr_append_entry;
-  logic                   [    WrSlotWidth-1:0]                     wr_append_tracker;
-  logic                   [     EntryWidth-1:0]                     wr_front_entry;
-  logic                   [                1:0]                     wr_front_valid;
-  logic                   [                1:0][   WrSlotWidth-1:0] wr_front_tracker;
-  logic                   [     EntryWidth-1:0]                     wr_peek_entry;
-  logic                   [                1:0]                     wr_peek_valid;
-  logic                   [                1:0][   WrSlotWidth-1:0] wr_peek_tracker;
-  logic                   [                1:0]                     wr_retire;
-  logic                   [                1:0]                     wr_retire_resp;
-  logic                                                             wr_retire_last;
-  logic                   [                1:0][               1:0] wr_merged_resp;
-  logic                   [                1:0][      EntryWidth:0] rd_used;
-  logic                   [                1:0][               1:0] rd_merged_unused;
-  logic                   [                1:0][      EntryWidth:0] wr_used;
-  logic                   [                1:0]                     rd_peek_unused;
-  logic                   [                1:0][ RespSlotWidth-1:0] rd_peek_tracker_unused;
+  logic                   [                1:0]                    rd_append;
+  logic                   [     EntryWidth-1:0]                    rd_append_entry;
+  logic                   [  RespSlotWidth-1:0]                    rd_append_tracker;
+  logic                   [     EntryWidth-1:0]                    rd_front_entry;
+  logic                   [                1:0]                    rd_front_valid;
+  logic                   [                1:0][RespSlotWidth-1:0] rd_front_tracker;
+  logic                   [                1:0]                    rd_retire;
+  logic                   [                1:0]                    wr_append;
+  logic                   [     EntryWidth-1:0]                    wr_append_entry;
+  logic                   [    WrSlotWidth-1:0]                    wr_append_tracker;
+  logic                   [     EntryWidth-1:0]                    wr_front_entry;
+  logic                   [                1:0]                    wr_front_valid;
+  logic                   [                1:0][  WrSlotWidth-1:0] wr_front_tracker;
+  logic                   [     EntryWidth-1:0]                    wr_peek_entry;
+  logic                   [                1:0]                    wr_peek_valid;
+  logic                   [                1:0][  WrSlotWidth-1:0] wr_peek_tracker;
+  logic                   [                1:0]                    wr_retire;
+  logic                   [                1:0]                    wr_retire_resp;
+  logic                                                            wr_retire_last;
+  logic                   [                1:0][              1:0] wr_merged_resp;
+  logic                   [                1:0][     EntryWidth:0] rd_used;
+  logic                   [                1:0][              1:0] rd_merged_unused;
+  logic                   [                1:0][     EntryWidth:0] wr_used;
+  logic                   [                1:0]                    rd_peek_unused;
+  logic                   [                1:0][RespSlotWidth-1:0] rd_peek_tracker_unused;
 
   // AXI channels
-  gx_axi_pkg::gx_axi_ax_t                                           ar;
-  logic                                                             ar_valid;
-  gx_axi_pkg::gx_axi_ax_t                                           aw;
-  logic                                                             aw_valid;
-  logic                   [  Cfg.FlitWidth-1:0]                     w_data;
-  logic                   [Cfg.FlitWidth/8-1:0]                     w_strb;
-  logic                                                             w_last;
-  logic                                                             w_valid;
-  logic                                                             resp_ready;
+  gx_axi_pkg::gx_axi_ax_t                                          ar;
+  logic                                                            ar_valid;
+  gx_axi_pkg::gx_axi_ax_t                                          aw;
+  logic                                                            aw_valid;
+  logic                   [  Cfg.FlitWidth-1:0]                    w_data;
+  logic                   [Cfg.FlitWidth/8-1:0]                    w_strb;
+  logic                                                            w_last;
+  logic                                                            w_valid;
+  logic                                                            resp_ready;
 
   gx_tgt_req #(
     .Cfg      (Cfg),
     .PortWidth(PortWidth)
   ) u_req (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .ej_ctl         (ej_ctl),
-    .ej_payload     (ej_payload),
-    .ej_credit      (ej_credit),
-    .lookup_source  (lookup_source),
-    .lookup_id      (lookup_id),
-    .rd_lookup_ok   (rd_lookup_ok),
-    .rd_lookup_entry(rd_lookup_entry),
-    .wr_lookup_ok   (wr_lookup_ok),
-    .wr_lookup_entry(wr_lookup_entry),
-    .link_source    (link_source),
-    .link_id        (link_id),
-    .rd_link_ok     (rd_link_ok),
-    .rd_link_entry  (rd_link_entry),
-    .rd_table_alloc (rd_table_alloc),
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ej_ctl             (ej_ctl),
+    .ej_payload         (ej_payload),
+    .ej_credit          (ej_credit),
+    .lookup_source      (lookup_source),
+    .lookup_id          (lookup_id),
+    .rd_lookup_ok       (rd_lookup_ok),
+    .rd_lookup_entry    (rd_lookup_entry),
+    .wr_lookup_ok       (wr_lookup_ok),
+    .wr_lookup_entry    (wr_lookup_entry),
+    .link_source        (link_source),
+    .link_id            (link_id),
+    .rd_link_ok         (rd_link_ok),
+    .rd_link_entry      (rd_link_entry),
+    .rd_table_alloc     (rd_table_alloc),
     .rd_table_alloc_link(rd_table_alloc_link),
-    .wr_table_alloc (wr_table_alloc),
-    .wr_table_last  (wr_table_last),
-    .rd_alloc_valid (rd_alloc_valid),
-    .rd_alloc_crit  (rd_alloc_crit),
-    .rd_alloc_entry (rd_alloc_entry),
-    .rd_alloc_head  (rd_alloc_head),
-    .rd_room        (rd_room),
-    .wr_alloc_valid (wr_alloc_valid),
-    .wr_alloc_crit  (wr_alloc_crit),
-    .wr_alloc_entry (wr_alloc_entry),
-    .wr_alloc_head  (wr_alloc_head),
-    .wr_tracker_free(wr_tracker_free),
-    .wr_alloc_drop  (wr_alloc_drop),
-    .wr_drop_free   (wr_drop_free),
-    .ep_in_reset    (ep_in_reset),
-    .ar             (ar),
-    .ar_valid       (ar_valid),
-    .ar_ready       (axi_rsp.ar_ready),
-    .ar_room        (ar_room),
-    .aw             (aw),
-    .aw_valid       (aw_valid),
-    .aw_ready       (axi_rsp.aw_ready),
-    .aw_room        (aw_room),
-    .w_data         (w_data),
-    .w_strb         (w_strb),
-    .w_last         (w_last),
-    .w_valid        (w_valid),
-    .w_ready        (axi_rsp.w_ready)
+    .wr_table_alloc     (wr_table_alloc),
+    .wr_table_last      (wr_table_last),
+    .rd_alloc_valid     (rd_alloc_valid),
+    .rd_alloc_crit      (rd_alloc_crit),
+    .rd_alloc_entry     (rd_alloc_entry),
+    .rd_alloc_head      (rd_alloc_head),
+    .rd_room            (rd_room),
+    .wr_alloc_valid     (wr_alloc_valid),
+    .wr_alloc_crit      (wr_alloc_crit),
+    .wr_alloc_entry     (wr_alloc_entry),
+    .wr_alloc_head      (wr_alloc_head),
+    .wr_tracker_free    (wr_tracker_free),
+    .wr_alloc_drop      (wr_alloc_drop),
+    .wr_drop_free       (wr_drop_free),
+    .ep_in_reset        (ep_in_reset),
+    .ar                 (ar),
+    .ar_valid           (ar_valid),
+    .ar_ready           (axi_rsp.ar_ready),
+    .ar_room            (ar_room),
+    .aw                 (aw),
+    .aw_valid           (aw_valid),
+    .aw_ready           (axi_rsp.aw_ready),
+    .aw_room            (aw_room),
+    .w_data             (w_data),
+    .w_strb             (w_strb),
+    .w_last             (w_last),
+    .w_valid            (w_valid),
+    .w_ready            (axi_rsp.w_ready)
   );
 
   // Return-ID tables, [class] with 0 for bulk

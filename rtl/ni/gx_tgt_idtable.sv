@@ -6,8 +6,10 @@
 // the entry's list, which the in-order responses of that ID retire from the
 // front. For writes the entry also stays open from the first piece of a split
 // burst to its last, and merges the BRESP of the pieces. A dispatch takes its
-// entry a cycle later from a register, and the lookup compares with that
+// entry a cycle later from a register, and the lookups compare with that
 // register too, so a pair dispatched in one cycle finds its entry in the next.
+// A read head on the ejection link has a lookup of its own beside the one of
+// the buffer front.
 module gx_tgt_idtable
   import gx_pkg::*;
 #(
@@ -31,7 +33,8 @@ module gx_tgt_idtable
   input  logic [LocalIdWidth-1:0] link_id,
   output logic                    link_ok,
   output logic [  EntryWidth-1:0] link_entry,
-  // dispatch of the front request, or of the link head
+  // dispatch of the front request or the link head, and which of the two
+  // it would be, known before the dispatch itself
   input  logic                    alloc,
   input  logic                    alloc_link,
   input  logic                    alloc_last,
@@ -63,66 +66,57 @@ module gx_tgt_idtable
   typedef logic [TrackerWidth-1:0] tracker_t;
   typedef logic [CountWidth-1:0] count_t;
 
-  logic     [ Entries-1:0]                   valid_q;
-  logic     [ Entries-1:0][ SourceWidth-1:0] source_q;
-  logic     [ Entries-1:0][LocalIdWidth-1:0] id_q;
-  count_t   [ Entries-1:0]                   count_q;
-  logic     [ Entries-1:0]                   open_q;
-  logic     [ Entries-1:0][             1:0] acc_q;
-  logic     [ Entries-1:0]                   listed_q;
-  tracker_t [ Entries-1:0]                   head_q;
-  tracker_t [ Entries-1:0]                   tail_q;
-  tracker_t [Trackers-1:0]                   next_q;
+  logic     [     Entries-1:0]                   valid_q;
+  logic     [     Entries-1:0][ SourceWidth-1:0] source_q;
+  logic     [     Entries-1:0][LocalIdWidth-1:0] id_q;
+  count_t   [     Entries-1:0]                   count_q;
+  logic     [     Entries-1:0]                   open_q;
+  logic     [     Entries-1:0][             1:0] acc_q;
+  logic     [     Entries-1:0]                   listed_q;
+  tracker_t [     Entries-1:0]                   head_q;
+  tracker_t [     Entries-1:0]                   tail_q;
+  tracker_t [    Trackers-1:0]                   next_q;
 
   // Dispatch waiting to be taken up
-  logic                                      pend_valid_q;
-  entry_t                                    pend_entry_q;
-  logic     [ SourceWidth-1:0]               pend_source_q;
-  logic     [LocalIdWidth-1:0]               pend_id_q;
-  logic                                      pend_last_q;
+  logic                                          pend_valid_q;
+  entry_t                                        pend_entry_q;
+  logic     [ SourceWidth-1:0]                   pend_source_q;
+  logic     [LocalIdWidth-1:0]                   pend_id_q;
+  logic                                          pend_last_q;
 
-  // Lookups
-  logic     [ Entries-1:0]                   hit;
-  logic                                      pend_hit;
-  logic                                      any_hit;
-  logic                                      any_free;
-  entry_t                                    hit_entry;
-  entry_t                                    free_entry;
-  logic                                      link_pend_hit;
-  logic                                      link_any_hit;
-  entry_t                                    link_hit_entry;
+  // Lookups. A pair has one entry at most, and the entry being taken up
+  // matches as well, so the entry found is the OR of the numbers that match.
+  logic     [     Entries-1:0]                   hit;
+  logic     [     Entries-1:0]                   found;
+  logic                                          pend_hit;
+  logic                                          any_hit;
+  logic                                          any_free;
+  entry_t                                        hit_entry;
+  entry_t                                        free_entry;
+  logic     [     Entries-1:0]                   link_found;
+  logic                                          link_pend_hit;
+  logic                                          link_any_hit;
+  entry_t                                        link_hit_entry;
 
   always_comb begin
-    hit        = '0;
-    any_hit    = 1'b0;
-    any_free   = 1'b0;
-    hit_entry  = '0;
-    free_entry = '0;
-    pend_hit   = pend_valid_q && pend_source_q == lookup_source && pend_id_q == lookup_id;
-    for (int entry = 0; entry < Entries; entry++) begin
-      hit[entry] = valid_q[entry] && source_q[entry] == lookup_source && id_q[entry] == lookup_id;
-      if (hit[entry]) begin
-        any_hit   = 1'b1;
-        hit_entry = entry_t'(entry);
-      end
-    end
-    if (pend_hit) begin
-      any_hit   = 1'b1;
-      hit_entry = pend_entry_q;
-    end
-    link_any_hit   = 1'b0;
-    link_hit_entry = '0;
+    pend_hit       = pend_valid_q && pend_source_q == lookup_source && pend_id_q == lookup_id;
     link_pend_hit  = pend_valid_q && pend_source_q == link_source && pend_id_q == link_id;
+    hit_entry      = '0;
+    link_hit_entry = '0;
     for (int entry = 0; entry < Entries; entry++) begin
-      if (valid_q[entry] && source_q[entry] == link_source && id_q[entry] == link_id) begin
-        link_any_hit   = 1'b1;
-        link_hit_entry = entry_t'(entry);
-      end
+      logic pending;
+      pending = pend_entry_q == entry_t'(entry);
+      hit[entry] = valid_q[entry] && source_q[entry] == lookup_source && id_q[entry] == lookup_id;
+      found[entry] = hit[entry] || (pend_hit && pending);
+      link_found[entry] = (valid_q[entry] && source_q[entry] == link_source &&
+                           id_q[entry] == link_id) || (link_pend_hit && pending);
+      hit_entry = hit_entry | ({EntryWidth{found[entry]}} & entry_t'(entry));
+      link_hit_entry = link_hit_entry | ({EntryWidth{link_found[entry]}} & entry_t'(entry));
     end
-    if (link_pend_hit) begin
-      link_any_hit   = 1'b1;
-      link_hit_entry = pend_entry_q;
-    end
+    any_hit      = |found;
+    link_any_hit = |link_found;
+    any_free     = 1'b0;
+    free_entry   = '0;
     for (int entry = Entries - 1; entry >= 0; entry--) begin
       if (!valid_q[entry] && !(pend_valid_q && pend_entry_q == entry_t'(entry))) begin
         any_free   = 1'b1;
@@ -139,20 +133,23 @@ module gx_tgt_idtable
       pend_id_q     <= '0;
       pend_last_q   <= 1'b0;
     end else begin
-      pend_valid_q <= alloc;
-      if (alloc) begin
-        pend_entry_q  <= alloc_link ? link_entry : lookup_entry;
-        pend_source_q <= alloc_link ? link_source : lookup_source;
-        pend_id_q     <= alloc_link ? link_id : lookup_id;
-        pend_last_q   <= alloc_last;
-      end
+      // The fields are taken in every cycle and count only with the valid
+      // bit, so the late dispatch decision reaches that bit alone
+      pend_valid_q  <= alloc;
+      pend_entry_q  <= alloc_link ? link_entry : lookup_entry;
+      pend_source_q <= alloc_link ? link_source : lookup_source;
+      pend_id_q     <= alloc_link ? link_id : lookup_id;
+      pend_last_q   <= alloc_last;
     end
   end
 
-  assign lookup_ok    = any_hit || any_free;
-  assign lookup_entry = any_hit ? hit_entry : free_entry;
-  assign link_ok      = link_any_hit || any_free;
-  assign link_entry   = link_any_hit ? link_hit_entry : free_entry;
+  assign lookup_ok     = any_hit || any_free;
+  assign lookup_entry  = any_hit ? hit_entry : free_entry;
+  // A head on the link is dispatched only while the table has a free entry,
+  // so that the decision does not wait for the link's compare. The compare
+  // only gives the entry of a pair that already has one.
+  assign link_ok       = any_free;
+  assign link_entry    = link_any_hit ? link_hit_entry : free_entry;
 
   // Front of the named ID
   assign front_valid   = listed_q[front_entry];
@@ -254,7 +251,7 @@ module gx_tgt_idtable
   assert property (@(posedge clk) disable iff (!rst_n)
       append |-> 32'(append_tracker) < (1 << IndexWidth));
   a_one_entry_per_pair :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(found) && $onehot0(link_found));
   a_pend_same_entry :
   assert property (@(posedge clk) disable iff (!rst_n) pend_hit && |hit |-> hit[pend_entry_q]);
 

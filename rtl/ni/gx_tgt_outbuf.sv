@@ -2,9 +2,7 @@
 //
 // Entries shift towards the head, so the head and its valid bit are register
 // outputs that the port can show directly. A load goes into the first place
-// left free after this cycle's pop, and the port's READY only pops. The data
-// can be stored into that place without a load, which leaves the entry free,
-// so that a late load decision reaches the count alone.
+// left free after this cycle's pop, and the port's READY only pops.
 module gx_tgt_outbuf #(
   parameter int unsigned Depth = 2,
   parameter int unsigned Width = 8,
@@ -13,7 +11,6 @@ module gx_tgt_outbuf #(
   input  logic                  clk,
   input  logic                  rst_n,
   input  logic                  load,
-  input  logic                  store,
   input  logic [     Width-1:0] load_data,
   input  logic                  pop,
   output logic                  valid,
@@ -45,7 +42,7 @@ module gx_tgt_outbuf #(
   // Data registers are not reset, the valid bit covers them
   always_ff @(posedge clk) begin
     for (int index = 0; index < Depth; index++) begin
-      if (store && place == count_t'(index)) begin
+      if (load && place == count_t'(index)) begin
         data_q[index] <= load_data;
       end else if (pop && index < Depth - 1) begin
         data_q[index] <= data_q[index+1];
@@ -58,8 +55,6 @@ module gx_tgt_outbuf #(
   assign count = count_q;
 
 `ifndef SYNTHESIS
-  a_load_stored :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> store);
   a_load_room :
   assert property (@(posedge clk) disable iff (!rst_n) load |-> count_q < count_t'(Depth) || pop);
   a_pop_valid :

@@ -118,27 +118,22 @@ module gx_tgt_req
     assign ej_push[cls]   = link_here[cls] && !bypass[cls];
 
     // The front is a register, so that its decode starts at the clock edge
-    logic [$clog2(Cfg.VcDepth+1)-1:0] ej_count_next;
-    logic unused_count_next;
-
-    gx_tgt_outbuf #(
+    gx_tgt_storebuf #(
       .Depth(Cfg.VcDepth),
       .Width($bits(flit_t))
     ) u_ej (
       .clk       (clk),
       .rst_n     (rst_n),
-      .load      (ej_push[cls]),
       .store     (link_here[cls]),
-      .load_data ({ej_ctl.head, ej_ctl.tail, ej_payload}),
+      .store_data({ej_ctl.head, ej_ctl.tail, ej_payload}),
+      .load      (ej_push[cls]),
       .pop       (ej_pop[cls]),
       .valid     (front_valid[cls]),
       .head      (front[cls]),
-      .count     (ej_count[cls]),
-      .count_next(ej_count_next)
+      .count     (ej_count[cls])
     );
 
     assign ej_full[cls]       = 32'(ej_count[cls]) == Cfg.VcDepth;
-    assign unused_count_next  = ^ej_count_next;
 
     assign front_head[cls]    = gx_head_t'(front[cls].payload[HeadWidth-1:0]);
     assign lookup_source[cls] = {front_head[cls].src_x, front_head[cls].src_y};
@@ -179,8 +174,8 @@ module gx_tgt_req
         link_head.msg == MsgReadReq;
     assign room[cls] = rd_room[cls] -
         ((alloc_valid_q && alloc_crit_q == cls[0]) ? RoomWidth'(alloc_beats) : '0);
-    assign read_fits[cls] = RoomWidth'(beats_t'(front_head[cls].beats_m1) + 1'b1) <= room[cls];
-    assign link_fits[cls] = RoomWidth'(beats_t'(link_head.beats_m1) + 1'b1) <= room[cls];
+    assign read_fits[cls] = RoomWidth'(front_head[cls].beats_m1) < room[cls];
+    assign link_fits[cls] = RoomWidth'(link_head.beats_m1) < room[cls];
   end
 
   // Critical read queue
@@ -209,21 +204,22 @@ module gx_tgt_req
   // AR buffer places. A bulk read loads only into an empty buffer, so a
   // critical read that comes later waits behind one presented bulk read at most.
   logic [$clog2(ArDepth+1)-1:0] ar_count;
-  logic [$clog2(ArDepth+1)-1:0] ar_count_next;
   logic [                  1:0] ar_take;
 
   assign ar_take[Crit] = ar_room && 32'(ar_count) < ArDepth;
   assign ar_take[Bulk] = ar_room && ar_count == '0;
 
-  // Read decisions. Pops of the buffers depend on the fronts alone. A read
-  // off the link needs the port out of reset and an AR buffer place that no
-  // read from a front takes, and a critical one also an empty critical read
-  // queue, like any critical read that goes to AR directly.
+  // Read decisions. The pops of the buffers depend on the fronts and on the
+  // control bits of the link, and the lookup and room of a read head on the
+  // link reach only the counts. A read off the link needs the port out of
+  // reset, and a critical one also an empty critical read queue, like any
+  // critical read that goes to AR directly.
   logic port_open;
   logic crq_empty;
   logic crq_fits;
   logic crq_go;
   logic crit_front;
+  logic crit_link_head;
   logic crit_link;
   logic crit_direct;
   logic crit_read_go;
@@ -237,20 +233,20 @@ module gx_tgt_req
   assign crq_go = crq_valid && ar_take[Crit] && crq_fits;
   assign crit_front = crq_empty && ar_take[Crit] && read_fits[Crit] && rd_lookup_ok[Crit] &&
       is_read[Crit];
-  assign crit_link = crq_empty && ar_take[Crit] && link_fits[Crit] && rd_link_ok[Crit] &&
-      link_read[Crit] && port_open && !bulk_front;
+  assign crit_link_head = link_read[Crit] && crq_empty && port_open;
+  assign crit_link = crit_link_head && ar_take[Crit] && link_fits[Crit] && rd_link_ok[Crit];
   assign crit_direct = crit_front || crit_link;
   assign crq_push = is_read[Crit] && rd_lookup_ok[Crit] && !crit_front && !crq_full;
   assign crq_pop = crq_go;
   assign crit_read_go = crit_direct || crq_push;
 
-  // Dispatch, one request a cycle and critical first
+  // Dispatch from the fronts, one flit a cycle and critical first. A read
+  // head on the link can go to AR beside it.
   logic [1:0] write_go;
   logic [1:0] data_go;
   logic [1:0] data_tail;
   logic [1:0] stage_fits;
   logic [1:0] awq_full;
-  logic       crit_go;
   logic       crit_front_go;
 
   for (genvar cls = 0; cls < 2; cls++) begin : g_go
@@ -260,22 +256,24 @@ module gx_tgt_req
     assign data_tail[cls] = data_go[cls] && data_left_q[cls] == beats_t'(1);
   end
 
-  // A critical read off the link leaves the bulk writes alone, and yields to
-  // a bulk read at the front, which then goes to AR ahead of it
+  // A bulk read at the front waits in a cycle in which a critical read head
+  // on the link may go to AR. We hold it on the head's control bits alone and
+  // not on its lookup, so the pop does not wait for the link's compare, and a
+  // head that then cannot go costs the bulk read a cycle.
   assign crit_front_go = crit_front || crq_push || write_go[Crit] || data_go[Crit];
-  assign crit_go = crit_front_go || crit_link;
-  assign bulk_front = !crit_front_go && !crq_go && ar_take[Bulk] && read_fits[Bulk] &&
-      rd_lookup_ok[Bulk] && is_read[Bulk];
-  assign bulk_link = !crit_go && !crq_go && ar_take[Bulk] && link_fits[Bulk] && rd_link_ok[Bulk] &&
-      link_read[Bulk] && port_open;
+  assign bulk_front = !crit_front_go && !crq_go && !crit_link_head && ar_take[Bulk] &&
+      read_fits[Bulk] && rd_lookup_ok[Bulk] && is_read[Bulk];
+  assign bulk_link = !crit_front_go && !crq_go && ar_take[Bulk] && link_fits[Bulk] &&
+      rd_link_ok[Bulk] && link_read[Bulk] && port_open;
   assign bulk_read_go = bulk_front || bulk_link;
 
   assign bypass = {crit_link, bulk_link};
   assign ej_pop[Crit] = crit_front_go;
   assign ej_pop[Bulk] = bulk_front || write_go[Bulk] || data_go[Bulk];
 
+  // A table dispatches its link head exactly when the front of its VC is empty
   assign rd_table_alloc = {crit_read_go, bulk_read_go};
-  assign rd_table_alloc_link = bypass;
+  assign rd_table_alloc_link = ~front_valid;
   assign wr_table_alloc = write_go;
   assign wr_table_last = {front_head[Crit].split_last, front_head[Bulk].split_last};
 
@@ -290,54 +288,60 @@ module gx_tgt_req
     end
   end
 
-  // AR buffer
+  // AR buffer. The candidate is picked from the queue, the fronts and the
+  // link's VC without the link head's lookup and room, and stored whenever the
+  // buffer has a place. Those late terms then reach only its count.
   logic            ar_load;
-  logic            ar_load_crit;
-  gx_tgt_request_t ar_request;
+  logic            link_crit;
+  logic            ar_candidate_crit;
+  gx_tgt_request_t ar_candidate;
 
   assign ar_load = crq_go || crit_direct || bulk_read_go;
-  assign ar_load_crit = crq_go || crit_direct;
+  assign link_crit = ej_ctl.vc == VcReqCrit;
+  assign ar_candidate_crit = crq_go || crit_front || (!bulk_front && link_crit);
 
   always_comb begin
-    if (crq_go) ar_request = crq_front;
+    if (crq_go) ar_candidate = crq_front;
     else if (crit_front)
-      ar_request = gx_tgt_request(front_head[Crit], gx_tgt_entry_t'(rd_lookup_entry[Crit]));
-    else if (crit_link)
-      ar_request = gx_tgt_request(link_head, gx_tgt_entry_t'(rd_link_entry[Crit]));
+      ar_candidate = gx_tgt_request(front_head[Crit], gx_tgt_entry_t'(rd_lookup_entry[Crit]));
     else if (bulk_front)
-      ar_request = gx_tgt_request(front_head[Bulk], gx_tgt_entry_t'(rd_lookup_entry[Bulk]));
-    else ar_request = gx_tgt_request(link_head, gx_tgt_entry_t'(rd_link_entry[Bulk]));
+      ar_candidate = gx_tgt_request(front_head[Bulk], gx_tgt_entry_t'(rd_lookup_entry[Bulk]));
+    else
+      ar_candidate = gx_tgt_request(
+        link_head,
+        link_crit ? gx_tgt_entry_t'(rd_link_entry[Crit]) : gx_tgt_entry_t'(rd_link_entry[Bulk])
+      );
   end
 
-  gx_tgt_outbuf #(
+  gx_tgt_storebuf #(
     .Depth(ArDepth),
     .Width($bits(gx_axi_pkg::gx_axi_ax_t))
   ) u_ar (
     .clk       (clk),
     .rst_n     (rst_n),
+    .store     (ar_take[Crit]),
+    .store_data(gx_tgt_ax(ar_candidate, ar_candidate_crit, Entries, PortLog, FlitLog)),
     .load      (ar_load),
-    .store     (ar_load),
-    .load_data (gx_tgt_ax(ar_request, ar_load_crit, Entries, PortLog, FlitLog)),
     .pop       (ar_valid && ar_ready),
     .valid     (ar_valid),
     .head      (ar),
-    .count     (ar_count),
-    .count_next(ar_count_next)
+    .count     (ar_count)
   );
 
-  // The response side takes the read up from a register
+  // The response side takes the read up from a register, whose fields count
+  // only with the valid bit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_valid_q <= 1'b0;
       alloc_crit_q  <= 1'b0;
     end else begin
       alloc_valid_q <= ar_load;
-      if (ar_load) alloc_crit_q <= ar_load_crit;
+      alloc_crit_q  <= ar_candidate_crit;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ar_load) alloc_request_q <= ar_request;
+    alloc_request_q <= ar_candidate;
   end
 
   assign rd_alloc_valid = alloc_valid_q;
@@ -431,7 +435,7 @@ module gx_tgt_req
 
   // Occupancy seen only by the checks below
   logic unused_counts;
-  assign unused_counts = ^{ej_count, crq_count, ar_count_next};
+  assign unused_counts = ^{ej_count, crq_count};
 
 `ifndef SYNTHESIS
   for (genvar cls = 0; cls < 2; cls++) begin : g_check
@@ -464,12 +468,12 @@ module gx_tgt_req
   assert property (@(posedge clk) disable iff (!rst_n) ej_ctl.valid |-> !ej_ctl.vc[1]);
   a_one_ar_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-    {crq_go, crit_front, crit_link, bulk_front, bulk_link}
+      {crq_go, crit_front, crit_link, bulk_front, bulk_link}
   ));
   a_ar_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       ar_valid && !ar_ready |=> ar_valid && $stable(
-    ar
+      ar
   ));
   a_ar_no_lock :
   assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> !ar.lock);
@@ -483,6 +487,29 @@ module gx_tgt_req
   assert property (@(posedge clk) disable iff (!rst_n) bulk_read_go |-> ar_count == '0);
   a_one_dispatch :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ej_pop));
+  // Critical first at AR: a bulk read never goes while a critical read off the link does
+  a_bulk_after_link_crit :
+  assert property (@(posedge clk) disable iff (!rst_n) crit_link_head |-> !bulk_read_go);
+
+  // The candidate picked early is the read that the full decision loads
+  gx_tgt_request_t ar_decided;
+
+  always_comb begin
+    if (crq_go) ar_decided = crq_front;
+    else if (crit_front)
+      ar_decided = gx_tgt_request(front_head[Crit], gx_tgt_entry_t'(rd_lookup_entry[Crit]));
+    else if (crit_link)
+      ar_decided = gx_tgt_request(link_head, gx_tgt_entry_t'(rd_link_entry[Crit]));
+    else if (bulk_front)
+      ar_decided = gx_tgt_request(front_head[Bulk], gx_tgt_entry_t'(rd_lookup_entry[Bulk]));
+    else ar_decided = gx_tgt_request(link_head, gx_tgt_entry_t'(rd_link_entry[Bulk]));
+  end
+
+  a_candidate_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_load |-> ar_candidate == ar_decided && ar_candidate_crit == (crq_go || crit_direct));
+  a_candidate_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_load |-> ar_take[Crit]);
   a_owed_buffer_empty :
   assert property (@(posedge clk) disable iff (!rst_n) bulk_owed_q |-> !front_valid[Bulk]);
   a_bulk_head_fits :

@@ -229,7 +229,6 @@ module gx_tgt_wr
     .clk(clk),
     .rst_n(rst_n),
     .load(aw_load),
-    .store(aw_load),
     .load_data(gx_tgt_ax(
       wr_alloc_crit ? awq_front[Crit] : awq_front[Bulk], wr_alloc_crit, Entries, PortLog, FlitLog
     )),
@@ -326,7 +325,6 @@ module gx_tgt_wr
     .clk       (clk),
     .rst_n     (rst_n),
     .load      (w_inflight_q),
-    .store     (w_inflight_q),
     .load_data ({w_inflight_crit_q, w_inflight_last_q, stage_rdata}),
     .pop       (wbuf_pop),
     .valid     (wbuf_valid),
