@@ -290,28 +290,66 @@ module gx_tgt_req
 
   // AR buffer. The candidate is picked from the queue, the fronts and the
   // link's VC without the link head's lookup and room, and stored whenever the
-  // buffer has a place. Those late terms then reach only its count.
-  logic            ar_load;
-  logic            link_crit;
-  logic            ar_candidate_crit;
-  gx_tgt_request_t ar_candidate;
+  // buffer has a place. Those late terms then reach only its count, and the
+  // link head's entry passes one multiplexer on its way to the buffer.
+  logic                   ar_load;
+  logic                   link_crit;
+  logic                   from_front;
+  logic                   ar_candidate_crit;
+  gx_tgt_request_t        front_candidate;
+  gx_tgt_request_t        link_candidate;
+  gx_tgt_request_t        ar_candidate;
+  gx_axi_pkg::gx_axi_ax_t front_ax;
+  gx_axi_pkg::gx_axi_ax_t link_crit_ax;
+  gx_axi_pkg::gx_axi_ax_t link_bulk_ax;
+  gx_axi_pkg::gx_axi_ax_t ar_store_ax;
 
   assign ar_load = crq_go || crit_direct || bulk_read_go;
   assign link_crit = ej_ctl.vc == VcReqCrit;
-  assign ar_candidate_crit = crq_go || crit_front || (!bulk_front && link_crit);
+  assign from_front = crq_go || crit_front || bulk_front;
+  assign ar_candidate_crit = from_front ? (crq_go || crit_front) : link_crit;
 
   always_comb begin
-    if (crq_go) ar_candidate = crq_front;
+    if (crq_go) front_candidate = crq_front;
     else if (crit_front)
-      ar_candidate = gx_tgt_request(front_head[Crit], gx_tgt_entry_t'(rd_lookup_entry[Crit]));
-    else if (bulk_front)
-      ar_candidate = gx_tgt_request(front_head[Bulk], gx_tgt_entry_t'(rd_lookup_entry[Bulk]));
-    else
-      ar_candidate = gx_tgt_request(
-        link_head,
-        link_crit ? gx_tgt_entry_t'(rd_link_entry[Crit]) : gx_tgt_entry_t'(rd_link_entry[Bulk])
-      );
+      front_candidate = gx_tgt_request(front_head[Crit], gx_tgt_entry_t'(rd_lookup_entry[Crit]));
+    else front_candidate = gx_tgt_request(front_head[Bulk], gx_tgt_entry_t'(rd_lookup_entry[Bulk]));
   end
+
+  assign link_candidate = gx_tgt_request(
+      link_head,
+      link_crit ? gx_tgt_entry_t'(rd_link_entry[Crit]) : gx_tgt_entry_t'(rd_link_entry[Bulk])
+  );
+  assign ar_candidate = from_front ? front_candidate : link_candidate;
+  assign front_ax = gx_tgt_ax(front_candidate, crq_go || crit_front, Entries, PortLog, FlitLog);
+  assign link_crit_ax = gx_tgt_ax(
+      gx_tgt_request(
+          link_head, gx_tgt_entry_t'(rd_link_entry[Crit])
+      ),
+      1'b1,
+      Entries,
+      PortLog,
+      FlitLog
+  );
+  assign link_bulk_ax = gx_tgt_ax(
+      gx_tgt_request(
+          link_head, gx_tgt_entry_t'(rd_link_entry[Bulk])
+      ),
+      1'b0,
+      Entries,
+      PortLog,
+      FlitLog
+  );
+
+  // One level of AND-OR with early selects, so that the link head's entry
+  // reaches the buffer through a single gate
+  assign ar_store_ax = ({$bits(
+      front_ax
+  ) {from_front}} & front_ax) | ({$bits(
+      front_ax
+  ) {!from_front && link_crit}} & link_crit_ax) | ({$bits(
+      front_ax
+  ) {!from_front && !link_crit}} & link_bulk_ax);
 
   gx_tgt_storebuf #(
     .Depth(ArDepth),
@@ -320,7 +358,7 @@ module gx_tgt_req
     .clk       (clk),
     .rst_n     (rst_n),
     .store     (ar_take[Crit]),
-    .store_data(gx_tgt_ax(ar_candidate, ar_candidate_crit, Entries, PortLog, FlitLog)),
+    .store_data(ar_store_ax),
     .load      (ar_load),
     .pop       (ar_valid && ar_ready),
     .valid     (ar_valid),
