@@ -112,8 +112,9 @@ module gx_tgt_req
   for (genvar cls = 0; cls < 2; cls++) begin : g_ej
     localparam gx_vc_t Vc = (cls == Crit) ? VcReqCrit : VcReqBulk;
 
-    // Every flit on the link is stored into the buffer's free place, and one
-    // taken straight to AR is not counted, so the bypass reaches the count only
+    // Whatever is on the link is stored into the buffer's free place in every
+    // cycle, and only a flit of this VC that does not go straight to AR is
+    // counted. The link's control and the bypass then reach the count alone.
     assign link_here[cls] = ej_ctl.valid && ej_ctl.vc == Vc;
     assign ej_push[cls]   = link_here[cls] && !bypass[cls];
 
@@ -124,7 +125,7 @@ module gx_tgt_req
     ) u_ej (
       .clk       (clk),
       .rst_n     (rst_n),
-      .store     (link_here[cls]),
+      .store     (1'b1),
       .store_data({ej_ctl.head, ej_ctl.tail, ej_payload}),
       .load      (ej_push[cls]),
       .pop       (ej_pop[cls]),
@@ -290,23 +291,22 @@ module gx_tgt_req
 
   // AR buffer. The candidate is picked from the queue, the fronts and the
   // link's VC without the link head's lookup and room, and stored whenever the
-  // buffer has a place. Those late terms then reach only its count. The link
-  // head's entry reaches the buffer through one level of AND-OR whose selects
-  // are early.
+  // buffer has a place. Those late terms then reach only its count.
   localparam int unsigned AxWidth = $bits(gx_axi_pkg::gx_axi_ax_t);
 
-  logic                                              ar_load;
-  logic                                              link_crit;
-  logic                                              from_front;
-  logic                                              ar_candidate_crit;
-  gx_tgt_request_t                                   front_candidate;
-  gx_tgt_request_t        [        1:0]              link_request;
-  gx_tgt_request_t                                   ar_candidate;
-  gx_axi_pkg::gx_axi_ax_t                            front_ax;
-  gx_axi_pkg::gx_axi_ax_t [        1:0]              link_ax;
-  logic                   [        2:0]              store_select;
-  logic                   [        2:0][AxWidth-1:0] store_choice;
-  logic                   [AxWidth-1:0]              ar_store_data;
+  logic                   ar_load;
+  logic                   link_crit;
+  logic                   from_front;
+  logic                   ar_candidate_crit;
+  gx_tgt_request_t        front_candidate;
+  gx_tgt_request_t        link_candidate;
+  gx_tgt_request_t        link_crit_request;
+  gx_tgt_request_t        link_bulk_request;
+  gx_tgt_request_t        ar_candidate;
+  gx_axi_pkg::gx_axi_ax_t front_ax;
+  gx_axi_pkg::gx_axi_ax_t link_crit_ax;
+  gx_axi_pkg::gx_axi_ax_t link_bulk_ax;
+  gx_axi_pkg::gx_axi_ax_t ar_store_ax;
 
   assign ar_load = crq_go || crit_direct || bulk_read_go;
   assign link_crit = ej_ctl.vc == VcReqCrit;
@@ -320,23 +320,22 @@ module gx_tgt_req
     else front_candidate = gx_tgt_request(front_head[Bulk], gx_tgt_entry_t'(rd_lookup_entry[Bulk]));
   end
 
-  for (genvar cls = 0; cls < 2; cls++) begin : g_link_request
-    assign link_request[cls] = gx_tgt_request(link_head, gx_tgt_entry_t'(rd_link_entry[cls]));
-    assign link_ax[cls] = gx_tgt_ax(link_request[cls], cls == Crit, Entries, PortLog, FlitLog);
-  end
-
-  assign ar_candidate = from_front ? front_candidate : link_request[link_crit];
+  assign link_candidate = gx_tgt_request(
+      link_head,
+      link_crit ? gx_tgt_entry_t'(rd_link_entry[Crit]) : gx_tgt_entry_t'(rd_link_entry[Bulk])
+  );
+  assign ar_candidate = from_front ? front_candidate : link_candidate;
   assign front_ax = gx_tgt_ax(front_candidate, crq_go || crit_front, Entries, PortLog, FlitLog);
+  assign link_crit_request = gx_tgt_request(link_head, gx_tgt_entry_t'(rd_link_entry[Crit]));
+  assign link_bulk_request = gx_tgt_request(link_head, gx_tgt_entry_t'(rd_link_entry[Bulk]));
+  assign link_crit_ax = gx_tgt_ax(link_crit_request, 1'b1, Entries, PortLog, FlitLog);
+  assign link_bulk_ax = gx_tgt_ax(link_bulk_request, 1'b0, Entries, PortLog, FlitLog);
 
-  assign store_select = {from_front, !from_front && link_crit, !from_front && !link_crit};
-  assign store_choice = {front_ax, link_ax[Crit], link_ax[Bulk]};
-
-  always_comb begin
-    ar_store_data = '0;
-    for (int choice = 0; choice < 3; choice++) begin
-      ar_store_data = ar_store_data | ({AxWidth{store_select[choice]}} & store_choice[choice]);
-    end
-  end
+  // One level of AND-OR with early selects, so that the link head's entry
+  // reaches the buffer through a single gate
+  assign ar_store_ax = ({AxWidth{from_front}} & front_ax) |
+      ({AxWidth{!from_front && link_crit}} & link_crit_ax) |
+      ({AxWidth{!from_front && !link_crit}} & link_bulk_ax);
 
   gx_tgt_storebuf #(
     .Depth(ArDepth),
@@ -345,7 +344,7 @@ module gx_tgt_req
     .clk       (clk),
     .rst_n     (rst_n),
     .store     (ar_take[Crit]),
-    .store_data(ar_store_data),
+    .store_data(ar_store_ax),
     .load      (ar_load),
     .pop       (ar_valid && ar_ready),
     .valid     (ar_valid),
