@@ -322,10 +322,11 @@ The read tables look up the link head with a compare of their own beside the
 buffer fronts, and the head takes the entry of its pair or the lowest free
 one, as it would from the buffer. The bypass waits for a free entry even
 when the pair has one, so that the decision does not wait for the compare.
-The decision itself reaches only counts and valid bits: every link flit is
-stored into the free place of its ejection buffer and a bypassed one is not
-counted, and the AR buffer (``gx_tgt_storebuf``, like the ejection buffers),
-the tables' pending entry and the response side's request register take the
+The decision itself reaches only counts and valid bits. Whatever is on the
+link is stored into the free place of both ejection buffers in every cycle,
+and only a flit of the buffer's own VC that does not go straight to AR is
+counted. The AR buffer (``gx_tgt_storebuf``, like the ejection buffers), the
+tables' pending entry and the response side's request register take the
 candidate read in every cycle. The candidate is picked from the critical read
 queue, the fronts and the VC of the link flit, and the late decision only
 says whether it counts.
