@@ -312,19 +312,43 @@ once that AW has reached the head of the AW buffer, so a W beat is never
 presented ahead of its AW. With WREADY high the beats of a burst go back to
 back.
 
-The zero-load cycle of the target is the ejection bypass. A read head that
-crosses the ejection link in a cycle in which all of these hold is loaded
+The zero-load cycle of the target is the ejection bypass. In every cycle one
+flit is dispatched from the fronts of the two ejection buffers, critical
+first, and a read head on the ejection link can go to AR beside it. A read
+head that crosses the link in a cycle in which all of these hold is loaded
 straight into the AR buffer in that cycle, and ARVALID rises in the next:
 
 * its VC's ejection buffer is empty, and for VC 0 the critical read queue too;
 * the AR buffer can take it (for a bulk read, the buffer is empty) and
   ``ar_room`` is high;
-* nothing else is dispatched in that cycle, and for a bulk head no critical
-  read goes to AR;
-* its return-ID lookup succeeds (the tables look up the link head while the
-  buffer is empty, and allocate the entry the buffered path would);
+* no read from the critical read queue or a buffer front goes to AR in that
+  cycle, and for a bulk head nothing of VC 0 is dispatched;
+* the return-ID table of its class has a free entry;
 * the response staging has room for its beats;
 * ``ep_in_reset`` is low.
+
+A bulk write head or data flit can leave the front of VC 1 in the cycle in
+which a critical read head is taken off the link. A bulk read at the front of
+VC 1 waits in every cycle in which a critical read head crosses the link
+while the critical read queue is empty and the port is open, so it never goes
+to AR ahead of that read. For example, a bulk read that waits at the front
+for ``ar_room`` and a critical read head that crosses the link in the cycle
+in which ``ar_room`` rises are presented critical first, and the bulk read is
+loaded once the critical AR has been taken. The bulk read loses a cycle when
+the critical head then cannot go straight to AR.
+
+The read tables look up the link head with a compare of their own beside the
+buffer fronts, and the head takes the entry of its pair or the lowest free
+one, as it would from the buffer. The bypass waits for a free entry even
+when the pair has one, so that the decision does not wait for the compare.
+The decision itself reaches only counts and valid bits. Whatever is on the
+link is stored into the free place of both ejection buffers in every cycle,
+and only a flit of the buffer's own VC that does not go straight to AR is
+counted. The AR buffer (``gx_tgt_storebuf``, like the ejection buffers), the
+tables' pending entry and the response side's request register take the
+candidate read in every cycle. The candidate is picked from the critical read
+queue, the fronts and the VC of the link flit, and the late decision only
+says whether it counts.
 
 Its credit is raised in the next cycle as for any flit. Otherwise the head
 is written into the ejection buffer and goes to AR one cycle later at the
@@ -403,11 +427,15 @@ the copy of each router's anchor enables and of the anchor timeout next to
 the mesh. Both copies reset to the register map's reset values, so a unit
 never sees anything else during or after a mesh reset.
 
-The extra register is why a write access is one cycle longer than the
-register itself needs. The configuration unit commits a write at the end of
-the second access cycle, the node copies take the value at the end of the
-third, which is the handshake cycle, and the new value is used from the
-cycle after the access ends, as the interface specification states.
+The configuration unit registers every APB input and decodes the address
+into registers in the first access cycle. In the second a read picks its
+value from those registers and a write commits, and PREADY follows from a
+register in the third, so both take two wait states. The node copies take a
+written value at the end of the third cycle, which is the handshake cycle,
+and the new value is used from the cycle after the access ends, as the
+interface specification states. A write merges its strobes with the
+register's own value as it commits, so no write goes through the read
+multiplexer.
 
 A mesh-wide ``timestamp`` counter runs from the mesh reset and is
 distributed to every tile, so all heads are stamped against the same count.
@@ -415,6 +443,18 @@ Error events and latency samples go back to the configuration unit from
 registers in their tile (the initiator's and target's ``err`` and the latency
 probe's outputs), and the configuration unit registers them again as they
 arrive before it logs, counts or captures them.
+
+A latency sample reaches its record at the end of the third cycle after its
+tail was ejected, because the probe registers the link and then the sample,
+and the configuration unit registers it once more. A clearing write commits
+at the end of its second access cycle and also drops the sample of the cycle
+after, which belongs to a tail ejected in the setup cycle. A read takes the
+addressed record as it stands after its second access cycle, sample of that
+cycle included, which covers the tails ejected up to the cycle before the
+setup cycle. These are the two rules of the interface specification, section
+"Latency capture". For example, with the setup phase of a read in cycle 100,
+a tail ejected in cycle 99 reaches the record at the end of cycle 102 and is
+read, and one ejected in cycle 100 is not.
 
 Converters
 ----------
@@ -703,13 +743,14 @@ share of its own. The shares leave about 50 ps for clock uncertainty.
      - The grant and the multiplexer of the four streams. A register here
        would add a cycle to 2H + 5 and to the credit loop of the local input.
    * - ejection link, the router's local output through the local link into
-       the target's AR register and the reorder buffer's input register
+       the target's ejection and AR buffers and the reorder buffer's input
+       register
      - router 55%, local link 5%
      - target and reorder buffer 38%
-     - The target's ejection bypass writes the read head into its AR
-       register in the cycle it crosses the link, which takes back the cycle
-       of the port register. The reorder buffer sees the same wires, since
-       the local link only steers them by VC.
+     - The target's ejection bypass loads the read head into its AR buffer
+       in the cycle it crosses the link, which takes back the cycle of the
+       port register. The reorder buffer sees the same wires, since the
+       local link only steers them by VC.
    * - ``ar_ready`` and ``aw_ready`` from the initiator to its converter
      - initiator 90%
      - converter 8%

@@ -35,7 +35,12 @@ module gx_tgt_req
   input  logic                   [                1:0][  EntryWidth-1:0] rd_lookup_entry,
   input  logic                   [                1:0]                   wr_lookup_ok,
   input  logic                   [                1:0][  EntryWidth-1:0] wr_lookup_entry,
+  output logic                   [    SourceWidth-1:0]                   link_source,
+  output logic                   [   LocalIdWidth-1:0]                   link_id,
+  input  logic                   [                1:0]                   rd_link_ok,
+  input  logic                   [                1:0][  EntryWidth-1:0] rd_link_entry,
   output logic                   [                1:0]                   rd_table_alloc,
+  output logic                   [                1:0]                   rd_table_alloc_link,
   output logic                   [                1:0]                   wr_table_alloc,
   output logic                   [                1:0]                   wr_table_last,
   // reads loaded into the AR buffer, a cycle later
@@ -99,7 +104,6 @@ module gx_tgt_req
   flit_t    [1:0]                            front;
   logic     [1:0]                            front_valid;
   gx_head_t [1:0]                            front_head;
-  gx_head_t [1:0]                            cand_head;
   logic     [1:0]                            ej_full;
   logic     [1:0][$clog2(Cfg.VcDepth+1)-1:0] ej_count;
 
@@ -108,38 +112,39 @@ module gx_tgt_req
   for (genvar cls = 0; cls < 2; cls++) begin : g_ej
     localparam gx_vc_t Vc = (cls == Crit) ? VcReqCrit : VcReqBulk;
 
-    // A read head taken off the link does not enter the buffer
+    // Whatever is on the link is stored into the buffer's free place in every
+    // cycle, and only a flit of this VC that does not go straight to AR is
+    // counted. The link's control and the bypass then reach the count alone.
     assign link_here[cls] = ej_ctl.valid && ej_ctl.vc == Vc;
     assign ej_push[cls]   = link_here[cls] && !bypass[cls];
 
     // The front is a register, so that its decode starts at the clock edge
-    logic [$clog2(Cfg.VcDepth+1)-1:0] ej_count_next;
-    logic unused_count_next;
-
-    gx_tgt_outbuf #(
+    gx_tgt_storebuf #(
       .Depth(Cfg.VcDepth),
       .Width($bits(flit_t))
     ) u_ej (
       .clk       (clk),
       .rst_n     (rst_n),
+      .store     (1'b1),
+      .store_data({ej_ctl.head, ej_ctl.tail, ej_payload}),
       .load      (ej_push[cls]),
-      .load_data ({ej_ctl.head, ej_ctl.tail, ej_payload}),
       .pop       (ej_pop[cls]),
       .valid     (front_valid[cls]),
       .head      (front[cls]),
-      .count     (ej_count[cls]),
-      .count_next(ej_count_next)
+      .count     (ej_count[cls])
     );
 
     assign ej_full[cls]       = 32'(ej_count[cls]) == Cfg.VcDepth;
-    assign unused_count_next  = ^ej_count_next;
 
-    // The tables look up the link head while the buffer is empty
     assign front_head[cls]    = gx_head_t'(front[cls].payload[HeadWidth-1:0]);
-    assign cand_head[cls]     = front_valid[cls] ? front_head[cls] : link_head;
-    assign lookup_source[cls] = {cand_head[cls].src_x, cand_head[cls].src_y};
-    assign lookup_id[cls]     = cand_head[cls].local_id;
+    assign lookup_source[cls] = {front_head[cls].src_x, front_head[cls].src_y};
+    assign lookup_id[cls]     = front_head[cls].local_id;
   end
+
+  // The read tables look up the link head beside the buffer fronts, so that
+  // no decision on a front waits for the link
+  assign link_source = {link_head.src_x, link_head.src_y};
+  assign link_id     = link_head.local_id;
 
   // Front and link decode, [class]
   beats_t          [1:0] data_left_q;
@@ -148,7 +153,7 @@ module gx_tgt_req
   logic            [1:0] is_write;
   logic            [1:0] link_read;
   logic            [1:0] read_fits;
-  beats_t          [1:0] cand_beats;
+  logic            [1:0] link_fits;
   room_t           [1:0] room;
 
   // A read loaded in the last cycle is taken up by the response side in this
@@ -168,10 +173,10 @@ module gx_tgt_req
         front_head[cls].msg == MsgWriteReq;
     assign link_read[cls] = !front_valid[cls] && link_here[cls] && ej_ctl.head &&
         link_head.msg == MsgReadReq;
-    assign cand_beats[cls] = beats_t'(cand_head[cls].beats_m1) + 1'b1;
     assign room[cls] = rd_room[cls] -
         ((alloc_valid_q && alloc_crit_q == cls[0]) ? RoomWidth'(alloc_beats) : '0);
-    assign read_fits[cls] = RoomWidth'(cand_beats[cls]) <= room[cls];
+    assign read_fits[cls] = RoomWidth'(front_head[cls].beats_m1) < room[cls];
+    assign link_fits[cls] = RoomWidth'(link_head.beats_m1) < room[cls];
   end
 
   // Critical read queue
@@ -200,57 +205,76 @@ module gx_tgt_req
   // AR buffer places. A bulk read loads only into an empty buffer, so a
   // critical read that comes later waits behind one presented bulk read at most.
   logic [$clog2(ArDepth+1)-1:0] ar_count;
-  logic [$clog2(ArDepth+1)-1:0] ar_count_next;
   logic [                  1:0] ar_take;
 
   assign ar_take[Crit] = ar_room && 32'(ar_count) < ArDepth;
   assign ar_take[Bulk] = ar_room && ar_count == '0;
 
-  // Read decisions. A read off the link needs the port out of reset, and a
-  // critical one also an empty critical read queue, like any critical read
-  // that goes to AR directly.
+  // Read decisions. The pops of the buffers depend on the fronts and on the
+  // control bits of the link, and the lookup and room of a read head on the
+  // link reach only the counts. A read off the link needs the port out of
+  // reset, and a critical one also an empty critical read queue, like any
+  // critical read that goes to AR directly.
   logic port_open;
   logic crq_empty;
   logic crq_fits;
   logic crq_go;
+  logic crit_front;
+  logic crit_link_head;
+  logic crit_link;
   logic crit_direct;
   logic crit_read_go;
+  logic bulk_front;
+  logic bulk_link;
   logic bulk_read_go;
 
   assign port_open = !ep_in_reset;
   assign crq_empty = crq_count == '0;
   assign crq_fits = RoomWidth'(beats_t'(crq_front.beats_m1) + 1'b1) <= room[Crit];
   assign crq_go = crq_valid && ar_take[Crit] && crq_fits;
-  assign crit_direct = crq_empty && ar_take[Crit] && read_fits[Crit] && rd_lookup_ok[Crit] &&
-      (is_read[Crit] || (link_read[Crit] && port_open));
-  assign crq_push = is_read[Crit] && rd_lookup_ok[Crit] && !crit_direct && !crq_full;
+  assign crit_front = crq_empty && ar_take[Crit] && read_fits[Crit] && rd_lookup_ok[Crit] &&
+      is_read[Crit];
+  assign crit_link_head = link_read[Crit] && crq_empty && port_open;
+  assign crit_link = crit_link_head && ar_take[Crit] && link_fits[Crit] && rd_link_ok[Crit];
+  assign crit_direct = crit_front || crit_link;
+  assign crq_push = is_read[Crit] && rd_lookup_ok[Crit] && !crit_front && !crq_full;
   assign crq_pop = crq_go;
   assign crit_read_go = crit_direct || crq_push;
 
-  // Dispatch, one request a cycle and critical first
+  // Dispatch from the fronts, one flit a cycle and critical first. A read
+  // head on the link can go to AR beside it.
   logic [1:0] write_go;
   logic [1:0] data_go;
   logic [1:0] data_tail;
   logic [1:0] stage_fits;
   logic [1:0] awq_full;
-  logic       crit_go;
+  logic       crit_front_go;
 
   for (genvar cls = 0; cls < 2; cls++) begin : g_go
     assign write_go[cls] = is_write[cls] && wr_lookup_ok[cls] && stage_fits[cls] &&
-        (cls == Crit || (!awq_full[cls] && !crit_go));
-    assign data_go[cls] = is_data[cls] && (cls == Crit || !crit_go);
+        (cls == Crit || (!awq_full[cls] && !crit_front_go));
+    assign data_go[cls] = is_data[cls] && (cls == Crit || !crit_front_go);
     assign data_tail[cls] = data_go[cls] && data_left_q[cls] == beats_t'(1);
   end
 
-  assign crit_go = crit_read_go || write_go[Crit] || data_go[Crit];
-  assign bulk_read_go = !crit_go && !crq_go && ar_take[Bulk] && read_fits[Bulk] &&
-      rd_lookup_ok[Bulk] && (is_read[Bulk] || (link_read[Bulk] && port_open));
+  // A bulk read at the front waits in a cycle in which a critical read head
+  // on the link may go to AR. We hold it on the head's control bits alone and
+  // not on its lookup, so the pop does not wait for the link's compare, and a
+  // head that then cannot go costs the bulk read a cycle.
+  assign crit_front_go = crit_front || crq_push || write_go[Crit] || data_go[Crit];
+  assign bulk_front = !crit_front_go && !crq_go && !crit_link_head && ar_take[Bulk] &&
+      read_fits[Bulk] && rd_lookup_ok[Bulk] && is_read[Bulk];
+  assign bulk_link = !crit_front_go && !crq_go && ar_take[Bulk] && link_fits[Bulk] &&
+      rd_link_ok[Bulk] && link_read[Bulk] && port_open;
+  assign bulk_read_go = bulk_front || bulk_link;
 
-  assign bypass = {crit_direct && link_read[Crit], bulk_read_go && link_read[Bulk]};
-  assign ej_pop[Crit] = crit_go && !bypass[Crit];
-  assign ej_pop[Bulk] = (bulk_read_go && !bypass[Bulk]) || write_go[Bulk] || data_go[Bulk];
+  assign bypass = {crit_link, bulk_link};
+  assign ej_pop[Crit] = crit_front_go;
+  assign ej_pop[Bulk] = bulk_front || write_go[Bulk] || data_go[Bulk];
 
+  // A table dispatches its link head exactly when the front of its VC is empty
   assign rd_table_alloc = {crit_read_go, bulk_read_go};
+  assign rd_table_alloc_link = ~front_valid;
   assign wr_table_alloc = write_go;
   assign wr_table_last = {front_head[Crit].split_last, front_head[Bulk].split_last};
 
@@ -265,49 +289,83 @@ module gx_tgt_req
     end
   end
 
-  // AR buffer
-  logic            ar_load;
-  logic            ar_load_crit;
-  gx_tgt_request_t ar_request;
+  // AR buffer. The candidate is picked from the queue, the fronts and the
+  // link's VC without the link head's lookup and room, and stored whenever the
+  // buffer has a place. Those late terms then reach only its count.
+  localparam int unsigned AxWidth = $bits(gx_axi_pkg::gx_axi_ax_t);
+
+  logic                   ar_load;
+  logic                   link_crit;
+  logic                   from_front;
+  logic                   ar_candidate_crit;
+  gx_tgt_request_t        front_candidate;
+  gx_tgt_request_t        link_candidate;
+  gx_tgt_request_t        link_crit_request;
+  gx_tgt_request_t        link_bulk_request;
+  gx_tgt_request_t        ar_candidate;
+  gx_axi_pkg::gx_axi_ax_t front_ax;
+  gx_axi_pkg::gx_axi_ax_t link_crit_ax;
+  gx_axi_pkg::gx_axi_ax_t link_bulk_ax;
+  gx_axi_pkg::gx_axi_ax_t ar_store_ax;
 
   assign ar_load = crq_go || crit_direct || bulk_read_go;
-  assign ar_load_crit = crq_go || crit_direct;
+  assign link_crit = ej_ctl.vc == VcReqCrit;
+  assign from_front = crq_go || crit_front || bulk_front;
+  assign ar_candidate_crit = from_front ? (crq_go || crit_front) : link_crit;
 
   always_comb begin
-    if (crq_go) ar_request = crq_front;
-    else if (crit_direct)
-      ar_request = gx_tgt_request(cand_head[Crit], gx_tgt_entry_t'(rd_lookup_entry[Crit]));
-    else ar_request = gx_tgt_request(cand_head[Bulk], gx_tgt_entry_t'(rd_lookup_entry[Bulk]));
+    if (crq_go) front_candidate = crq_front;
+    else if (crit_front)
+      front_candidate = gx_tgt_request(front_head[Crit], gx_tgt_entry_t'(rd_lookup_entry[Crit]));
+    else front_candidate = gx_tgt_request(front_head[Bulk], gx_tgt_entry_t'(rd_lookup_entry[Bulk]));
   end
 
-  gx_tgt_outbuf #(
+  assign link_candidate = gx_tgt_request(
+      link_head,
+      link_crit ? gx_tgt_entry_t'(rd_link_entry[Crit]) : gx_tgt_entry_t'(rd_link_entry[Bulk])
+  );
+  assign ar_candidate = from_front ? front_candidate : link_candidate;
+  assign front_ax = gx_tgt_ax(front_candidate, crq_go || crit_front, Entries, PortLog, FlitLog);
+  assign link_crit_request = gx_tgt_request(link_head, gx_tgt_entry_t'(rd_link_entry[Crit]));
+  assign link_bulk_request = gx_tgt_request(link_head, gx_tgt_entry_t'(rd_link_entry[Bulk]));
+  assign link_crit_ax = gx_tgt_ax(link_crit_request, 1'b1, Entries, PortLog, FlitLog);
+  assign link_bulk_ax = gx_tgt_ax(link_bulk_request, 1'b0, Entries, PortLog, FlitLog);
+
+  // One level of AND-OR with early selects, so that the link head's entry
+  // reaches the buffer through a single gate
+  assign ar_store_ax = ({AxWidth{from_front}} & front_ax) |
+      ({AxWidth{!from_front && link_crit}} & link_crit_ax) |
+      ({AxWidth{!from_front && !link_crit}} & link_bulk_ax);
+
+  gx_tgt_storebuf #(
     .Depth(ArDepth),
-    .Width($bits(gx_axi_pkg::gx_axi_ax_t))
+    .Width(AxWidth)
   ) u_ar (
     .clk       (clk),
     .rst_n     (rst_n),
+    .store     (ar_take[Crit]),
+    .store_data(ar_store_ax),
     .load      (ar_load),
-    .load_data (gx_tgt_ax(ar_request, ar_load_crit, Entries, PortLog, FlitLog)),
     .pop       (ar_valid && ar_ready),
     .valid     (ar_valid),
     .head      (ar),
-    .count     (ar_count),
-    .count_next(ar_count_next)
+    .count     (ar_count)
   );
 
-  // The response side takes the read up from a register
+  // The response side takes the read up from a register, whose fields count
+  // only with the valid bit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_valid_q <= 1'b0;
       alloc_crit_q  <= 1'b0;
     end else begin
       alloc_valid_q <= ar_load;
-      if (ar_load) alloc_crit_q <= ar_load_crit;
+      alloc_crit_q  <= ar_candidate_crit;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ar_load) alloc_request_q <= ar_request;
+    alloc_request_q <= ar_candidate;
   end
 
   assign rd_alloc_valid = alloc_valid_q;
@@ -401,7 +459,7 @@ module gx_tgt_req
 
   // Occupancy seen only by the checks below
   logic unused_counts;
-  assign unused_counts = ^{ej_count, crq_count, ar_count_next};
+  assign unused_counts = ^{ej_count, crq_count};
 
 `ifndef SYNTHESIS
   for (genvar cls = 0; cls < 2; cls++) begin : g_check
@@ -434,12 +492,12 @@ module gx_tgt_req
   assert property (@(posedge clk) disable iff (!rst_n) ej_ctl.valid |-> !ej_ctl.vc[1]);
   a_one_ar_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-    {crq_go, crit_direct, bulk_read_go}
+      {crq_go, crit_front, crit_link, bulk_front, bulk_link}
   ));
   a_ar_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       ar_valid && !ar_ready |=> ar_valid && $stable(
-    ar
+      ar
   ));
   a_ar_no_lock :
   assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> !ar.lock);
@@ -452,7 +510,30 @@ module gx_tgt_req
   a_bulk_alone :
   assert property (@(posedge clk) disable iff (!rst_n) bulk_read_go |-> ar_count == '0);
   a_one_dispatch :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ej_pop | bypass));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ej_pop));
+  // Critical first at AR: a bulk read never goes while a critical read off the link does
+  a_bulk_after_link_crit :
+  assert property (@(posedge clk) disable iff (!rst_n) crit_link_head |-> !bulk_read_go);
+
+  // The candidate picked early is the read that the full decision loads
+  gx_tgt_request_t ar_decided;
+
+  always_comb begin
+    if (crq_go) ar_decided = crq_front;
+    else if (crit_front)
+      ar_decided = gx_tgt_request(front_head[Crit], gx_tgt_entry_t'(rd_lookup_entry[Crit]));
+    else if (crit_link)
+      ar_decided = gx_tgt_request(link_head, gx_tgt_entry_t'(rd_link_entry[Crit]));
+    else if (bulk_front)
+      ar_decided = gx_tgt_request(front_head[Bulk], gx_tgt_entry_t'(rd_lookup_entry[Bulk]));
+    else ar_decided = gx_tgt_request(link_head, gx_tgt_entry_t'(rd_link_entry[Bulk]));
+  end
+
+  a_candidate_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_load |-> ar_candidate == ar_decided && ar_candidate_crit == (crq_go || crit_direct));
+  a_candidate_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_load |-> ar_take[Crit]);
   a_owed_buffer_empty :
   assert property (@(posedge clk) disable iff (!rst_n) bulk_owed_q |-> !front_valid[Bulk]);
   a_bulk_head_fits :
