@@ -16,7 +16,7 @@ module gx_cfg_tb
   localparam logic [11:0] AddrQosThresh1 = 12'h308;
   localparam logic [11:0] AddrUnlisted = 12'h0FC;
   localparam logic [31:0] BuildIdValue = 32'h4758_4E43;
-  localparam int unsigned ReadWaits = 1;
+  localparam int unsigned ReadWaits = 2;
   localparam int unsigned WriteWaits = 2;
 
   logic                                                     clk;

@@ -25,7 +25,7 @@ module gx_noc_tb;
 
   localparam int Nodes = Cfg.MeshX * Cfg.MeshY;
   localparam int MeshPeriodPs = 2600;
-  localparam int ApbReadWaits = 1;
+  localparam int ApbReadWaits = 2;
   localparam int ApbWriteWaits = 2;
 
   // Clocks and resets
