@@ -1253,7 +1253,8 @@ kind among its beats: DECERR (3) over SLVERR (2) over EXOKAY (5). The log holds 
 first event since it was last cleared, and every event is counted and sets
 its IRQ_STATUS bit. ``irq`` is high while any bit of ``IRQ_STATUS &
 IRQ_ENABLE`` was set in the cycle before. Responses made up by a reset are
-neither logged nor counted. A clear applies to the events raised before the
+neither logged nor counted, and neither are the responses that a target port
+drops because its subordinate still owed them at a mesh reset. A clear applies to the events raised before the
 second access cycle of the clearing write, and an event raised in that
 cycle or later is kept.
 

@@ -621,6 +621,7 @@ int gx_model_apb_read(int addr, int *data, int *mask) {
 
 int gx_model_irq(void) { return (irq_status & irq_enable) != 0; }
 
+// Responses owed at a mesh reset are dropped by their target and never reach the log
 static void log_event(int kind, int node, int write, int crit, int64_t addr) {
   if (in_mesh_reset) return;
   if (kind == 1) {
@@ -1788,9 +1789,9 @@ int gx_model_tgt_bresp(int handle, int resp) {
   piece->state = PIECE_DONE;
   release_id(piece);
   if (resp == RESP_SLVERR || resp == RESP_DECERR) {
-    log_event(resp == RESP_SLVERR ? 2 : 3, piece->target, 1, piece->crit, piece->addr);
+    if (!txns[piece->txn].mesh_hit) log_event(resp == RESP_SLVERR ? 2 : 3, piece->target, 1, piece->crit, piece->addr);
   } else if (resp == RESP_EXOKAY) {
-    log_event(5, piece->target, 1, piece->crit, piece->addr);
+    if (!txns[piece->txn].mesh_hit) log_event(5, piece->target, 1, piece->crit, piece->addr);
     stats[GX_STAT_EXOKAY_WRITES]++;
   }
   stats[GX_STAT_TGT_BRESPS]++;
@@ -1863,11 +1864,11 @@ int gx_model_tgt_rbeat(int handle, int beat, int resp, int last) {
   piece->beats_seen++;
   if ((resp == RESP_SLVERR || resp == RESP_DECERR) && !piece->error_logged) {
     piece->error_logged = 1;
-    log_event(resp == RESP_SLVERR ? 2 : 3, piece->target, 0, piece->crit, piece->addr);
+    if (!txns[piece->txn].mesh_hit) log_event(resp == RESP_SLVERR ? 2 : 3, piece->target, 0, piece->crit, piece->addr);
   }
   if (resp == RESP_EXOKAY && !piece->exokay_logged) {
     piece->exokay_logged = 1;
-    log_event(5, piece->target, 0, piece->crit, piece->addr);
+    if (!txns[piece->txn].mesh_hit) log_event(5, piece->target, 0, piece->crit, piece->addr);
   }
   stats[GX_STAT_TGT_RBEATS]++;
   if (piece->beats_seen == piece->beats) {
