@@ -11,7 +11,8 @@ of the change to the anchor protocol (anchor in force, body flits before
 heads, the kept input) found A1 and A2 before its RTL was written. Two
 later reviews, each by one reviewer before the RTL, found C1 to C14 in the
 registered boundaries of the tiles, K1 to K6 in the critical write
-staging and P1 to P6 in the injection order of the local link and the bulk
+staging, R2-1 to R2-8 in the second round of the registered boundaries
+and P1 to P6 in the injection order of the local link and the bulk
 response staging. The last column
 names the test or run that covers the row, and "not yet covered" where that
 test does not exist yet.
@@ -487,6 +488,93 @@ initiators at ``RATE`` 16.
      - The bound adds the write's own beats.
      - ``top_crit_writes_small`` and ``top_crit_writes_large``, which check each
        critical write from ejection to WLAST against ``T_w``.
+
+Review of the second round of registered boundaries
+---------------------------------------------------
+
+The change counts read grants in the reorder buffer from a register, gives
+the converters' trackers a free-entry FIFO and a registered lookup, looks
+up the target's ejection head beside its buffer fronts and gives APB reads
+a second wait state. One reviewer worked the written plans through
+zero-load reads, back-to-back reads at full tables, resets in mid-burst,
+interleaved R beats and APB accesses. Some RTL of the reorder buffer, the
+regulator, the converters and the configuration unit had been written
+before the findings came back, and each finding was applied to it
+afterwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 32 32 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - R2-1
+     - major
+     - A bulk read at the VC 1 buffer front is held for a critical read head
+       on the ejection link, but the AR candidate is still taken from the
+       front, so the critical read is not loaded in its cycle and reaches
+       ARVALID a cycle late, with the held bulk read then ahead of it.
+     - The hold decode (link valid, VC 0, head, read) selects the link as
+       the AR candidate, so the critical head is loaded in the cycle it
+       crosses.
+     - ``target_crit_first`` and ``target_crit_first_large``, with two
+       directed cases of a critical head beside a bulk front read.
+   * - R2-2
+     - major
+     - At a mesh-clock initiator port narrower than the flit, the packing
+       (25%), the fast decode (85%) and the reorder buffer's grant register
+       (10%) add up to 120% of the period.
+     - The converter packs AR and AW as they enter its input buffer, so the
+       initiator decodes from a register and the narrow-port row of the
+       timing boundaries is gone.
+     - ``make synth_small`` and ``make synth`` (no failing path from the
+       converter's buffers into the reorder buffer's grant register).
+   * - R2-3
+     - major
+     - A flush cleared the fresh-entry counter and the free FIFO, so after a
+       port reset in mid-burst the tracker had no free entry and the port
+       hung on its next AR.
+     - A flush makes every entry fresh again, and an assertion checks that
+       the tracker reports room exactly when an entry is free.
+     - ``top_reset_init``, ``top_reset_held_small`` and the kept reset seeds,
+       with the assertion on.
+   * - R2-4
+     - minor
+     - The interface specification gave R at a port of another width two
+       cycles after the flit-width port, where the registered lookup adds a
+       third.
+     - The specification says three cycles.
+     - ``top_zero_exact_small`` and ``top_zero_exact_large``.
+   * - R2-5
+     - minor
+     - The tile specification let the bypass load a critical read only while
+       nothing else was dispatched, where the change also lets it go beside
+       a bulk write flit.
+     - The condition now reads that no other AR is loaded.
+     - ``target_crit_first`` and ``target_crit_first_large``.
+   * - R2-6
+     - minor
+     - A planned cycle with ``rd_req_ready`` low after every fast grant was
+       not in the reorder buffer's reference model.
+     - The low cycle was dropped. A request right after a fast grant is judged
+       with that grant counted, and the unit testbench drives the fast port.
+     - ``rob_fast`` and ``rob_fast_large``.
+   * - R2-7
+     - minor
+     - The top and configuration testbenches expected one read wait state.
+     - Both expect the two of the register map and landed with the RTL.
+     - ``common_cfg`` and every top test that reads a register.
+   * - R2-8
+     - minor
+     - The third R cycle at ports of another width can only lower the large
+       build's throughput, which already missed 0.40.
+     - Measured: ``test-top_throughput_large`` gave 0.395 with and without
+       the change. The local link's new injection order then brought it
+       above 0.40 (see P1 to P6).
+     - ``test-top_throughput_large``.
 
 Review of the injection order and staging change
 ------------------------------------------------
