@@ -17,18 +17,17 @@ Features not built
    * - issue
      - reason
    * - equivalence of the 512-bit target converter
-     - The equivalence check gave no answer on the synthesized netlist of
-       the 512-bit target converter (``make equiv-synth-conv_tgt512``),
-       because synthesis merged 4,096 register bits of the read converter's
-       tracker pool whose entries are always written alike and removed
-       constant bits, so 1,057 registers had no match. The tracker pool can
-       now leave out bits that are pushed equal to another bit or as 0, and
-       the answer queues and made-up IDs of the converter no longer hold
-       constant bits. The read converter does not yet pass its pool layout
-       to the tracker, so the 4,096 alike bits and the 256 pack bits (always
-       0 at a target port) of its pool are still merged or removed by
-       synthesis. The check has not been run again, and the routed netlist
-       was not checked.
+     - The equivalence check gives no answer on the synthesized netlist of
+       the 512-bit target converter (``make equiv-synth-conv_tgt512``). It
+       first failed because synthesis merged 4,096 register bits of the read
+       converter's tracker pool whose entries are always written alike and
+       removed 256 constant pack bits, so 1,057 registers had no match. The
+       read converter now passes its pool layout to the tracker, so those
+       bits are no longer in the RTL, and synthesis of the unit finds no
+       constant register bit any more. A run after the synthesis step alone,
+       with a budget of 1,500 s, still ended without an answer, with 1,632
+       registers without a partner, which have not been identified. The
+       routed netlist was not checked.
 
 Missed targets
 --------------
@@ -121,17 +120,29 @@ Missed targets
        no failing path of its own. The configuration unit's read multiplexer
        over the large register map misses by 120.8 ps (10 end points, from
        the registered address).
-   * - 384 MHz in the target converters of the large build
-     - In ``make synth`` of the large build the free-entry search of the
-       256-entry pools of the target converters (the answer queue of reads
-       and the read converter's queues) misses the clock by up to 450.2 ps
-       on this tree, in about 20,500 end points at every node, from the
-       pool's entry flags through the search into the entry written by a
-       push. The unit alone meets its clock by
-       the layout estimate of its synthesis (the synthesis step of
-       ``make pnr-conv_tgt512``), so the miss comes with the tile around it.
-       Choosing the next free entry a cycle ahead moved the worst path into
-       the search itself and did not help the unit, so it was not kept.
+   * - 384 MHz in the converters of the large build
+     - The free-entry search of the converters' pools is gone (a FIFO of
+       free entries hands them out), and the initiator converter's ID
+       lookups are registered. ``make synth`` of the large build then misses
+       by 343.0 ps with 1,899 failing end points (450.2 ps and 32,918
+       before), and its layout estimate by 14 ps. Inside the converters two
+       groups were left in that run: the target converters' answer queue of
+       reads (793 end points, -182.0 ps, from the choice of the lowest owed
+       queue through the made-up R beat's ID into the same queue's lookup)
+       and the initiator converter's read converter (28 end points,
+       -42.6 ps, from its registered lookup into the head state). The first
+       was changed after that run (the choice is now registered), which the
+       synthesis step of ``make pnr-conv_tgt512`` meets by 174.1 ps, and
+       ``make synth`` was not run again. In ``make synth_small`` on this
+       tree the read converter of the 512-bit initiator port (node 3)
+       misses by 196.1 ps in 640 end points, from the registered lookup
+       through the walkers' result into the head state, where a synthesis of
+       the small build before the last three RTL changes met every converter
+       end point by 34 ps or more. Its path is near the clock and moves by
+       about 200 ps between runs of nearly the same RTL. The other failing
+       groups start in the converters' AR buffer or crossing and end in the
+       reorder buffer's fast reservation or the initiator's read path,
+       whose logic lies in those units.
    * - read rate of a DDR port at 100 cycles of subordinate latency
      - The 0.95 R beats per port cycle is not reached. A 16-beat response
        is 17 flits at the flit width, which caps a port at 16/17 (0.941),
@@ -382,12 +393,15 @@ Weaknesses
        staging slot (256 in the large build) and its write tracker 32, so
        that bulk occupancy can never block a critical request. At the
        width-converting target ports of the large build these pools sit in
-       flops, each read converter has 32 beat walkers, and the free search
-       spans 256 entries. The unit synthesis of the 512-bit target
-       converter gives 139,620 cells, 36,421 registers and 20,567 um2 and
-       meets its clock by the layout estimate (+42 ps). The trackers and the
-       walkers cannot be told apart in its flat netlist. In ``make synth``
-       they miss the clock, as the missed targets say.
+       flops, and each read converter has 32 beat walkers. Each pool also
+       has a FIFO of its free entries (256 of 8 bits), which replaces the
+       search for a free entry. The synthesis step of
+       ``make pnr-conv_tgt512`` gives 154,916 cells, 40,407 registers and
+       22,785 um2 for the 512-bit target converter, against 140,298 cells,
+       36,562 registers and 20,680 um2 before the FIFO, and a worst slack of
+       +174.1 ps before repair (-43.7 ps before, in the free-entry search).
+       The trackers and the walkers cannot be told apart in its flat
+       netlist.
    * - wide target ports
      - Reads are never packed, and writes are packed only at asynchronous
        ports, because the target takes one flit a cycle with RREADY high
