@@ -375,9 +375,9 @@ RVALID and BVALID with their payloads come from the head of two-entry
 output registers, and RREADY and BREADY only pop them. A B, or an R beat
 at a port of the flit width, is presented at the earliest in the cycle
 after the converter takes it from the reorder buffer (or the crossing). At
-a port of another width an R beat passes the R flit register, the lookup
-stage of the read converter and the unpacking register first, so it is
-presented three cycles later than that.
+a port of another width an R beat passes the two-entry R flit register,
+the one-entry lookup stage of the read converter and the one-entry
+unpacking register first, so it is presented three cycles later than that.
 The reorder buffer and the crossings are offered a place only while the
 converter's registered count shows one for that cycle.
 

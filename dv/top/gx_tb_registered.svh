@@ -441,11 +441,11 @@
   // Back-to-back requests into a full reorder buffer and a full ID table
 
   // R places between the reorder buffer and the port: the two-entry output register, and at a
-  // port of another width also the two-entry R flit register and the unpacking register. IDs
-  // whose last beat sits in one of them have left flight.
+  // port of another width also the two-entry R flit register, the lookup stage and the unpacking
+  // register. IDs whose last beat sits in one of them have left flight.
   function automatic int reg_r_places(int node);
     if (port_bytes(Cfg.InitWidth[node]) == Cfg.FlitWidth / 8) return 2;
-    return 2 + 2 + 1;
+    return 2 + 2 + 1 + 1;
   endfunction
 
   // ARs offered one per cycle with RREADY held, more than the port can take, so that it stalls
