@@ -150,7 +150,17 @@ the grant had been counted in its own cycle, and no late signal reaches the
 counts. Each check compares the registered free slots, free tags or open
 burst's beats with constants and shifts the answers by what the registered
 grant takes, and the request fields only pick one result, so no adder lies
-on the way to ``rd_req_ready``. Beats and tags
+on the way to ``rd_req_ready``. The comparisons themselves run a cycle
+ahead, on the next counts, and are registered. What the grant takes is
+worked out in its own cycle beside the ready and registered with it: whether
+it is a first packet, a later packet that takes slots or neither, and for a
+later packet its shift, from the request fields and the next floor of its
+burst. Whether it takes a tag and which class's open burst it changes are
+registered the same way. The late grant only picks these next values, so
+the checks of the next cycle shift registered answers by registered amounts,
+with one copy for each class. A lone first packet is shifted by the
+registered grant's own beats, which keeps the fast port's fields away from
+any shifter. Beats and tags
 that the R channel returns enter the counts one cycle after their slot is
 read, from registers. Because the registered grant has not yet taken the
 front of the free FIFO, ``rd_req_tag`` is the entry behind the front while

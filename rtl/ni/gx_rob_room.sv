@@ -75,7 +75,7 @@ module gx_rob_room
   logic                                          room_q;
 
   // Registered grant and what its open burst's floor holds beyond its beats
-  acc_t   [  NumClasses-1:0]                     floor_left_q;
+  acc_t                                          grant_floor_q;
   acc_t   [  NumClasses-1:0]                     floor_left_next;
   logic                                          grant_class;
   acc_t                                          grant_beats;
@@ -87,10 +87,14 @@ module gx_rob_room
   logic                                          grant_last;
   logic                                          grant_decerr;
   logic   [  BeatsWidth-1:0]                     grant_beats_m1;
-  logic   [  NumClasses-1:0][     CostWidth-1:0] lift_q;
-  logic   [   CostWidth-1:0]                     later_shift;
+  logic   [   CostWidth-1:0]                     later_shift_next;
+  logic   [  NumClasses-1:0][MaxPacketBeats-1:0] later_costs;
+  logic   [             2:0]                     kind_taken;
+  logic   [  NumClasses-1:0][               2:0] kind_q;
+  logic   [  NumClasses-1:0][     CostWidth-1:0] later_shift_q;
+  logic   [  NumClasses-1:0]                     grant_open_q;
   logic                                          grant_takes_tag;
-  logic   [   CostWidth-1:0]                     cost_shift;
+  logic                                          takes_tag_next;
   logic   [MaxPacketBeats:0]                     grant_beats_is;
 
   // Checks
@@ -139,7 +143,7 @@ module gx_rob_room
 
   assign grant_class = grant_crit;
   assign grant_beats = acc_t'(grant_beats_m1[PacketBeatsWidth-1:0]) + acc_t'(1);
-  assign floor_left  = floor_left_q[grant_class];
+  assign floor_left  = grant_floor_q;
 
   // Registered grant added to the registered counts. A later packet of b
   // beats takes max(0, b - floor_left) slots and a last one b - floor_left,
@@ -154,34 +158,34 @@ module gx_rob_room
   end
 
   always_comb begin
-    room_now = room_state_q;
+    room_now       = room_state_q;
     room_now.slots = room_state_q.slots - grant_cost;
-    room_now.tags = room_state_q.tags - acc_t'(grant_takes_tag);
+    room_now.tags  = room_state_q.tags - acc_t'(grant_takes_tag);
     if (grant_valid) begin
       if (grant_first && !grant_last && !grant_decerr) begin
-        room_now.open[grant_class] = 1'b1;
-        room_now.beats[grant_class] = grant_beats;
+        room_now.open[grant_class]      = 1'b1;
+        room_now.beats[grant_class]     = grant_beats;
         room_now.tags_open[grant_class] = acc_t'(1);
       end else if (!grant_first && !grant_decerr) begin
         if (grant_last) begin
-          room_now.open[grant_class] = 1'b0;
-          room_now.beats[grant_class] = '0;
+          room_now.open[grant_class]      = 1'b0;
+          room_now.beats[grant_class]     = '0;
           room_now.tags_open[grant_class] = '0;
         end else begin
-          room_now.beats[grant_class] = room_state_q.beats[grant_class] + grant_beats;
+          room_now.beats[grant_class]     = room_state_q.beats[grant_class] + grant_beats;
           room_now.tags_open[grant_class] = room_state_q.tags_open[grant_class] + acc_t'(1);
         end
       end
     end
   end
 
-  assign slots_free  = room_now.slots;
-  assign tags_free   = room_now.tags;
-  assign burst_open  = room_now.open;
+  assign slots_free = room_now.slots;
+  assign tags_free  = room_now.tags;
+  assign burst_open = room_now.open;
 
   // Checked request
-  assign req_class   = rd_req_crit;
-  assign req_index   = rd_req_index;
+  assign req_class  = rd_req_crit;
+  assign req_index  = rd_req_index;
 
   // Room checks compare the registered counts with constants and then shift
   // the answers by what the registered grant takes, so no adder is on the way
@@ -191,70 +195,139 @@ module gx_rob_room
   // i + 1 beats needs max(0, i + 1 - floor_left) slots of that pool, so for
   // every count of open beats we know ahead which pool bit answers.
   //
-  // The shift is the cost plus 16. For a later packet it is b - floor_left +
-  // 16, that is beats_m1 plus the registered 17 - floor_left.
-  assign later_shift = CostWidth'(grant_beats_m1[PacketBeatsWidth-1:0]) + lift_q[grant_class];
+  // The shift is the cost plus 16. We register which kind of cost the grant
+  // has, one-hot as none, a first packet or a later packet that takes slots,
+  // and for a later packet the shift itself, b - floor_left + 16. Both are
+  // worked out in the grant's own cycle from the request fields and the next
+  // floor, and the late grant only picks them, so the checks start from
+  // registers. Only the checked port grants later packets, which keeps the
+  // fast fields out of that adder, and a first packet leaves the choice
+  // between a lone one and the first of several to grant_last, so the fast
+  // port's last flag reaches only the registers it did before. Each class has
+  // its own copy to halve the fanout.
+  localparam logic [2:0] KindNone = 3'b001;
+  localparam logic [2:0] KindFirst = 3'b010;
+  localparam logic [2:0] KindLater = 3'b100;
 
-  always_comb begin
-    if (!grant_valid || grant_decerr) cost_shift = CostWidth'(MaxPacketBeats);
-    else if (grant_first && grant_last)
-      cost_shift = CostWidth'(grant_beats_m1[PacketBeatsWidth-1:0]) + CostWidth'(MaxPacketBeats + 1);
-    else if (grant_first) cost_shift = CostWidth'(2 * MaxPacketBeats);
-    else if (grant_last || later_shift > CostWidth'(MaxPacketBeats)) cost_shift = later_shift;
-    else cost_shift = CostWidth'(MaxPacketBeats);
+  assign later_shift_next = CostWidth'(req_index) +
+      CostWidth'(acc_t'(SlotFloor + 1) - floor_left_next[req_class]);
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_later_costs
+    for (genvar i = 0; i < MaxPacketBeats; i++) begin : g_index
+      assign later_costs[c][i] = acc_t'(i + 1) > floor_left_next[c];
+    end
   end
 
-  assign grant_takes_tag = grant_valid &&
-      (grant_first || grant_decerr || room_state_q.tags_open[grant_class] != '0);
+  assign kind_taken[0] = !take_valid || take_decerr ||
+      (!take_first && !take_last && !later_costs[req_class][req_index]);
+  assign kind_taken[1] = take_valid && !take_decerr && take_first;
+  assign kind_taken[2] = take_valid && !take_decerr && !take_first &&
+      (take_last || later_costs[req_class][req_index]);
+
+  // The tag count and the open burst checks take the same early answers
+  assign takes_tag_next = take_valid &&
+      (take_first || take_decerr || room_next.tags_open[take_crit] != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind_q          <= {NumClasses{KindNone}};
+      later_shift_q   <= {NumClasses{CostWidth'(MaxPacketBeats)}};
+      grant_open_q    <= '0;
+      grant_takes_tag <= 1'b0;
+    end else begin
+      for (int c = 0; c < NumClasses; c++) begin
+        kind_q[c]        <= kind_taken;
+        later_shift_q[c] <= later_shift_next;
+        grant_open_q[c]  <= take_valid && !take_decerr && take_crit == c[0];
+      end
+      grant_takes_tag <= takes_tag_next;
+    end
+  end
 
   for (genvar a = 0; a <= MaxPacketBeats; a++) begin : g_grant_beats
     assign grant_beats_is[a] = grant_beats == acc_t'(a);
   end
 
+  // Answers of every check at a count of free slots or open beats
+  function automatic logic [CostRange+MaxPacketBeats:0] slots_at_least_of(acc_t slots,
+                                                                          int unsigned reserve);
+    logic [CostRange+MaxPacketBeats:0] at_least;
+    for (int k = 0; k <= CostRange + MaxPacketBeats; k++) begin
+      at_least[k] = slots >= acc_t'(reserve + k) - acc_t'(MaxPacketBeats);
+    end
+    return at_least;
+  endfunction
+
+  function automatic logic [2*MaxPacketBeats+1:0] beats_at_least_of(acc_t beats);
+    logic [2*MaxPacketBeats+1:0] at_least;
+    for (int k = 0; k <= 2 * MaxPacketBeats + 1; k++) begin
+      at_least[k] = beats >= acc_t'(k) - acc_t'(MaxPacketBeats);
+    end
+    return at_least;
+  endfunction
+
+  // One-hot count of open beats, the last bit for 16 or more
+  function automatic logic [MaxPacketBeats:0] beats_one_hot(logic [MaxPacketBeats:0] at_least);
+    logic [MaxPacketBeats:0] one_hot;
+    for (int a = 0; a < MaxPacketBeats; a++) one_hot[a] = at_least[a] && !at_least[a+1];
+    one_hot[MaxPacketBeats] = at_least[MaxPacketBeats];
+    return one_hot;
+  endfunction
+
   for (genvar c = 0; c < NumClasses; c++) begin : g_check
     localparam int unsigned SlotReserve = (c == 1) ? 0 : CritSlots;
     localparam int unsigned TagReserve = (c == 1) ? 0 : CritTags;
 
-    logic [CostRange+MaxPacketBeats:0] slots_at_least;
-    logic [2*MaxPacketBeats+1:0] beats_at_least;
-    logic [MaxPacketBeats:0] grown_at_least;
+    logic [CostRange+MaxPacketBeats:0] slots_at_least_next;
+    logic [CostRange+MaxPacketBeats:0] slots_at_least_q;
+    logic [2*MaxPacketBeats+1:0] beats_at_least_next;
+    logic [2*MaxPacketBeats+1:0] beats_at_least_q;
+    logic [MaxPacketBeats:0] kept_q;
+    logic [MaxPacketBeats:0] pool_single;
+    logic [MaxPacketBeats:0] pool_later;
+    logic [MaxPacketBeats:0] grown;
     logic grant_here;
 
-    for (genvar k = 0; k <= CostRange + MaxPacketBeats; k++) begin : g_slots
-      assign slots_at_least[k] =
-          room_state_q.slots >= acc_t'(SlotReserve + k) - acc_t'(MaxPacketBeats);
+    // The slot and beat comparisons of the next cycle run here on the next
+    // counts and are registered, so the checks only shift registered answers
+    // by registered amounts
+    assign slots_at_least_next = slots_at_least_of(room_next.slots, SlotReserve);
+    assign beats_at_least_next = beats_at_least_of(room_next.beats[c]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slots_at_least_q <= slots_at_least_of(acc_t'(NumSlots), SlotReserve);
+        beats_at_least_q <= beats_at_least_of('0);
+        kept_q           <= (MaxPacketBeats + 1)'(1);
+      end else begin
+        slots_at_least_q <= slots_at_least_next;
+        beats_at_least_q <= beats_at_least_next;
+        kept_q           <= beats_one_hot(beats_at_least_next[2*MaxPacketBeats:MaxPacketBeats]);
+      end
     end
 
-    assign pool_at_least[c] = (MaxPacketBeats + 1)'(slots_at_least >> cost_shift);
+    // Pool after the grant, for each kind of cost
+    assign pool_single = (MaxPacketBeats + 1)'(slots_at_least_q[CostRange+MaxPacketBeats:MaxPacketBeats+1] >>
+        grant_beats_m1[PacketBeatsWidth-1:0]);
+    assign pool_later = (MaxPacketBeats + 1)'(slots_at_least_q >> later_shift_q[c]);
+    assign pool_at_least[c] =
+        ({(MaxPacketBeats + 1){kind_q[c][0]}} & slots_at_least_q[MaxPacketBeats+:MaxPacketBeats+1]) |
+        ({(MaxPacketBeats + 1){kind_q[c][1] && grant_last}} & pool_single) |
+        ({(MaxPacketBeats + 1){kind_q[c][1] && !grant_last}} &
+         slots_at_least_q[2*MaxPacketBeats+:MaxPacketBeats+1]) |
+        ({(MaxPacketBeats + 1){kind_q[c][2]}} & pool_later);
 
-    // Open beats before the grant, and after a later packet of b beats
-    for (genvar k = 0; k <= 2 * MaxPacketBeats + 1; k++) begin : g_beats_at_least
-      assign beats_at_least[k] = room_state_q.beats[c] >= acc_t'(k) - acc_t'(MaxPacketBeats);
-    end
+    // Open beats after the grant
+    assign grown = beats_one_hot(
+        (MaxPacketBeats + 1)'(beats_at_least_q >> ~grant_beats_m1[PacketBeatsWidth-1:0])
+    );
+    assign grant_here = grant_open_q[c] && !(grant_first && grant_last);
 
-    assign grown_at_least = (MaxPacketBeats + 1)'(beats_at_least >>
-        index_t'(~grant_beats_m1[PacketBeatsWidth-1:0]));
-    assign grant_here = grant_valid && !grant_decerr && grant_class == c[0] &&
-        !(grant_first && grant_last);
-
-    for (genvar a = 0; a <= MaxPacketBeats; a++) begin : g_beats
-      logic kept;
-      logic grown;
-
-      if (a == MaxPacketBeats) begin : g_floor_used
-        assign kept  = beats_at_least[a+MaxPacketBeats];
-        assign grown = grown_at_least[a];
-      end else begin : g_floor_left
-        assign kept  = beats_at_least[a+MaxPacketBeats] && !beats_at_least[a+MaxPacketBeats+1];
-        assign grown = grown_at_least[a] && !grown_at_least[a+1];
-      end
-
-      always_comb begin
-        if (!grant_here) beats_are[c][a] = kept;
-        else if (grant_first) beats_are[c][a] = grant_beats_is[a];
-        else if (grant_last) beats_are[c][a] = a == 0;
-        else beats_are[c][a] = grown;
-      end
+    always_comb begin
+      if (!grant_here) beats_are[c] = kept_q;
+      else if (grant_first) beats_are[c] = grant_beats_is;
+      else if (grant_last) beats_are[c] = (MaxPacketBeats + 1)'(1);
+      else beats_are[c] = grown;
     end
 
     for (genvar i = 0; i < MaxPacketBeats; i++) begin : g_fits
@@ -284,8 +357,8 @@ module gx_rob_room
     else slot_ok = more_fits[req_class][req_index];
   end
 
-  assign tag_needed = rd_req_decerr || rd_req_first || tags_open_any[req_class];
-  assign tag_ok = !tag_needed || tag_room[req_class];
+  assign tag_needed   = rd_req_decerr || rd_req_first || tags_open_any[req_class];
+  assign tag_ok       = !tag_needed || tag_room[req_class];
 
   assign rd_req_ready = run && slot_ok && tag_ok;
 
@@ -332,15 +405,8 @@ module gx_rob_room
         acc_t'(SlotFloor) - room_next.beats[c] : '0;
   end
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      floor_left_q <= {NumClasses{acc_t'(SlotFloor)}};
-      lift_q       <= {NumClasses{CostWidth'(1)}};
-    end else begin
-      floor_left_q <= floor_left_next;
-      for (int c = 0; c < NumClasses; c++) begin
-        lift_q[c] <= CostWidth'(acc_t'(SlotFloor + 1) - floor_left_next[c]);
-      end
-    end
+    if (!rst_n) grant_floor_q <= acc_t'(SlotFloor);
+    else grant_floor_q <= floor_left_next[take_crit];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -391,13 +457,51 @@ module gx_rob_room
   closing_grant_closes :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid && !grant_decerr && !grant_first && grant_last |-> !room_now.open[grant_class]);
+
+  // The pool that the registered kind picks is the one the cost shifts to
+  function automatic logic [CostWidth-1:0] kind_shift(logic [2:0] kind, logic [CostWidth-1:0] later,
+                                                      logic last,
+                                                      logic [PacketBeatsWidth-1:0] beats_m1);
+    case (kind)
+      KindNone: return CostWidth'(MaxPacketBeats);
+      KindFirst:
+      return last ? CostWidth'(beats_m1) + CostWidth'(MaxPacketBeats + 1) :
+          CostWidth'(2 * MaxPacketBeats);
+      KindLater: return later;
+      default: return '0;
+    endcase
+  endfunction
+
   shift_follows_cost :
+  assert property (@(posedge clk) disable iff (!rst_n) kind_shift(
+      kind_q[0], later_shift_q[0], grant_last, grant_beats_m1[PacketBeatsWidth-1:0]
+  ) == CostWidth'(grant_cost + acc_t'(MaxPacketBeats)));
+
+  class_copies_agree :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cost_shift == CostWidth'(grant_cost + acc_t'(MaxPacketBeats)));
+      kind_q[1] == kind_q[0] && later_shift_q[1] == later_shift_q[0]);
+
+  open_grant_follows_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_open_q == ({NumClasses{grant_valid && !grant_decerr}} &
+      NumClasses'(grant_class ? 2'b10 : 2'b01)));
+
+  tag_take_follows_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_takes_tag == (grant_valid &&
+      (grant_first || grant_decerr || room_state_q.tags_open[grant_class] != '0)));
+
+  kind_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(kind_q[0]));
+
+  later_from_checked_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_valid && !take_first && !take_decerr |->
+      take_beats_m1[PacketBeatsWidth-1:0] == req_index && take_crit == req_class);
 
   floor_left_follows_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
-      floor_left_q[grant_class] == ((room_state_q.beats[grant_class] < acc_t'(SlotFloor)) ?
+      grant_floor_q == ((room_state_q.beats[grant_class] < acc_t'(SlotFloor)) ?
       acc_t'(SlotFloor) - room_state_q.beats[grant_class] : '0));
 
   open_counts_in_range :
