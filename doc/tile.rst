@@ -153,7 +153,11 @@ unmapped AW is logged at that point.
 
 The ROB's ``rd_req_ready`` reaches only a few registers here: the valid and
 framing bits of the stream registers, the slot, the splitter and held
-registers' step and the ID map's accept. Each stream register takes the
+registers' step and the ID map's accept. The held and splitter registers
+form their next values with and without a grant ahead of it, so the ready
+is only the last select of each bit. Their flags have a second copy that
+picks the request fields, because the first steers every bit of those
+registers and would load the way to the ready. Each stream register takes the
 head that it is offered at every packet boundary, and a write packet yields
 the boundary to any read that wants it, granted or not. A read that is
 refused gives a waiting write the next boundary, so a write loses at most

@@ -124,6 +124,8 @@ module gx_init_read
   burst_t                     cont_burst_q;
   logic      [StateWidth-1:0] cont_state_q;
   logic                       held_q;
+  logic                       held_pick_q;
+  logic                       cont_pick_q;
   logic                       held_skip_q;
   burst_t                     held_burst_q;
   piece_t                     held_piece_q;
@@ -181,6 +183,14 @@ module gx_init_read
   gx_head_t                   cont_head;
   gx_head_t                   held_head;
 
+  // Next values of the held and splitter registers, with and without a grant
+  piece_t                     held_piece_kept;
+  piece_t                     held_piece_granted;
+  logic      [StateWidth-1:0] held_state_kept;
+  logic      [StateWidth-1:0] held_state_granted;
+  logic      [StateWidth-1:0] cont_state_kept;
+  logic      [StateWidth-1:0] cont_state_granted;
+
   gx_init_decode #(
     .Cfg(Cfg),
     .MyX(MyX),
@@ -224,7 +234,7 @@ module gx_init_read
   // The first piece is cut from both states as well, because its size and
   // last flag reach the reorder buffer's counts in this cycle
   assign fits_target = ar_size <= tgt_bytes_log;
-  assign init_state = fits_target ? fits_state : wide_state;
+  assign init_state  = fits_target ? fits_state : wide_state;
 
   gx_init_split #(
     .StateWidth(StateWidth)
@@ -258,19 +268,19 @@ module gx_init_read
   assign first_total_beats_m1 = fits_target ? fits_total_beats_m1 : wide_total_beats_m1;
 
   assign port_entry = '{
-      id: ar_id,
-      crit: ar_crit,
-      hit: hit,
-      dst_x: dst_x,
-      dst_y: dst_y,
-      port: port,
-      cache: ar_cache,
-      prot: ar_prot,
-      qos: ar_qos,
-      piece: first_piece,
-      total_beats_m1: first_total_beats_m1,
-      state: init_state
-    };
+          id: ar_id,
+          crit: ar_crit,
+          hit: hit,
+          dst_x: dst_x,
+          dst_y: dst_y,
+          port: port,
+          cache: ar_cache,
+          prot: ar_prot,
+          qos: ar_qos,
+          piece: first_piece,
+          total_beats_m1: first_total_beats_m1,
+          state: init_state
+      };
 
   // The AR in the slot, else the one at the port
   assign cur = slot_q ? slot_entry_q : port_entry;
@@ -279,15 +289,15 @@ module gx_init_read
   assign id_lookup_crit = {slot_entry_q.crit, port_entry.crit};
 
   assign new_burst = '{
-      local_id: slot_q ? id_local[1] : id_local[0],
-      crit: cur.crit,
-      dst_x: cur.dst_x,
-      dst_y: cur.dst_y,
-      port: cur.port,
-      cache: cur.cache,
-      prot: cur.prot,
-      qos: cur.qos
-    };
+          local_id: slot_q ? id_local[1] : id_local[0],
+          crit: cur.crit,
+          dst_x: cur.dst_x,
+          dst_y: cur.dst_y,
+          port: cur.port,
+          cache: cur.cache,
+          prot: cur.prot,
+          qos: cur.qos
+      };
 
   // Splitters of the burst in progress and of the held burst
   gx_init_split #(
@@ -336,13 +346,13 @@ module gx_init_read
   // because the room it waits for may only free once that request is granted.
   assign held_valid = held_q;
   assign held_beats_m1 = held_piece_q.beats_m1;
-  assign held_ready = held_q && held_paid && (!held_skip_q || held_piece_q.last) && !held_yield_q;
+  assign held_ready = held_pick_q && held_paid && (!held_skip_q || held_piece_q.last) && !held_yield_q;
   assign held_go = held_ready && stream_ok[0];
   assign held_grant = held_go && rd_req_ready;
   assign held_taken = held_grant;
 
   // Later pieces of a bulk burst, after the same one-cycle step
-  assign cont_want = cont_q && !cont_skip_q && stream_ok[1];
+  assign cont_want = cont_pick_q && !cont_skip_q && stream_ok[1];
   assign cont_grant = !held_ready && cont_want && rd_req_ready;
 
   // The slot, checked exactly from its registers. A critical AR waits while a
@@ -365,15 +375,15 @@ module gx_init_read
   // its stream can take the head, so that the streams' ready, which comes
   // late, reaches only the valid and not the reorder buffer's room update.
   assign rd_req_valid = held_ready ? held_go : (cont_want || slot_want);
-  assign rd_req_id = held_ready ? held_burst_q.local_id : cont_q ? cont_burst_q.local_id : id_local[1];
-  assign rd_req_crit = held_ready || (cont_q ? cont_burst_q.crit : slot_entry_q.crit);
-  assign rd_req_first = held_ready ? held_piece_q.first : cont_q ? cont_piece.first :
+  assign rd_req_id = held_ready ? held_burst_q.local_id : cont_pick_q ? cont_burst_q.local_id : id_local[1];
+  assign rd_req_crit = held_ready || (cont_pick_q ? cont_burst_q.crit : slot_entry_q.crit);
+  assign rd_req_first = held_ready ? held_piece_q.first : cont_pick_q ? cont_piece.first :
       slot_decerr || slot_entry_q.piece.first;
-  assign rd_req_last = held_ready ? held_piece_q.last : cont_q ? cont_piece.last :
+  assign rd_req_last = held_ready ? held_piece_q.last : cont_pick_q ? cont_piece.last :
       slot_decerr || slot_entry_q.piece.last;
-  assign rd_req_decerr = !held_ready && !cont_q && slot_decerr;
+  assign rd_req_decerr = !held_ready && !cont_pick_q && slot_decerr;
   assign rd_req_beats_m1 = held_ready ? 10'(held_piece_q.beats_m1) :
-      cont_q ? 10'(cont_piece.beats_m1) :
+      cont_pick_q ? 10'(cont_piece.beats_m1) :
       slot_decerr ? slot_entry_q.total_beats_m1 : 10'(slot_entry_q.piece.beats_m1);
 
   // Reservation granted on the room
@@ -443,17 +453,24 @@ module gx_init_read
     if (!slot_q) slot_entry_q <= port_entry;
   end
 
-  // Held critical burst
+  // Held critical burst. held_pick_q and cont_pick_q are copies of held_q and
+  // cont_q that only pick the request fields, because the originals steer
+  // every bit of the held and splitter registers and would load that path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q      <= 1'b0;
+      held_pick_q <= 1'b0;
       held_skip_q <= 1'b0;
     end else if (held_take) begin
       held_q      <= 1'b1;
+      held_pick_q <= 1'b1;
       held_skip_q <= 1'b1;
     end else begin
       held_skip_q <= 1'b0;
-      if (held_grant && held_piece_q.last) held_q <= 1'b0;
+      if (held_grant && held_piece_q.last) begin
+        held_q      <= 1'b0;
+        held_pick_q <= 1'b0;
+      end
     end
   end
 
@@ -464,18 +481,30 @@ module gx_init_read
   end
 
   // An empty held register follows the AR on offer, so that taking it depends
-  // on no enable
-  always_ff @(posedge clk) begin
+  // on no enable. Both next values are formed ahead of rd_req_ready, which
+  // comes late and only picks one of them.
+  always_comb begin
+    held_piece_kept = held_piece_q;
+    held_state_kept = held_state_q;
     if (!held_q) begin
-      held_burst_q <= new_burst;
-      held_piece_q <= cur.piece;
-      held_state_q <= cur.state;
+      held_piece_kept = cur.piece;
+      held_state_kept = cur.state;
     end else if (held_skip_q) begin
-      held_state_q <= held_next_state;
-    end else if (held_grant) begin
-      held_piece_q <= held_next_piece;
-      held_state_q <= held_next_state;
+      held_state_kept = held_next_state;
     end
+
+    held_piece_granted = held_piece_kept;
+    held_state_granted = held_state_kept;
+    if (held_go && !held_skip_q) begin
+      held_piece_granted = held_next_piece;
+      held_state_granted = held_next_state;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!held_q) held_burst_q <= new_burst;
+    held_piece_q <= rd_req_ready ? held_piece_granted : held_piece_kept;
+    held_state_q <= rd_req_ready ? held_state_granted : held_state_kept;
   end
 
   // Later pieces. The first piece was cut from the AR, so the splitter
@@ -484,23 +513,33 @@ module gx_init_read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cont_q      <= 1'b0;
+      cont_pick_q <= 1'b0;
       cont_skip_q <= 1'b0;
     end else if (new_grant && !new_last) begin
       cont_q      <= 1'b1;
+      cont_pick_q <= 1'b1;
       cont_skip_q <= 1'b1;
     end else begin
       cont_skip_q <= 1'b0;
-      if (cont_grant && cont_piece.last) cont_q <= 1'b0;
+      if (cont_grant && cont_piece.last) begin
+        cont_q      <= 1'b0;
+        cont_pick_q <= 1'b0;
+      end
     end
   end
 
+  always_comb begin
+    if (!cont_q) cont_state_kept = cur.state;
+    else if (cont_skip_q) cont_state_kept = cont_next_state;
+    else cont_state_kept = cont_state_q;
+
+    if (cont_q && !held_ready && cont_want) cont_state_granted = cont_next_state;
+    else cont_state_granted = cont_state_kept;
+  end
+
   always_ff @(posedge clk) begin
-    if (!cont_q) begin
-      cont_burst_q <= new_burst;
-      cont_state_q <= cur.state;
-    end else if (cont_skip_q || cont_grant) begin
-      cont_state_q <= cont_next_state;
-    end
+    if (!cont_q) cont_burst_q <= new_burst;
+    cont_state_q <= rd_req_ready ? cont_state_granted : cont_state_kept;
   end
 
   // Unmapped burst event
@@ -520,11 +559,14 @@ module gx_init_read
   ar_payload_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !accept_run)
       ar_valid && !ar_ready |=> $stable(
-    {ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_cache, ar_prot, ar_qos, ar_crit}
+      {ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_cache, ar_prot, ar_qos, ar_crit}
   ));
 
   held_only_critical :
   assert property (@(posedge clk) disable iff (!rst_n) held_take |-> !held_q && cur.crit);
+
+  pick_copies_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) held_pick_q == held_q && cont_pick_q == cont_q);
 
   held_burst_critical :
   assert property (@(posedge clk) disable iff (!rst_n) held_q |-> held_burst_q.crit);
@@ -534,12 +576,12 @@ module gx_init_read
 
   checked_valid_matches_fields :
   assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid && rd_req_ready |-> $onehot(
-    {held_grant, cont_grant, slot_grant}
+      {held_grant, cont_grant, slot_grant}
   ));
 
   one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-    {held_grant, cont_grant, slot_grant, fast_go}
+      {held_grant, cont_grant, slot_grant, fast_go}
   ));
 
   one_new_ar :
