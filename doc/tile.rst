@@ -648,13 +648,16 @@ share of its own. The shares leave about 50 ps for clock uncertainty.
 
 The unit constraints give every reservation port the pair of 35% and 63%,
 not the finer shares of the table. ``make synth_small`` shows that two of
-these boundaries do not yet meet their shares (see the known issues): the
-registered grant through the room checks and ``rd_req_ready`` into the
-initiator's held and splitter registers misses by 306 ps, and the first
-piece that the initiator cuts from the converter's buffer head misses by
-317 ps into its own registers and by 254 ps into the reorder buffer's
-registered grant. In ``make synth`` the first of them misses by 446 ps and
-is the worst path of the large build, and the second by 191 ps.
+these boundaries do not yet meet their shares (see the known issues). The
+reservation round trip misses by 156 ps, from the node's regulator rate
+register into the initiator's splitter register, and by 121 ps from the
+initiator's held register into the stream registers. Paths from the reorder
+buffer's own registers miss by at most 47 ps. The first piece that the initiator cuts from the converter's
+buffer head misses by 294 ps into its own registers and by 178 ps into the
+reorder buffer's registered grant. ``make synth`` has not been run since
+the room checks were registered a cycle ahead. Before that, the first of
+these boundaries missed by 446 ps there and was the worst path of the large
+build, and the second by 191 ps.
 
 The router's link boundaries keep the link share on both sides, except its
 local input and output above. The target's AR, AW and W at a mesh-clock
