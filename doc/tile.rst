@@ -167,7 +167,11 @@ unmapped AW is logged at that point.
 
 The ROB's ``rd_req_ready`` reaches only a few registers here: the valid and
 framing bits of the stream registers, the slot, the splitter and held
-registers' step and the ID map's accept. Each stream register takes the
+registers' step and the ID map's accept. The held and splitter registers
+form their next values with and without a grant ahead of it, so the ready
+is only the last select of each bit. Their flags have a second copy that
+picks the request fields, because the first steers every bit of those
+registers and would load the way to the ready. Each stream register takes the
 head that it is offered at every packet boundary, and a write packet yields
 the boundary to any read that wants it, granted or not. A read that is
 refused gives a waiting write the next boundary, so a write loses at most
@@ -788,13 +792,16 @@ share of its own. The shares leave about 50 ps for clock uncertainty.
 
 The unit constraints give every reservation port the pair of 35% and 63%,
 not the finer shares of the table. ``make synth_small`` shows that two of
-these boundaries do not yet meet their shares (see the known issues): the
-registered grant through the room checks and ``rd_req_ready`` into the
-initiator's held and splitter registers misses by 306 ps, and the first
-piece that the initiator cuts from the converter's buffer head misses by
-317 ps into its own registers and by 254 ps into the reorder buffer's
-registered grant. In ``make synth`` the first of them misses by 446 ps and
-is the worst path of the large build, and the second by 191 ps.
+these boundaries do not yet meet their shares (see the known issues). The
+reservation round trip misses by 156 ps, from the node's regulator rate
+register into the initiator's splitter register, and by 121 ps from the
+initiator's held register into the stream registers. Paths from the reorder
+buffer's own registers miss by at most 47 ps. The first piece that the initiator cuts from the converter's
+buffer head misses by 294 ps into its own registers and by 178 ps into the
+reorder buffer's registered grant. ``make synth`` has not been run since
+the room checks were registered a cycle ahead. Before that, the first of
+these boundaries missed by 446 ps there and was the worst path of the large
+build, and the second by 191 ps.
 
 The router's link boundaries keep the link share on both sides, except its
 local input and output above. The target's AR, AW and W at a mesh-clock
