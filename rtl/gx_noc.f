@@ -6,6 +6,7 @@ rtl/common/gx_ram_1r1w.sv
 rtl/common/gx_sync.sv
 rtl/common/gx_rst_sync.sv
 rtl/common/gx_fifo.sv
+rtl/common/gx_head_buf.sv
 rtl/router/gx_link_pipe.sv
 rtl/router/gx_input_unit.sv
 rtl/router/gx_link_sched.sv
@@ -35,8 +36,6 @@ rtl/ni/gx_initiator.sv
 rtl/ni/gx_tgt_idtable.sv
 rtl/ni/gx_tgt_ring.sv
 rtl/ni/gx_tgt_queue.sv
-rtl/ni/gx_tgt_outbuf.sv
-rtl/ni/gx_tgt_storebuf.sv
 rtl/ni/gx_tgt_stream.sv
 rtl/ni/gx_tgt_inject.sv
 rtl/ni/gx_tgt_build.sv
@@ -52,7 +51,6 @@ rtl/conv/gx_conv_rconv.sv
 rtl/conv/gx_async_fifo.sv
 rtl/conv/gx_conv_cross.sv
 rtl/conv/gx_conv_gate.sv
-rtl/conv/gx_conv_buf.sv
 rtl/conv/gx_conv_owed.sv
 rtl/conv/gx_conv_tgt_owe.sv
 rtl/conv/gx_conv_tgt_stage.sv

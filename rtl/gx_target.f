@@ -6,8 +6,6 @@ rtl/ni/gx_tgt_pkg.sv
 rtl/ni/gx_tgt_idtable.sv
 rtl/ni/gx_tgt_ring.sv
 rtl/ni/gx_tgt_queue.sv
-rtl/ni/gx_tgt_outbuf.sv
-rtl/ni/gx_tgt_storebuf.sv
 rtl/ni/gx_tgt_stream.sv
 rtl/ni/gx_tgt_inject.sv
 rtl/ni/gx_tgt_build.sv

@@ -342,12 +342,15 @@ module gx_conv_init
     logic [1:0] ar_count;
     logic [1:0] aw_count;
     logic [1:0] w_count;
+    logic [1:0] ar_next;
+    logic [1:0] aw_next;
+    logic [1:0] w_next;
     logic       ar_full;
     logic       aw_full;
     logic       w_full;
-    logic       unused_full;
+    logic       unused_next;
 
-    assign unused_full = ^{ar_full, aw_full, w_full};
+    assign unused_next = ^{ar_full, aw_full, w_full, ar_next, aw_next, w_next};
 
     // Packing at a narrow port, so that the initiator's decode starts from
     // the buffer head register
@@ -403,47 +406,62 @@ module gx_conv_init
     assign m_ar = ar_here.ax;
     assign m_aw = aw_here.ax;
 
-    gx_conv_buf #(
+    // The head also stores the input on a pop that empties the buffer, as the
+    // converter's two-entry buffers always did, so its value while not valid
+    // stays the same
+    gx_head_buf #(
+      .Depth(2),
       .Width(BufAxWidth)
     ) u_ar_buf (
-      .clk      (clk),
-      .rst_n    (buf_rst_n),
-      .push     (ar_fire),
-      .push_data(ar_in),
-      .pop      (m_ar_pop),
-      .valid    (m_ar_valid),
-      .head     (ar_head),
-      .full     (ar_full),
-      .count    (ar_count)
+      .clk       (clk),
+      .rst_n     (buf_rst_n),
+      .store     (ar_fire || m_ar_pop),
+      .store_data(ar_in),
+      .load      (ar_fire),
+      .pop       (m_ar_pop),
+      .valid     (m_ar_valid),
+      .head      (ar_head),
+      .count     (ar_count),
+      .count_next(ar_next)
     );
 
-    gx_conv_buf #(
+    assign ar_full = ar_count == 2'd2;
+
+    gx_head_buf #(
+      .Depth(2),
       .Width(BufAxWidth)
     ) u_aw_buf (
-      .clk      (clk),
-      .rst_n    (buf_rst_n),
-      .push     (aw_fire),
-      .push_data(aw_in),
-      .pop      (m_aw_pop),
-      .valid    (m_aw_valid),
-      .head     (aw_head),
-      .full     (aw_full),
-      .count    (aw_count)
+      .clk       (clk),
+      .rst_n     (buf_rst_n),
+      .store     (aw_fire || m_aw_pop),
+      .store_data(aw_in),
+      .load      (aw_fire),
+      .pop       (m_aw_pop),
+      .valid     (m_aw_valid),
+      .head      (aw_head),
+      .count     (aw_count),
+      .count_next(aw_next)
     );
 
-    gx_conv_buf #(
+    assign aw_full = aw_count == 2'd2;
+
+    gx_head_buf #(
+      .Depth(2),
       .Width(WWidth)
     ) u_w_buf (
-      .clk      (clk),
-      .rst_n    (buf_rst_n),
-      .push     (w_fire && !completing),
-      .push_data(ep_w),
-      .pop      (m_w_pop),
-      .valid    (m_w_valid),
-      .head     (m_w),
-      .full     (w_full),
-      .count    (w_count)
+      .clk       (clk),
+      .rst_n     (buf_rst_n),
+      .store     ((w_fire && !completing) || m_w_pop),
+      .store_data(ep_w),
+      .load      (w_fire && !completing),
+      .pop       (m_w_pop),
+      .valid     (m_w_valid),
+      .head      (m_w),
+      .count     (w_count),
+      .count_next(w_next)
     );
+
+    assign w_full       = w_count == 2'd2;
 
     // Room for one more in the next cycle, with a handshake assumed in this
     // one whenever READY is high
@@ -586,41 +604,51 @@ module gx_conv_init
       // decodes from a register
       logic [1:0] ar_count;
       logic [1:0] aw_count;
+      logic [1:0] ar_next;
+      logic [1:0] aw_next;
       logic       ar_full;
       logic       aw_full;
       logic       unused_count;
 
-      assign unused_count = ^{ar_count, aw_count};
+      assign unused_count = ^{ar_count, aw_count, ar_next, aw_next};
       assign m_ar_pop     = m_ar_valid && (!ar_full || req_drop);
       assign m_aw_pop     = m_aw_valid && (!aw_full || req_drop);
 
-      gx_conv_buf #(
+      gx_head_buf #(
+        .Depth(2),
         .Width($bits(packed_ax_t))
       ) u_ar_pack (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .push     (m_ar_valid && !ar_full && !req_drop),
-        .push_data(ar_here),
-        .pop      (ar_src_pop),
-        .valid    (ar_src_valid),
-        .head     (ar_src),
-        .full     (ar_full),
-        .count    (ar_count)
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .store     ((m_ar_valid && !ar_full && !req_drop) || ar_src_pop),
+        .store_data(ar_here),
+        .load      (m_ar_valid && !ar_full && !req_drop),
+        .pop       (ar_src_pop),
+        .valid     (ar_src_valid),
+        .head      (ar_src),
+        .count     (ar_count),
+        .count_next(ar_next)
       );
 
-      gx_conv_buf #(
+      assign ar_full = ar_count == 2'd2;
+
+      gx_head_buf #(
+        .Depth(2),
         .Width($bits(packed_ax_t))
       ) u_aw_pack (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .push     (m_aw_valid && !aw_full && !req_drop),
-        .push_data(aw_here),
-        .pop      (aw_src_pop),
-        .valid    (aw_src_valid),
-        .head     (aw_src),
-        .full     (aw_full),
-        .count    (aw_count)
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .store     ((m_aw_valid && !aw_full && !req_drop) || aw_src_pop),
+        .store_data(aw_here),
+        .load      (m_aw_valid && !aw_full && !req_drop),
+        .pop       (aw_src_pop),
+        .valid     (aw_src_valid),
+        .head      (aw_src),
+        .count     (aw_count),
+        .count_next(aw_next)
       );
+
+      assign aw_full = aw_count == 2'd2;
     end else begin : g_pack_here
       assign ar_src       = ar_here;
       assign ar_src_valid = m_ar_valid;
@@ -763,10 +791,11 @@ module gx_conv_init
     logic          in_ready;
     logic          in_full;
     logic    [1:0] in_count;
+    logic    [1:0] in_next;
     logic          in_room_q;
     logic          unused_in_full;
 
-    assign unused_in_full = in_full;
+    assign unused_in_full = ^{in_full, in_next};
     assign in_r = '{
         id: axi_rsp.r.id,
         data: axi_rsp.r.data,
@@ -776,19 +805,23 @@ module gx_conv_init
     assign nif_r_ready = in_room_q;
     assign in_pop = in_valid && in_ready;
 
-    gx_conv_buf #(
+    gx_head_buf #(
+      .Depth(2),
       .Width($bits(flit_r_t))
     ) u_r_in (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (axi_rsp.r_valid && in_room_q),
-      .push_data(in_r),
-      .pop      (in_pop),
-      .valid    (in_valid),
-      .head     (in_front),
-      .full     (in_full),
-      .count    (in_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .store     ((axi_rsp.r_valid && in_room_q) || in_pop),
+      .store_data(in_r),
+      .load      (axi_rsp.r_valid && in_room_q),
+      .pop       (in_pop),
+      .valid     (in_valid),
+      .head      (in_front),
+      .count     (in_count),
+      .count_next(in_next)
     );
+
+    assign in_full = in_count == 2'd2;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) in_room_q <= 1'b0;

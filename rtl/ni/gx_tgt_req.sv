@@ -106,6 +106,7 @@ module gx_tgt_req
   gx_head_t [1:0]                            front_head;
   logic     [1:0]                            ej_full;
   logic     [1:0][$clog2(Cfg.VcDepth+1)-1:0] ej_count;
+  logic     [1:0][$clog2(Cfg.VcDepth+1)-1:0] ej_next;
 
   assign link_head = gx_head_t'(ej_payload[HeadWidth-1:0]);
 
@@ -119,7 +120,7 @@ module gx_tgt_req
     assign ej_push[cls]   = link_here[cls] && !bypass[cls];
 
     // The front is a register, so that its decode starts at the clock edge
-    gx_tgt_storebuf #(
+    gx_head_buf #(
       .Depth(Cfg.VcDepth),
       .Width($bits(flit_t))
     ) u_ej (
@@ -131,7 +132,8 @@ module gx_tgt_req
       .pop       (ej_pop[cls]),
       .valid     (front_valid[cls]),
       .head      (front[cls]),
-      .count     (ej_count[cls])
+      .count     (ej_count[cls]),
+      .count_next(ej_next[cls])
     );
 
     assign ej_full[cls]       = 32'(ej_count[cls]) == Cfg.VcDepth;
@@ -205,6 +207,7 @@ module gx_tgt_req
   // AR buffer places. A bulk read loads only into an empty buffer, so a
   // critical read that comes later waits behind one presented bulk read at most.
   logic [$clog2(ArDepth+1)-1:0] ar_count;
+  logic [$clog2(ArDepth+1)-1:0] ar_next;
   logic [                  1:0] ar_take;
 
   assign ar_take[Crit] = ar_room && 32'(ar_count) < ArDepth;
@@ -337,7 +340,7 @@ module gx_tgt_req
       ({AxWidth{!from_front && link_crit}} & link_crit_ax) |
       ({AxWidth{!from_front && !link_crit}} & link_bulk_ax);
 
-  gx_tgt_storebuf #(
+  gx_head_buf #(
     .Depth(ArDepth),
     .Width(AxWidth)
   ) u_ar (
@@ -349,7 +352,8 @@ module gx_tgt_req
     .pop       (ar_valid && ar_ready),
     .valid     (ar_valid),
     .head      (ar),
-    .count     (ar_count)
+    .count     (ar_count),
+    .count_next(ar_next)
   );
 
   // The response side takes the read up from a register, whose fields count
@@ -459,7 +463,7 @@ module gx_tgt_req
 
   // Occupancy seen only by the checks below
   logic unused_counts;
-  assign unused_counts = ^{ej_count, crq_count};
+  assign unused_counts = ^{ej_count, crq_count, ej_next, ar_next};
 
 `ifndef SYNTHESIS
   for (genvar cls = 0; cls < 2; cls++) begin : g_check

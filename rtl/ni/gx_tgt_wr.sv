@@ -222,16 +222,17 @@ module gx_tgt_wr
 
   assign aw_pop = aw_valid && aw_ready;
 
-  gx_tgt_outbuf #(
+  gx_head_buf #(
     .Depth(AwDepth),
     .Width($bits(gx_axi_pkg::gx_axi_ax_t))
   ) u_aw (
     .clk(clk),
     .rst_n(rst_n),
-    .load(aw_load),
-    .load_data(gx_tgt_ax(
+    .store(aw_load),
+    .store_data(gx_tgt_ax(
       wr_alloc_crit ? awq_front[Crit] : awq_front[Bulk], wr_alloc_crit, Entries, PortLog, FlitLog
     )),
+    .load(aw_load),
     .pop(aw_pop),
     .valid(aw_valid),
     .head(aw),
@@ -318,14 +319,15 @@ module gx_tgt_wr
     .rd_data(stage_rdata)
   );
 
-  gx_tgt_outbuf #(
+  gx_head_buf #(
     .Depth(WDepth),
     .Width($bits(beat_t))
   ) u_w (
     .clk       (clk),
     .rst_n     (rst_n),
+    .store     (w_inflight_q),
+    .store_data({w_inflight_crit_q, w_inflight_last_q, stage_rdata}),
     .load      (w_inflight_q),
-    .load_data ({w_inflight_crit_q, w_inflight_last_q, stage_rdata}),
     .pop       (wbuf_pop),
     .valid     (wbuf_valid),
     .head      (wbuf_head),

@@ -1,17 +1,21 @@
-// Output buffer of an AXI channel of the target, its head held in a register
+// Shift buffer with its head held in a register
 //
 // Entries shift towards the head, so the head and its valid bit are register
-// outputs that the port can show directly. A load goes into the first place
-// left free after this cycle's pop, and the port's READY only pops.
-module gx_tgt_outbuf #(
+// outputs that a port can show directly. The data of `store` goes into the
+// first place left free after this cycle's pop, and only `load` counts it. A
+// plain buffer ties the two together, and a user whose decision comes late in
+// the cycle stores every cycle and loads late, so the decision reaches only the
+// count and the valid bit.
+module gx_head_buf #(
   parameter int unsigned Depth = 2,
   parameter int unsigned Width = 8,
   localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
   input  logic                  clk,
   input  logic                  rst_n,
+  input  logic                  store,
+  input  logic [     Width-1:0] store_data,
   input  logic                  load,
-  input  logic [     Width-1:0] load_data,
   input  logic                  pop,
   output logic                  valid,
   output logic [     Width-1:0] head,
@@ -26,24 +30,27 @@ module gx_tgt_outbuf #(
   logic                          valid_q;
   count_t                        place;
 
-  assign count_next = count_q + count_t'(load) - count_t'(pop);
+  // Count
   assign place      = count_q - count_t'(pop);
+  assign count_next = load ? place + 1'b1 : place;
 
+  // The valid bit takes the load through one gate, because the load can be
+  // the latest input of the cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
       valid_q <= 1'b0;
     end else begin
       count_q <= count_next;
-      valid_q <= count_next != '0;
+      valid_q <= load || place != '0;
     end
   end
 
   // Data registers are not reset, the valid bit covers them
   always_ff @(posedge clk) begin
     for (int index = 0; index < Depth; index++) begin
-      if (load && place == count_t'(index)) begin
-        data_q[index] <= load_data;
+      if (store && place == count_t'(index)) begin
+        data_q[index] <= store_data;
       end else if (pop && index < Depth - 1) begin
         data_q[index] <= data_q[index+1];
       end
@@ -55,6 +62,8 @@ module gx_tgt_outbuf #(
   assign count = count_q;
 
 `ifndef SYNTHESIS
+  a_load_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> store);
   a_load_room :
   assert property (@(posedge clk) disable iff (!rst_n) load |-> count_q < count_t'(Depth) || pop);
   a_pop_valid :
