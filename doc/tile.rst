@@ -348,7 +348,7 @@ when the pair has one, so that the decision does not wait for the compare.
 The decision itself reaches only counts and valid bits. Whatever is on the
 link is stored into the free place of both ejection buffers in every cycle,
 and only a flit of the buffer's own VC that does not go straight to AR is
-counted. The AR buffer (``gx_tgt_storebuf``, like the ejection buffers), the
+counted. The AR buffer (a ``gx_head_buf`` stored every cycle, like the ejection buffers), the
 tables' pending entry and the response side's request register take the
 candidate read in every cycle. The candidate is picked from the critical read
 queue, the fronts and the VC of the link flit, and the late decision only
