@@ -166,53 +166,24 @@ Tests that fail
    * - ``top_bound_short``
      - The required critical load has no bound, above. The run measures
        every critical packet and then fails.
-   * - ``target_reset``
-     - Fails since the bulk response staging takes its slots at the first R
-       beat, which moves the timing of the run. The tree before fails the
-       same checks on other seeds (4 of the 12 seeds 18 to 29, and 4 of 12
-       with the change): the testbench's count of bulk write flits surely
-       staged (35 against a share of 34, while the target's own count was
-       31) and its model of return-ID entries in flight after a port reset.
-       Not traced further, so a fault in the target's request side is not
-       ruled out.
    * - ``top_four_state_small``, ``top_four_state_large``
-     - 593 signals in the small build and 2,304 in the large build are
-       unknown after the power-on reset and not waived: payload wires of the
-       target's output buffers, the target converter's shape and answer
-       logic and the initiator's split state among them. The bulk staging
-       adds the front of its free tracker names and the read port of the
-       first-slot RAM, which are used only under a valid name and a picked
-       read. They have not yet been checked one by one to be payload under
-       a valid bit, so they are not waived.
-   * - ``top_bypass_hold_small``, ``top_bypass_hold_large``
-     - The test sends four bulk reads from four managers, 40 cycles apart,
-       to a target whose READYs are held, and expects them presented in the
-       order sent. Only one bulk AR is presented and one more waits in the
-       ejection buffer, so the other two wait in the target's router on
-       different inputs, where round robin lets the later one through
-       first (order 0 1 3 2). The target presents them in the order they
-       arrived from the network, as the interface specification requires,
-       and the specification leaves the order across managers free, so the
-       test's premise is wrong and the test must be rewritten.
-   * - ``top_qos_random_small_s5026``
-     - A read of ``LAT_BULK(2)`` soon after a clear under traffic returns a
-       packet that the test places outside every cycle between the clear
-       and the read. The latency probe now registers the ejection link and
-       reaches the configuration unit two cycles after a tail instead of
-       one, and the interface specification says which tails a clear
-       covers but not how recent a packet a read includes. Not traced
-       further, so a fault in the capture is not ruled out.
-   * - ``top_b2b_full_small``, ``top_b2b_full_large``
-     - The test expects reads of 16 to 18 distinct IDs presented with RREADY
-       held and an AR held at the port, and sees 20 IDs and ARREADY high.
-       The interface specification now says only that more than 16 IDs can
-       have responses waiting at the manager, so the test does not follow it
-       yet.
+     - The signals added by the reorder buffer's registered grant, the
+       converters' free-entry FIFOs and lookup stages and the target's
+       response staging are unknown after the power-on reset and have to be
+       checked one by one to be payload under a valid bit before they are
+       waived.
 
 Open faults
 -----------
 
-No data corruption or hang is open. ``top_full_tables_large`` found that
+No data corruption or hang is open. ``target_reset`` passes at its CI
+seed. Of the 12 seeds 20 to 31 run on this tree, seed 25 fails the unit
+testbench's rule that a new return-ID binding takes the lowest free entry
+(entry 1 of a table taken while entry 0 was free, right after a target port
+reset). The tree before the target's request-side change failed 4 of the
+12 seeds 18 to 29 on that testbench's count of staged write flits and its
+model of entries in flight after a port reset. Neither was traced, so a
+fault in the target's request side after a port reset is not ruled out. ``top_full_tables_large`` found that
 the target converter's write answer queue, as deep as the 32 writes the
 target can have out, dropped its AW room one entry early, so the last
 critical write of a full table waited for a bulk BRESP. The queue now has
