@@ -333,9 +333,10 @@ the period.
        AR that the bound charges.
      - A waiting critical AR or AW still goes before a waiting bulk one in the
        output buffers, and the bound charges what the buffers allow.
-     - Not yet covered. ``top_bypass_hold_small`` and
-       ``top_bypass_hold_large`` hold the port's READYs but rest on a wrong
-       premise about the order across managers (see the known issues).
+     - ``top_bypass_hold_small`` and ``top_bypass_hold_large``, which hold
+       the port's READYs and check that a waiting critical read is presented
+       right after the held bulk AR, and ``target_crit_first`` and
+       ``target_crit_first_large``.
    * - C5
      - major
      - The flit from the local link to the router's local input is selected by the
@@ -404,8 +405,7 @@ the period.
        response leaves the reorder buffer, so more than 16 IDs can have
        responses waiting at the manager.
      - ``top_full_tables_small`` and ``top_full_tables_large``, and
-       ``top_b2b_full_small`` and ``top_b2b_full_large``, which fail today
-       (see the known issues).
+       ``top_b2b_full_small`` and ``top_b2b_full_large``.
    * - C13
      - minor
      - The acceptance figures of the interface specification (handshakes in a row,
