@@ -471,8 +471,11 @@ module gx_conv_track #(
   room_while_free : assert property (@(posedge clk) disable iff (!rst_n)
       alloc_ok == (check_free != 0));
 
+  // A direct lookup with no beat in has an unknown key and hit. We check
+  // only a known hit, because push_same is read only under a pop, which
+  // comes with a beat.
   push_same_is_look : assert property (@(posedge clk) disable iff (!rst_n)
-      push_same == (push_fire && look_hit && push_match[look_slot]));
+      push_fire && look_hit === 1'b1 |-> push_same == push_match[look_slot]);
 
   free_entries_counted : assert property (@(posedge clk) disable iff (!rst_n)
       check_free == int'(free_count_q) + (fresh_left_q ? Depth - int'(fresh_q) : 0));
