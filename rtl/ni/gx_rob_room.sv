@@ -477,9 +477,11 @@ module gx_rob_room
       kind_q[0], later_shift_q[0], grant_last, grant_beats_m1[PacketBeatsWidth-1:0]
   ) == CostWidth'(grant_cost + acc_t'(MaxPacketBeats)));
 
+  // The shift holds the request's index, unknown after reset, and is read
+  // only under the later-packet kind
   class_copies_agree :
   assert property (@(posedge clk) disable iff (!rst_n)
-      kind_q[1] == kind_q[0] && later_shift_q[1] == later_shift_q[0]);
+      kind_q[1] == kind_q[0] && (kind_q[0] != KindLater || later_shift_q[1] == later_shift_q[0]));
 
   open_grant_follows_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
