@@ -166,12 +166,6 @@ Tests that fail
    * - ``top_bound_short``
      - The required critical load has no bound, above. The run measures
        every critical packet and then fails.
-   * - ``top_four_state_small``, ``top_four_state_large``
-     - The signals added by the reorder buffer's registered grant, the
-       converters' free-entry FIFOs and lookup stages and the target's
-       response staging are unknown after the power-on reset and have to be
-       checked one by one to be payload under a valid bit before they are
-       waived.
 
 Open faults
 -----------
