@@ -265,6 +265,15 @@ Checks not run
        killed by its test. We have not found why, so we rely on eqy here
        only for the combinational lines of the three rows above, never for
        a change to a register's next value.
+   * - four-state scan after reset
+     - ``top_four_state_small`` and ``top_four_state_large`` scan the
+       design once, right after the power-on reset, against a waiver list.
+       Every waived signal was checked by reading its readers to be payload
+       under a valid bit that reset clears. The target's B head slot
+       register, loaded from the first-slot RAM before that RAM is written,
+       was not followed to every reader. The simulator's ``$onehot0`` does
+       not flag unknown bits, so the one-hot assertions say nothing about
+       them.
    * - protocol model limits
      - The Murphi model leaves out two link stages, critical flits and
        bounded release counters, and models the kept input at one input
