@@ -771,8 +771,7 @@ share of its own. The shares leave about 50 ps for clock uncertainty.
        from that register a cycle later.
    * - fast reservation fields, decoded from the converter's buffer head,
        into the reorder buffer's registered grant
-     - initiator 85%, or converter 25% and initiator 60% at a port narrower
-       than the flit
+     - initiator 85%
      - reorder buffer 10%
      - The decode is the cycle after the port handshake, which 2H + 5 needs.
        The counts take the grant a cycle later from that register.
@@ -791,17 +790,15 @@ share of its own. The shares leave about 50 ps for clock uncertainty.
        response is handed over while the port's reset is being flushed.
 
 The unit constraints give every reservation port the pair of 35% and 63%,
-not the finer shares of the table. ``make synth_small`` shows that two of
-these boundaries do not yet meet their shares (see the known issues). The
-reservation round trip misses by 156 ps, from the node's regulator rate
-register into the initiator's splitter register, and by 121 ps from the
-initiator's held register into the stream registers. Paths from the reorder
-buffer's own registers miss by at most 47 ps. The first piece that the initiator cuts from the converter's
-buffer head misses by 294 ps into its own registers and by 178 ps into the
-reorder buffer's registered grant. ``make synth`` has not been run since
-the room checks were registered a cycle ahead. Before that, the first of
-these boundaries missed by 446 ps there and was the worst path of the large
-build, and the second by 191 ps.
+not the finer shares of the table. ``make synth_small`` shows that the
+initiator's side of two boundaries does not yet meet its share (see the
+known issues). The request fields of the reservation round trip are picked
+behind the regulator's paid decision for the held piece, which reads the
+node's rate register in the same cycle, so the paths from that register and
+from the initiator's held register into its splitter and stream registers
+miss by up to 187 ps. The first piece that the initiator cuts from the
+converter's buffer head misses by up to 111 ps into the reorder buffer's
+registered grant.
 
 The router's link boundaries keep the link share on both sides, except its
 local input and output above. The target's AR, AW and W at a mesh-clock

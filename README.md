@@ -58,10 +58,10 @@ row says synthesis. Targets are the customer's requirements.
 | zero-load latency per router, mesh only | 2 cycles | 2.00 for every pair, both builds | `test-mesh_zero_load_small`, `test-mesh_zero_load_large` |
 | uniform-random saturation throughput, 17-flit packets, large mesh | at least 0.40 flits per node per cycle | 0.560 | `test-mesh_saturation_large` |
 | the same on the two bulk VCs only | none | 0.456 | `test-mesh_saturation_bulk_large` |
-| uniform-random saturation throughput through the network interfaces, 16-beat AXI reads and writes at 1.0 flit per node per cycle offered, large build | at least 0.40 flits per node per cycle | 0.416 accepted | `test-top_throughput_large` |
-| the same, small build | at least 0.40 flits per node per cycle | 0.488 accepted | `test-top_throughput_small` |
-| 17-flit packets within 19 cycles head to tail, anchoring on, 0.40 offered load, AXI traffic through the network interfaces (the figure the target is judged on) | at least 90% | 93.3%, 821 of 880 | `test-top_perf_large` |
-| the same over a longer run | at least 90% | 90.1%, 5,426 of 6,021 | `test-top_perf_large_long` |
+| uniform-random saturation throughput through the network interfaces, 16-beat AXI reads and writes at 1.0 flit per node per cycle offered, large build | at least 0.40 flits per node per cycle | 0.407 accepted | `test-top_throughput_large` |
+| the same, small build | at least 0.40 flits per node per cycle | 0.509 accepted | `test-top_throughput_small` |
+| 17-flit packets within 19 cycles head to tail, anchoring on, 0.40 offered load, AXI traffic through the network interfaces (the figure the target is judged on) | at least 90% | 91.3%, 804 of 881 | `test-top_perf_large` |
+| the same over a longer run | at least 90% | 90.7%, 5,460 of 6,018 | `test-top_perf_large_long` |
 | the same with flit injectors at the mesh ports | at least 90% | 87.7% (missed, see the known issues) | `test-anchor_target_on` |
 | the same at mesh level, anchoring off | none | 80.8% | `test-anchor_target_off` |
 | critical packets within their flow's computed bound, four critical initiators at 1/64 flit a cycle with 1- to 4-beat reads and writes to all four DDR ports, every bulk initiator saturating a DDR port | none over the bound | no bound for this load (missed, see the known issues); 100,498 packets, 7,564 critical in 64 flows, worst 29 cycles, on the tree before the target's critical write staging and output buffers, not run since | `make bound` |
