@@ -62,71 +62,53 @@ Missed targets
        the target's critical write staging and output buffers, and not
        repeated on this tree.
    * - 384 MHz at the ASAP7 slow corner
-     - Not met. Every AXI and APB input now goes into a register, every
-       output comes from one, the units of a tile are joined by registers
-       except the listed boundaries, and zero-load AR latency stays exactly
-       2H + 5 through the target's ejection bypass. The router, the
-       configuration unit, the target, the target converter and the local
-       link have no failing path left in ``make synth_small``. It still
-       misses by 412.1 ps on the mesh clock (464.3 ps before), by 226.5 ps
-       and 332.8 ps on the two initiator port clocks, with 3,650 failing end
-       points, and the layout estimate misses by 183 ps (132 ps before).
-       Repeated runs of nearly the same RTL moved the worst slack by up to
-       75 ps. Every failing path starts or ends in an initiator, its
-       reorder buffer or its converter:
+     - Not met, after two rounds of the registered unit boundaries. Every
+       AXI and APB input goes into a register, every output comes from one,
+       the units of a tile are joined by registers except the listed
+       boundaries (the tile specification, "Timing boundaries"), and
+       zero-load AR latency stays exactly 2H + 5. Every port clock meets in
+       both builds, and the router, the configuration unit and the local
+       link have no failing path. The target meets in the small build and
+       misses by 19.5 ps inside its request side in the large one.
+       ``make synth_small`` misses the mesh clock by 187.2 ps with 182
+       failing end points (412.1 ps and 3,650 before the second round, 464.3
+       ps before the first), and its layout estimate meets with 54 ps to
+       spare. ``make synth`` misses by 366.8 ps with 1,116 failing end
+       points (450.2 ps and 32,918 before the second round, 701.9 ps before
+       the first), and its layout estimate misses by 17 ps. Runs of nearly
+       the same RTL moved single groups by up to 200 ps. The failing groups
+       of the large build, by start and end unit (``make synth``):
 
        ==========================================  ==========================  ==========  ==========
        start                                       end                         end points  worst ps
        ==========================================  ==========================  ==========  ==========
-       converter AR crossing or AR buffer          reorder buffer room state   60          -412.1
-       reorder buffer                              reorder buffer              53          -334.0
-       converter port-side owed reads              its read tracker            2,292       -332.8
-       converter R input register                  read converter tracker      1,085       -288.1
-       initiator W staging, read path              reorder buffer              81          -260.5
-       reorder buffer slot store                   R channel picker            23          -203.0
-       initiator and reorder buffer                initiator read path         54          -87.3
-       converter AR crossing, AW queue             injection, write sequencer  2           -9.2
+       initiator read path                         initiator read path         295         -366.8
+       initiator read path                         reorder buffer room         74          -249.0
+       converter AR crossing                       initiator read path         39          -202.5
+       initiator read path                         initiator injection         31          -189.2
+       reorder buffer room                         reorder buffer room         81          -179.0
+       target converter R crossing                 its read answer queue       204         -175.0
+       converter AR buffer and packing             initiator read path         36          -140.5
+       converter AR crossing                       initiator injection         8           -82.7
+       reorder buffer room                         initiator read path         9           -69.6
+       target converter stage, answer queue        its trackers                74          -63.0
+       reorder buffer R channel and picker         R channel                   70          -54.8
+       five other groups                           several                     195         -31.7
        ==========================================  ==========================  ==========  ==========
 
-       The first group is the fast reservation of a read piece, decoded from
-       the converter's buffer head into the reorder buffer's counts in the
-       cycle that 2H + 5 needs. The tracker groups are the per-ID lookup
-       and update of ``gx_conv_track``, which needs a two-stage lookup.
-       ``make synth`` of the large build on this tree misses by 450.2 ps
-       before repair (701.9 ps on the tree before), with 32,918 failing end
-       points, and its layout estimate by 93 ps. Its worst groups are inside the target converters' 256-entry
-       trackers, at every node and worst at the 512-bit port of node 12
-       (read converter 7,180 end points, -450.2 ps, answer queue 13,371,
-       -340.1 ps, the row below), the initiator and
-       reorder buffer reservation (-347.7 ps), the initiator converter's
-       owed reads and read tracker (-260.4 ps), and the ejection bypass from
-       the router into the target (289 end points, -154.0 ps). The router has
-       no failing path of its own. The configuration unit's read multiplexer
-       over the large register map misses by 120.8 ps (10 end points, from
-       the registered address).
-   * - 384 MHz in the converters of the large build
-     - The free-entry search of the converters' pools is gone (a FIFO of
-       free entries hands them out), and the initiator converter's ID
-       lookups are registered. ``make synth`` of the large build then misses
-       by 343.0 ps with 1,899 failing end points (450.2 ps and 32,918
-       before), and its layout estimate by 14 ps. Inside the converters two
-       groups were left in that run: the target converters' answer queue of
-       reads (793 end points, -182.0 ps, from the choice of the lowest owed
-       queue through the made-up R beat's ID into the same queue's lookup)
-       and the initiator converter's read converter (28 end points,
-       -42.6 ps, from its registered lookup into the head state). The first
-       was changed after that run (the choice is now registered), which the
-       synthesis step of ``make pnr-conv_tgt512`` meets by 174.1 ps, and
-       ``make synth`` was not run again. In ``make synth_small`` on this
-       tree the read converter of the 512-bit initiator port (node 3)
-       misses by 196.1 ps in 640 end points, from the registered lookup
-       through the walkers' result into the head state, where a synthesis of
-       the small build before the last three RTL changes met every converter
-       end point by 34 ps or more. Its path is near the clock and moves by
-       about 200 ps between runs of nearly the same RTL. The other failing
-       groups start in the converters' AR buffer or crossing and end in the
-       reorder buffer's fast reservation or the initiator's read path,
-       whose logic lies in those units.
+       The small build fails in the same initiator groups only (read path
+       into itself 105 end points at -187.2 ps, the node's regulator rate
+       register into the read path 30 at -132.7 ps, the converter's AR
+       buffer into the reorder buffer's registered grant 5 at -110.9 ps,
+       and smaller ones). The initiator's request fields of the reservation
+       round trip are picked behind the regulator's paid decision for the
+       held piece, which reads the node's rate register in the same cycle,
+       and its held and splitter registers take the first piece that is cut
+       from the converter's buffer head in the cycle after the handshake.
+       Registering the paid decision needs the next piece's beats from the
+       read path, a port change of the initiator that was not made. The
+       reorder buffer's ``rd_req_ready`` meets its share in the unit layout
+       only with a repair margin (see the layout in the README).
    * - read rate of a DDR port at 100 cycles of subordinate latency
      - The 0.95 R beats per port cycle is not reached. A 16-beat response
        is 17 flits at the flit width, which caps a port at 16/17 (0.941),

@@ -49,13 +49,10 @@ ifneq ($(filter local_link cfg,$(UNIT)),)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 # The initiator converter's AR and AW pop has 8% of the period after the
-# initiator's ready, and the hold buffers at that input left it 0.2 ps short.
-# The reorder buffer's rd_req_ready, which now counts the registered grant,
-# left 34 ps short of its 35% share. Their repairs aim past zero.
+# initiator's ready, and the hold buffers at that input left it 0.2 ps short,
+# so its repairs aim 20 ps past zero.
 ifeq ($(UNIT),conv_init64)
   export SETUP_SLACK_MARGIN = 20
-else ifeq ($(UNIT),rob)
-  export SETUP_SLACK_MARGIN = 60
 endif
 export PLACE_DENSITY ?= 0.60
 export CORE_ASPECT_RATIO = 1
