@@ -16,18 +16,24 @@ Features not built
 
    * - issue
      - reason
-   * - equivalence of the 512-bit target converter
-     - The equivalence check gives no answer on the synthesized netlist of
-       the 512-bit target converter (``make equiv-synth-conv_tgt512``). It
-       first failed because synthesis merged 4,096 register bits of the read
-       converter's tracker pool whose entries are always written alike and
-       removed 256 constant pack bits, so 1,057 registers had no match. The
-       read converter now passes its pool layout to the tracker, so those
-       bits are no longer in the RTL, and synthesis of the unit finds no
-       constant register bit any more. A run after the synthesis step alone,
-       with a budget of 1,500 s, still ended without an answer, with 1,632
-       registers without a partner, which have not been identified. The
-       routed netlist was not checked.
+   * - equivalence of the target and the 512-bit target converter
+     - ``make equiv`` gives no answer on the synthesized netlists of these
+       two units. The target's run used its 4,500 s budget and left 2,148
+       registers without a partner, 124 of them found constant. The 512-bit
+       target converter's run used its 3,000 s budget with 1,638 registers
+       without a partner, and the checker notes that the reset leaves some
+       registers unset, so the proof might hold with those registers left
+       free after reset, which was not tried.
+       Both runs compare from the end of a reset. The read converter's
+       pool no longer holds the alike and constant bits that synthesis
+       merged before. The routed netlists of the two units were not
+       checked.
+   * - equivalence of the 64-bit initiator converter
+     - ``make equiv-synth-conv_init64`` gives no answer within its 3,600 s
+       budget on this tree, with 709 registers without a partner, where
+       the tree before the converters' free-entry FIFOs and registered
+       lookups was proved in about 5 minutes. The routed run did not
+       finish. Which registers lack a partner has not been looked at.
 
 Missed targets
 --------------
@@ -109,6 +115,16 @@ Missed targets
        read path, a port change of the initiator that was not made. The
        reorder buffer's ``rd_req_ready`` meets its share in the unit layout
        only with a repair margin (see the layout in the README).
+   * - 384 MHz in the reorder buffer's own layout
+     - ``make pnr-rob`` misses setup at the slow corner by 34.1 ps, on the
+       path from the registered grant (``u_room.grant_beats_m1``) to the
+       ``rd_req_ready`` output, which has the reorder buffer's 35% share of
+       the reservation round trip. The ready now adds the registered grant
+       to the counts it checks, so that a request right after a grant is
+       judged with it counted. A second layout with a repair margin of
+       60 ps missed by 36.7 ps, so after two attempts the unit is listed
+       here with its best figure. Every other figure of the unit's layout
+       passes (no DRC or antenna violation, hold met by 5.2 ps).
    * - read rate of a DDR port at 100 cycles of subordinate latency
      - The 0.95 R beats per port cycle is not reached. A 16-beat response
        is 17 flits at the flit width, which caps a port at 16/17 (0.941),
@@ -177,11 +193,10 @@ Checks not run
 
    * - check
      - reason
-   * - equivalence and gate-level runs of the current layouts
-     - The layouts in the README's layout table come from one ``make pnr``
-       on the current tree. Their synthesized and routed netlists were not
-       checked with ``make equiv`` and not run in ``make gate``. The proofs
-       listed in the README are of earlier layouts.
+   * - equivalence of the large build as a whole
+     - ``make equiv`` checks each unit of the layout table on its own. The
+       tile and the mesh are not checked as a whole, and the gate-level run
+       of a whole build is of the small one only (``make gate``).
    * - formal, open proofs
      - ``make formal`` (16 proofs, 600 s limit each) runs in CI and passes
        on the current router with a 16-bit test flit: credit and ownership
@@ -204,12 +219,13 @@ Checks not run
        They stay in ``make formal_open``, outside CI, and
        ``dv/formal/README.rst`` gives each one's strongest result.
    * - coverage
-     - ``make coverage`` runs in CI and gives 98.1% of lines and 90.6% of
+     - ``make coverage`` runs in CI and gives 97.4% of lines and 90.1% of
        branches over 82 Verilator runs on this tree, against 90% of each,
-       so the branch figure has little margin. Branches of the
-       configuration unit (75.2%), the target (87.3%) and the converters
-       (88.6%) are below 90% on their own, and the configuration unit's
-       lines (87.7%) too. Only 19 of the top
+       so the branch figure has almost no margin: a change that adds
+       untested branches fails CI. Branches of the configuration unit
+       (77.0%), the converters (87.5%), the target (87.6%) and the
+       initiator (89.4%) are below 90% on their own, and the configuration
+       unit's lines (88.7%) too. Only 19 of the top
        tests run under Verilator, and the newer top tests (full tables,
        read rate, the kept seeds, four-state) do not. Nothing of the RTL is
        excluded. Verilator cannot call the testbench tasks that hold a fork
@@ -228,12 +244,11 @@ Checks not run
        proof matches registers freely, so it assumes the RTL starts in
        whatever state suits it.
    * - mutant proofs and waivers
-     - Two rows are waived, the limit. m082 changes the port form of the
-       target converter, which has no load while the tile sets
-       ``PortBeats`` clear, so it is equivalent in both builds. m085
-       inverts the class bit that ranks B responses of different IDs in the
-       reorder buffer, critical first, and no test yet checks that ranking,
-       so it survives and a directed test is owed. Five rows survive their
+     - One row is waived. m082 changes the port form of the target
+       converter, which has no load while the tile sets ``PortBeats``
+       clear, so it is equivalent in both builds. m085, which inverts the
+       class bit that ranks B responses of different IDs in the reorder
+       buffer, is now killed by ``top_b_rank_small``. Five rows survive their
        tests and are proved equivalent instead, and ``make mutants`` runs each proof and fails
        the row when it does not pass. eqy proves the two lint sinks (m011,
        m032) and the splitter row (m070) with every other module as a black

@@ -46,6 +46,38 @@ reverse anchored round-robin link scheduling.
 Missed targets and open faults are in the known-issues document
 (`doc/known_issues.rst`).
 
+## Release 1.0
+
+This tree is release 1.0. Every unit of the requirements is in RTL, wired
+into `gx_noc` and tested there, and `bash .ci/run` passes on it. The release
+meets these targets of the requirements, each measured on this tree by the
+make target named in the table below: zero-load AR latency of exactly 2H + 5
+in both builds, two cycles per router, saturation throughput of at least
+0.40 flits per node per cycle in the mesh and through the network
+interfaces of both builds, 90% of 17-flit packets within 19 cycles through
+the network interfaces (short and long run), line and branch coverage of
+90%, the mutant table, and a clean four-state start from reset in RTL and in
+the small build's synthesized netlist. Seven of the eight units meet 384 MHz
+at both corners in their own layout.
+
+It misses these, which the known issues give with their best figures:
+
+- 384 MHz for the whole NoC in synthesis: -187.2 ps in the small build
+  (`make synth_small`) and -366.8 ps in the large one (`make synth`), both in
+  the initiator's read path.
+- 384 MHz in the reorder buffer's own layout, by 34.1 ps (`make pnr-rob`).
+- A latency bound for the required critical load (`make bound_admit`,
+  `test-top_bound_short`).
+- 90% of 17-flit packets within 19 cycles with flit injectors at the mesh
+  ports instead of network interfaces, 87.7% (`test-anchor_target_on`).
+- Equivalence of the netlists of the target, the 512-bit target converter
+  and the 64-bit initiator converter with their RTL, which gave no answer in
+  the time allowed (`make equiv`). The other five units are proved.
+
+Not run in full on this tree: the reset sweep (`make reset_sweep`, of
+which the directed part and 14 small-build seeds ran and passed),
+`make bound` at the required load and `make saturation`.
+
 ## Measured results
 
 Measured by the make target named in each row, in simulation unless the
@@ -70,14 +102,14 @@ row says synthesis. Targets are the customer's requirements.
 | 64-bit initiator port bandwidth at saturation, writes / reads | none | 7.28 / 7.27 bytes per port cycle, on the tree before the registered boundaries, not run since | `make saturation` |
 | 512-bit target port bandwidth at saturation, writes / reads | none | 28.5 / 29.6 bytes per port cycle (10.9 / 11.4 GB/s at 384 MHz), on the tree before the registered boundaries, not run since | `make saturation` |
 | R beats per port cycle at a target at the flit width, 16 sources, 100 cycles of subordinate read latency, 256 staging slots | 0.95, design review R11, not a requirement | 0.941, the 16/17 cap of 17-flit responses (missed, see the known issues) | `make target_read_rate` |
-| R beats per port cycle at DDR-port target 5, same-clock large build, 16-beat reads at 100 cycles of subordinate read latency, one / two / four 256-bit readers | 0.95, design review R11, not a requirement | 0.613 / 0.817 / 0.835 arriving, 0.613 / 0.813 / 0.831 leaving (missed: one reader is held by its reorder buffer, more by the local link at 16/19, see the known issues) | `make read_rate` |
-| reset of one domain alone in mid-traffic (mesh, initiator port, target port), seeds passing in each build and in the directed reset testbench | 20 of 20 per domain | 180 of 180, on the tree before the registered boundaries, not run since | `make reset_sweep` |
-| RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 98.1% of lines, 90.6% of branches, in the CI run of this tree | `make coverage` |
-| mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 70 rows: 63 killed, 5 proved equivalent by their proofs (m011, m032, m045, m065, m070), 2 waived (m082, the converter's unused port form, and m085, which no test catches yet), all run on this tree | `make mutants` |
-| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -450.2 ps, inside the target converters' 256-entry trackers, worst at the 512-bit port of node 12 (missed, see the known issues) | `make synth` |
-| the same, small build (synthesis) | at least 0 ps | -412.1 ps, the AR crossing of the 128-bit initiator at node 1 into its reorder buffer's room state (missed, see the known issues) | `make synth_small` |
-| cells, registers, area with macros, macros, large build (synthesis) | none | 6,022,762 cells, 1,435,038 registers, 1,025,259 um2, 640 register file macros | `make synth` |
-| the same, small build (synthesis) | none | 925,466 cells, 233,181 registers, 144,290 um2, 52 register file macros | `make synth_small` |
+| R beats per port cycle at DDR-port target 5, same-clock large build, 16-beat reads at 100 cycles of subordinate read latency, one / two / four 256-bit readers | 0.95, design review R11, not a requirement | 0.613 / 0.839 / 0.834 arriving, 0.613 / 0.835 / 0.831 leaving (missed: one reader is held by its reorder buffer, more by the local link at 16/19, see the known issues) | `make read_rate` |
+| reset of one domain alone in mid-traffic (mesh, initiator port, target port), seeds passing in each build and in the directed reset testbench | 20 of 20 per domain | the directed reset testbench 60 of 60 (20 per domain) and 14 small-build seeds of 60, all passing, on this tree; the rest of the small-build seeds and the 60 large-build seeds were not run on this tree (180 of 180 on the tree before the registered boundaries) | `make reset_sweep` |
+| RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 97.4% of lines, 90.1% of branches, in the CI run of this tree | `make coverage` |
+| mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 71 rows: 65 killed, 5 proved equivalent by their proofs (m011, m032, m045, m065, m070), 1 waived (m082, the converter's unused port form) | `make mutants` |
+| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -366.8 ps, 1,116 failing end points, inside the initiator's read path at node 15; every port clock meets; layout estimate 17 ps short (missed, see the known issues) | `make synth` |
+| the same, small build (synthesis) | at least 0 ps | -187.2 ps, 182 failing end points, inside the initiator's read path at node 0; every port clock meets; layout estimate met by 54 ps (missed, see the known issues) | `make synth_small` |
+| cells, registers, area with macros, macros, large build (synthesis) | none | 6,587,306 cells, 1,564,006 registers, 1,101,995 um2, 640 register file macros | `make synth` |
+| the same, small build (synthesis) | none | 967,679 cells, 241,913 registers, 149,789 um2, 52 register file macros | `make synth_small` |
 
 The 512-bit target port is limited by its 256-bit local link. Synthesis
 times setup before placement only.
@@ -88,12 +120,15 @@ times setup before placement only.
 flow configuration (`syn/config.mk`) and one set of constraints
 (`syn/gx_units.sdc`), with the mesh clock and every port clock at 384 MHz.
 Setup is timed at the slow corner (WC) and hold at the fast corner (BC).
-The table comes from one end-to-end `make pnr` on the tree before the
-registered unit boundaries and the target's critical write staging, which
-passed for all eight units. No unit there has an unplaced or unrouted net,
-a router DRC violation, an antenna violation or negative slack at either
-corner. Every unit but the router has changed since, and none was laid out
-again.
+Every unit of the table was laid out on this tree. No unit has an unplaced
+or unrouted net, a router DRC violation or an antenna violation, and every
+unit but the reorder buffer meets setup and hold at both corners. The
+reorder buffer misses setup by 34.1 ps on its `rd_req_ready` output, which
+now counts the registered grant and has 35% of the period. A second run
+with a repair margin of 60 ps missed by 36.7 ps, so the margin was taken out
+again and the miss is listed in the known issues. The 64-bit initiator
+converter missed by 0.2 ps at its AR and AW pop input and meets with a
+repair margin of 20 ps (`syn/config.mk`).
 
 The register files of the reorder buffer and the target are placed by
 `syn/gx_units_macros.tcl` in rows along the top and bottom edges of the
@@ -104,31 +139,35 @@ initiator's macros are placed by the flow's macro placer.
 
 | unit (`make pnr-UNIT`) | setup WNS ps | hold WNS ps | cells | registers | area um2 | util | macros | power mW |
 |---|---|---|---|---|---|---|---|---|
-| router (node 5) | 637.6 | 25.8 | 112,741 | 25,405 | 15,437 | 0.50 | 0 | 17.8 |
-| configuration unit (`cfg`) | 870.0 | 38.5 | 20,696 | 3,918 | 2,999 | 0.59 | 0 | 2.8 |
-| local link | 631.3 | 49.8 | 2,203 | 16 | 198 | 0.16 | 0 | 0.3 |
-| target (node 3) | 848.2 | 18.2 | 126,805 | 21,605 | 21,742 | 0.48 | 17 | 52.7 |
-| initiator converter, 64-bit (`conv_init64`) | 110.6 | 19.5 | 35,277 | 7,614 | 4,999 | 0.48 | 0 | 4.7 |
-| target converter, 512-bit (`conv_tgt512`) | 286.7 | 15.6 | 162,184 | 36,401 | 22,600 | 0.50 | 0 | 21.8 |
-| reorder buffer (`rob`) | 187.5 | 14.1 | 39,357 | 7,935 | 7,186 | 0.32 | 5 | 17.9 |
-| initiator (node 0) | 71.2 | 23.9 | 27,140 | 4,729 | 4,339 | 0.50 | 7 | 20.4 |
+| router (node 5) | 556.8 | 29.2 | 112,199 | 25,445 | 15,432 | 0.50 | 0 | 17.4 |
+| configuration unit (`cfg`) | 1294.0 | 31.6 | 21,938 | 4,399 | 3,283 | 0.59 | 0 | 3.6 |
+| local link | 41.8 | 40.0 | 2,232 | 24 | 208 | 0.15 | 0 | 0.2 |
+| target (node 3) | 328.9 | 14.4 | 160,390 | 29,215 | 28,712 | 0.48 | 28 | 85.5 |
+| initiator converter, 64-bit (`conv_init64`) | 59.1 | 24.1 | 54,908 | 11,449 | 7,668 | 0.48 | 0 | 7.6 |
+| target converter, 512-bit (`conv_tgt512`) | 425.0 | 17.9 | 175,512 | 40,407 | 24,595 | 0.49 | 0 | 24.9 |
+| reorder buffer (`rob`) | -34.1 (missed) | 5.2 | 43,329 | 8,639 | 7,756 | 0.32 | 5 | 17.8 |
+| initiator (node 0) | 62.0 | 23.9 | 29,685 | 4,702 | 4,499 | 0.50 | 7 | 20.5 |
 
 `make equiv` proves each unit's synthesized and routed netlist equal to
-its RTL, with the macros compared at their pins. Both netlists of the
-router, the configuration unit, the local link, the target, the reorder
-buffer, the initiator and the 64-bit initiator converter were proved on
-earlier layouts, those of the initiator and the 64-bit converter on an
-earlier state of this tree. The netlists behind the table above have not
-been checked again. The 512-bit target converter gave no answer on its synthesized netlist and its
-routed run was not finished, see the known issues. `make gate` runs the
-router's mesh tests and the local link's unit tests on their routed
-netlists from unknown values, and all four runs passed on those layouts.
-It also runs a short random test of the small build's synthesized netlist
-against the model from unknown values and checks every control output of
-the top for X after reset. On this tree it passed with 115 reads and 127
-writes and 89,534 port samples free of X (`make gate-noc_small_four_state`).
-The large build's netlist was not run, because the simulator would need
-about 13 GB for it.
+its RTL from the end of a reset, with the macros compared at their pins.
+On this tree both netlists of the router, the configuration unit, the
+local link, the reorder buffer and the initiator were proved. The 64-bit
+initiator converter's synthesized netlist gave no answer within 3,600 s (709
+registers without a partner), where the tree before its free-entry FIFO and
+registered lookups was proved, and its routed run did not finish.
+The target's synthesized netlist gave no answer within 4,500 s (2,148
+registers without a partner), and the 512-bit target converter's within
+3,000 s (1,638). The routed netlists of those three units were not checked,
+see the known issues.
+
+`make gate` runs the router's mesh tests and the local link's unit tests on
+their routed netlists from unknown values, and a short random test of the
+small build's synthesized netlist against the model from unknown values,
+which checks every control output of the top for X after reset. All five
+runs passed on this tree; the netlist run had 115 reads, 127 writes and
+99,595 port samples free of X (`make gate-noc_small_four_state`). The large
+build's netlist was not run, because the simulator would need about 13 GB
+for it.
 
 ## Building and testing
 
