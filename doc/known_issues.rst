@@ -180,7 +180,9 @@ the target converter's write answer queue, as deep as the 32 writes the
 target can have out, dropped its AW room one entry early, so the last
 critical write of a full table waited for a bulk BRESP. The queue now has
 one entry more. ``make reset_sweep`` passed 180 of 180 runs on the tree
-before the registered boundaries and was not run again on this tree. The
+before the registered boundaries. On this tree its directed part passed
+60 of 60 and 14 of the 60 small-build seeds ran, all passing; the other
+small-build seeds and the 60 large-build seeds were not run. The
 reset tests of CI (``top_reset_*``, ``reset_r8_*``, ``top_reset_held_*`` and
 the kept sweep seeds) pass.
 
