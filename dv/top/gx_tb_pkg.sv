@@ -89,7 +89,8 @@ package gx_tb_pkg;
     StatMeshHit,
     StatExokayReads,
     StatExokayWrites,
-    StatExokayWithError
+    StatExokayWithError,
+    StatClassChanged
   } gx_stat_e;
 
   // One manager transaction
@@ -205,6 +206,11 @@ package gx_tb_pkg;
   int  rready_lag[MaxNodes];    // port cycles before the mesh side sees an R beat
   int stray_b[MaxNodes];
   int stray_r[MaxNodes];
+  // Stray responses sent back to back with random IDs, each logged when taken, so only for a port
+  // with nothing outstanding
+  int stray_b_count[MaxNodes];
+  int stray_r_count[MaxNodes];
+  bit stray_flood;              // READY may drop under the stray responses
 
   // Subordinate limits that the latency bound assumes, -1 where a node has none
   int ready_limit[MaxNodes];
@@ -249,6 +255,7 @@ package gx_tb_pkg;
     error_pct = 0;
     exokay_pct = 0;
     crit_first = 0;
+    stray_flood = 0;
     aw_back_to_back = 0;
     quiet = 0;
     mesh_cycle = 0;
@@ -279,6 +286,8 @@ package gx_tb_pkg;
       force_resp[node] = -1;
       stray_b[node] = -1;
       stray_r[node] = -1;
+      stray_b_count[node] = 0;
+      stray_r_count[node] = 0;
       ready_limit[node] = -1;
       read_time_limit[node] = -1;
       write_time_limit[node] = -1;

@@ -62,7 +62,8 @@ module gx_tb_subordinate
   bit     b_busy;
   int     b_slot;
   int     b_resp;
-  bit     stray_busy;
+  int     stray_r_busy;  // 0 none, 1 logged by the test, 2 logged at its handshake
+  int     stray_b_busy;
 
   // Cycles that each request channel has held READY low under VALID
   int     ar_low;
@@ -83,7 +84,8 @@ module gx_tb_subordinate
     r_entered.delete();
     r_credit = 0.0;
     b_busy = 0;
-    stray_busy = 0;
+    stray_r_busy = 0;
+    stray_b_busy = 0;
     ar_low = 0;
     aw_low = 0;
     w_low = 0;
@@ -199,8 +201,9 @@ module gx_tb_subordinate
     end
 
     if (rsp.r_valid && req.r_ready) begin
-      if (stray_busy) begin
-        stray_busy = 0;
+      if (stray_r_busy != 0) begin
+        if (stray_r_busy == 2) gx_model_stray(Node, 0);
+        stray_r_busy = 0;
       end else begin
         result = gx_model_tgt_rbeat(reads[r_slot].piece, reads[r_slot].beat, r_resp,
                                     int'(rsp.r.last));
@@ -217,8 +220,9 @@ module gx_tb_subordinate
       progress_cycle = mesh_cycle;
     end
     if (rsp.b_valid && req.b_ready) begin
-      if (stray_busy) begin
-        stray_busy = 0;
+      if (stray_b_busy != 0) begin
+        if (stray_b_busy == 2) gx_model_stray(Node, 1);
+        stray_b_busy = 0;
       end else begin
         result = gx_model_tgt_bresp(writes[b_slot].piece, b_resp);
         model_check(result, $sformatf("target %0d B", Node));
@@ -245,8 +249,9 @@ module gx_tb_subordinate
         r_credit -= 1.0;
       end
     end
-    if (edges_since_reset > 3 && (!req.b_ready || !req.r_ready && !(rready_drain[Node] >= 0.0
-                                                                    && r_entered.size() >= 13))) begin
+    // A flood of stray responses needs more room than the port reserves, so READY may drop then
+    if (edges_since_reset > 3 && !stray_flood
+        && (!req.b_ready || !req.r_ready && !(rready_drain[Node] >= 0.0 && r_entered.size() >= 13))) begin
       late_fail("RREADY BREADY", $sformatf("target %0d: RREADY %0b BREADY %0b at edge %0d after reset, R crossing estimate %0d beats",
                                            Node, req.r_ready, req.b_ready, edges_since_reset,
                                            r_entered.size()));
@@ -310,13 +315,24 @@ module gx_tb_subordinate
     gx_axi_r512_t r;
     bit [511:0] data;
     int slot;
+    if (!r_busy && stray_r_count[Node] > 0) begin
+      r = '0;
+      r.id = 8'($urandom_range(255));
+      r.last = 1'b1;
+      stray_r_count[Node]--;
+      stray_r_busy = 2;
+      r_busy = 1;
+      rsp.r <= r;
+      rsp.r_valid <= 1'b1;
+      return;
+    end
     if (r_busy || response_hold[Node] || percent(r_gap_pct)) return;
     if (stray_r[Node] >= 0) begin
       r = '0;
       r.id = 8'(stray_r[Node]);
       r.last = 1'b1;
       stray_r[Node] = -1;
-      stray_busy = 1;
+      stray_r_busy = 1;
       r_busy = 1;
       rsp.r <= r;
       rsp.r_valid <= 1'b1;
@@ -361,12 +377,22 @@ module gx_tb_subordinate
     int slots[$];
     gx_axi_b_t b;
     int slot;
+    if (!b_busy && stray_b_count[Node] > 0) begin
+      b.id = 8'($urandom_range(255));
+      b.resp = 2'(RespOkay);
+      stray_b_count[Node]--;
+      stray_b_busy = 2;
+      b_busy = 1;
+      rsp.b <= b;
+      rsp.b_valid <= 1'b1;
+      return;
+    end
     if (b_busy || response_hold[Node] || percent(r_gap_pct)) return;
     if (stray_b[Node] >= 0) begin
       b.id = 8'(stray_b[Node]);
       b.resp = 2'(RespOkay);
       stray_b[Node] = -1;
-      stray_busy = 1;
+      stray_b_busy = 1;
       b_busy = 1;
       rsp.b <= b;
       rsp.b_valid <= 1'b1;
