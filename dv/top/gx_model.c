@@ -95,6 +95,7 @@ typedef struct {
   int orphan;     // its manager was reset
   int mesh_hit;   // outstanding at a mesh reset
   int must_match; // write whose data this read must return
+  int class_open; // a QoS write came before any piece was presented, so either class is right
   int keep;       // a read still compares against this write's data
   uint8_t *wdata;
   uint8_t *wstrb;
@@ -538,6 +539,21 @@ static int register_slot(int offset, uint32_t **slot, uint32_t *mask, int *kind)
   return 0;
 }
 
+// The initiator classifies a request when it takes it from the port's buffer, which the model
+// does not see. A burst accepted before a QoS write and not yet presented anywhere may therefore
+// be of either class, and its first presentation decides.
+static void open_classes(int node) {
+  for (int handle = 0; handle < txn_count; handle++) {
+    txn_t *txn = &txns[handle];
+    int waiting = txn->pieces > 0;
+    if (txn->node != node || txn->done || txn->target < 0) continue;
+    for (int p = txn->first_piece; p < txn->first_piece + txn->pieces; p++) {
+      if (pieces[p].state != PIECE_WAITING) waiting = 0;
+    }
+    if (waiting) txn->class_open = 1;
+  }
+}
+
 int gx_model_apb_write(int addr, int data, int strb) {
   int offset = addr & 0xFFC;
   uint32_t *slot;
@@ -546,6 +562,7 @@ int gx_model_apb_write(int addr, int data, int strb) {
   if (!register_slot(offset, &slot, &mask, &kind)) return 1;
   if (kind == 1) {
     *slot = with_strobes(*slot, (uint32_t)data, strb, mask);
+    if (offset >= 0x300 && offset < 0x400) open_classes((offset - 0x300) / 8);
   } else if (kind == 2) {
     uint32_t clear = with_strobes(0, (uint32_t)data, strb, mask);
     irq_status &= ~clear;
@@ -1408,6 +1425,73 @@ static int may_skip(const piece_t *piece) {
   return txn->orphan || txn->mesh_hit || reset_eligible(piece);
 }
 
+// The next waiting piece of each source's flow that matches a presentation, and how many
+// sources had one. With open_only, only bursts whose class is still open count. A burst whose
+// class is open may turn out to be of the other class, so it holds back no other.
+static int find_waiting(int node, int crit, int write, int64_t addr, int len, int size, int burst, int cache,
+                        int prot, int qos, int open_only, int *count) {
+  int found = -1;
+  *count = 0;
+  for (int source = 0; source < num_nodes; source++) {
+    for (int p = flow_head[node][source][crit][write]; p >= 0; p = pieces[p].next) {
+      piece_t *piece = &pieces[p];
+      txn_t *txn = &txns[piece->txn];
+      if (piece->state != PIECE_WAITING) continue;
+      if (piece->addr == addr && piece->len == len && piece->size == size && piece->burst == burst &&
+          txn->cache == cache && txn->prot == prot && txn->qos == qos && (!open_only || txn->class_open)) {
+        found = p;
+        (*count)++;
+        break;
+      }
+      if (!may_skip(piece) && !txn->class_open) break;
+    }
+  }
+  return found;
+}
+
+static void flow_unlink(int p) {
+  piece_t *piece = &pieces[p];
+  int *head = &flow_head[piece->target][piece->source][piece->crit][piece->write];
+  int *tail = &flow_tail[piece->target][piece->source][piece->crit][piece->write];
+  int before = -1;
+  for (int q = *head; q >= 0; before = q, q = pieces[q].next) {
+    if (q != p) continue;
+    if (before < 0) *head = piece->next;
+    else pieces[before].next = piece->next;
+    if (*tail == p) *tail = before;
+    break;
+  }
+  piece->next = -1;
+}
+
+// Pieces of one source stay in acceptance order, which is the order of their handles
+static void flow_insert(int p) {
+  piece_t *piece = &pieces[p];
+  int *head = &flow_head[piece->target][piece->source][piece->crit][piece->write];
+  int *tail = &flow_tail[piece->target][piece->source][piece->crit][piece->write];
+  int before = -1;
+  int q = *head;
+  while (q >= 0 && q < p) {
+    before = q;
+    q = pieces[q].next;
+  }
+  piece->next = q;
+  if (before < 0) *head = p;
+  else pieces[before].next = p;
+  if (q < 0) *tail = p;
+}
+
+static void flip_class(int handle) {
+  txn_t *txn = &txns[handle];
+  for (int p = txn->first_piece; p < txn->first_piece + txn->pieces; p++) {
+    flow_unlink(p);
+    pieces[p].crit = !txn->crit;
+    flow_insert(p);
+  }
+  txn->crit = !txn->crit;
+  stats[GX_STAT_CLASS_CHANGED]++;
+}
+
 int gx_model_tgt_req(int node, int write, int id, int64_t addr, int len, int size, int burst, int lock, int cache,
                      int prot, int qos, int64_t time) {
   int crit;
@@ -1418,18 +1502,13 @@ int gx_model_tgt_req(int node, int write, int id, int64_t addr, int len, int siz
     return fail("target %d: %s ID 0x%02x outside 0..%d", node, write ? "AW" : "AR", id, 2 * ret_id_share - 1);
   }
   crit = id >= ret_id_share;
-  for (int source = 0; source < num_nodes; source++) {
-    for (int p = flow_head[node][source][crit][write]; p >= 0; p = pieces[p].next) {
-      piece_t *piece = &pieces[p];
-      txn_t *txn = &txns[piece->txn];
-      if (piece->state != PIECE_WAITING) continue;
-      if (piece->addr == addr && piece->len == len && piece->size == size && piece->burst == burst &&
-          txn->cache == cache && txn->prot == prot && txn->qos == qos) {
-        found = p;
-        found_count++;
-        break;
-      }
-      if (!may_skip(piece)) break;
+  found = find_waiting(node, crit, write, addr, len, size, burst, cache, prot, qos, 0, &found_count);
+  if (found_count == 0) {
+    int other_count;
+    int other = find_waiting(node, !crit, write, addr, len, size, burst, cache, prot, qos, 1, &other_count);
+    if (other_count == 1) {
+      flip_class(pieces[other].txn);
+      found = find_waiting(node, crit, write, addr, len, size, burst, cache, prot, qos, 0, &found_count);
     }
   }
   if (found_count == 0) {
@@ -1471,7 +1550,7 @@ int gx_model_tgt_req(int node, int write, int id, int64_t addr, int len, int siz
   {
     piece_t *piece = &pieces[found];
     for (int p = flow_head[node][piece->source][crit][write]; p != found; p = pieces[p].next) {
-      if (pieces[p].state != PIECE_WAITING) continue;
+      if (pieces[p].state != PIECE_WAITING || txns[pieces[p].txn].class_open) continue;
       if (txns[pieces[p].txn].orphan || txns[pieces[p].txn].mesh_hit) {
         pieces[p].state = PIECE_DROPPED;
         stats[GX_STAT_DROPPED]++;
@@ -1494,6 +1573,7 @@ int gx_model_tgt_req(int node, int write, int id, int64_t addr, int len, int siz
     int bound = pair_target_id[node][write][source][crit][manager_id];
     piece_text(piece, text, sizeof(text));
     txn_t *txn = &txns[piece->txn];
+    txn->class_open = 0;
     piece->state = PIECE_PRESENTED;
     piece->target_id = id;
     piece->alias = found;
