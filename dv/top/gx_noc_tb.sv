@@ -1556,6 +1556,8 @@ module gx_noc_tb;
 `include "gx_tb_rate.svh"
 `endif
 `include "gx_tb_registered.svh"
+`include "gx_tb_stray.svh"
+`include "gx_tb_waiting.svh"
 
   // Main
   // Every reset is asserted by an edge just after time zero, as at power-on
@@ -1651,6 +1653,9 @@ module gx_noc_tb;
       "b_rank": run_b_rank();
       "reset_held": run_reset_held();
       "throughput": run_throughput();
+      "stray": run_stray();
+      "qos_waiting": run_qos_waiting();
+      "narrow_hold": run_narrow_hold();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 
