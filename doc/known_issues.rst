@@ -164,6 +164,21 @@ Tests that fail
    * - ``top_bound_short``
      - The required critical load has no bound, above. The run measures
        every critical packet and then fails.
+   * - ``top_stray_*`` (six tests)
+     - ERR_COUNT_PROTO loses kind-4 events when a target port takes a stray
+       R and a stray B in two consecutive cycles. With every target doing
+       so, the large build counts 84 of 96 and the small build 23 of 24.
+       With a stray R and B in every cycle, about half are counted.
+   * - ``top_qos_wait_*`` (eight tests)
+     - The initiator's ``ar_payload_stable`` and ``aw_payload_stable``
+       assertions fire when a write of QOS_THRESH, or of QOS_REG RATE to
+       zero and back, changes the class of a request waiting in the port's
+       input buffer. Every response and class is correct.
+   * - ``top_narrow_hold_n1_large``, ``top_narrow_hold_n12_large``
+     - The 128-bit and 64-bit mesh-clock initiator converters drop an
+       offered AR without a handshake when their read tracking is one
+       short of full (``nif_ar_held`` and ``ar_valid_held`` fire). Every
+       response is correct.
 
 Open faults
 -----------
@@ -313,6 +328,16 @@ Weaknesses
        tokens before their timestamp. The interface document does not say
        whether later pieces of a held critical read burst can take tokens
        while an earlier piece waits for its tag.
+   * - class of a request waiting at a QoS write
+     - The reference model cannot see when the initiator takes a request
+       from the port's buffer. A burst accepted before a write of QOS_THRESH
+       or QOS_REG and not yet presented at any target may therefore take
+       either class, and other bursts of its flow may pass it. The
+       threshold tests still require that some waiting burst changes class.
+   * - READY under a flood of stray responses
+     - A stray R or B every port cycle needs more room than the target port
+       reserves, so the stray flood tests do not check that RREADY and
+       BREADY stay high. They check the count only.
    * - held critical read
      - Only one critical read burst waits for tokens at a time. A second
        critical AR waits on the AR channel, and every AR behind it waits
