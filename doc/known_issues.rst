@@ -563,10 +563,15 @@ Weaknesses
        beat-size inputs are unused.
    * - timing exceptions
      - The tile's timing boundaries table lists the exceptions with their
-       shares. ``make synth_small`` shows that the reservation between the
-       initiator and the reorder buffer does not yet meet its shares, and
-       the unit constraints give all reservation ports one pair of shares.
-       No unit was laid out with the new constraints.
+       shares, and the unit constraints give each side its share.
+       ``make synth_small`` shows that the reservation between the
+       initiator and the reorder buffer does not yet meet its shares.
+       ``make pnr-local_link`` misses setup at the slow corner by 4.1 ps
+       (total negative slack 7.0 ps) on the ejection link, at one bit of
+       ``rob_rsp_ctl`` and of ``tgt_ej_ctl``. The local link's 5% of the
+       period leaves 80 ps after the clock uncertainty for an input buffer,
+       one AND gate and an output buffer. The other units were not laid
+       out with these constraints.
    * - target figures of the bound
      - The bound takes 4 cycles from a write tail's ejection to its AW, 4
        cycles to build a response packet, two bulk ARs ahead of a critical

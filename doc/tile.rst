@@ -789,8 +789,12 @@ share of its own. The shares leave about 50 ps for clock uncertainty.
      - The valid passes one gate of the port-reset flush, so that no
        response is handed over while the port's reset is being flushed.
 
-The unit constraints give every reservation port the pair of 35% and 63%,
-not the finer shares of the table. ``make synth_small`` shows that the
+The unit constraints give each side of every boundary in the table its own
+share and set the port's delay to the rest of the period, so the two sides
+never add up to more than the table. A unit that a path crosses takes its
+input at the driver's share. For example, the local link passes the
+ejection link from 55% to 60% of the period, and the reorder buffer forms
+``rd_req_ready`` between 25% and 60%. ``make synth_small`` shows that the
 initiator's side of two boundaries does not yet meet its share (see the
 known issues). The request fields of the reservation round trip are picked
 behind the regulator's paid decision for the held piece, which reads the

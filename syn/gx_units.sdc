@@ -13,19 +13,32 @@ set outside_share 0.30
 set input_min_share 0.04
 set output_min_share 0.02
 
-# Listed exceptions, as the share of the far side of each port
-set inj_ready_share 0.30
-set inj_ready_taker_share 0.65
-set inj_flit_share 0.35
-set router_local_in_share 0.63
-set ejection_router_share 0.55
-set ejection_link_share 0.60
-set ejection_taker_share 0.38
+# The converter's AR and AW payload reaches the initiator at this share
 set init_axreq_share 0.25
-set init_axready_share 0.90
-set init_axready_taker_share 0.08
-set reserve_rob_share 0.35
-set reserve_init_share 0.63
+
+# Listed exceptions, as the share that the table gives each side. A port's
+# delay is the rest of the period, so the two sides of a boundary never get
+# more than the table adds up to. Where a path crosses a unit, as the
+# ejection link crosses the local link and the reservation crosses the
+# reorder buffer, the unit takes its input at the driver's share.
+set inj_ready_link_share 0.30
+set inj_ready_taker_share 0.65
+set flit_link_share 0.35
+set flit_router_share 0.63
+set ejection_router_share 0.55
+set ejection_link_share 0.05
+set ejection_taker_share 0.38
+set axready_init_share 0.90
+set axready_conv_share 0.08
+set reserve_fields_share 0.25
+set reserve_ready_share 0.35
+set reserve_taker_share 0.35
+set fast_init_share 0.85
+set fast_rob_share 0.10
+set wr_ready_rob_share 0.20
+set wr_ready_init_share 0.75
+set grant_possible_init_share 0.60
+set grant_possible_rob_share 0.35
 
 # The design is named by a string in some timers and by an object in others
 set unit [current_design]
@@ -101,17 +114,18 @@ port_delays clk $mesh_period $link_share {rst_n}
 switch $unit {
   gx_unit_router {
     port_delays clk $mesh_period $link_share {in_* out_* anchor_*}
-    port_delays clk $mesh_period $inj_flit_share \
+    port_delays clk $mesh_period [expr {1.0 - $flit_router_share}] \
       [concat [local_slice in_ctl] [local_slice in_payload]]
     port_delays clk $mesh_period [expr {1.0 - $ejection_router_share}] \
       [concat [local_slice out_ctl] [local_slice out_payload]]
   }
   gx_unit_local_link {
     port_delays clk $mesh_period $link_share {init_* tgt_* rob_* link_*}
-    port_delays clk $mesh_period $inj_ready_taker_share {init_inj_ready* tgt_inj_ready*}
-    port_delays clk $mesh_period $router_local_in_share {link_inj_ctl* link_inj_payload*}
+    port_delays clk $mesh_period [expr {1.0 - $inj_ready_link_share}] \
+      {init_inj_ready* tgt_inj_ready*}
+    port_delays clk $mesh_period [expr {1.0 - $flit_link_share}] {link_inj_ctl* link_inj_payload*}
     port_delays clk $mesh_period $ejection_router_share {link_ej_ctl* link_ej_payload*}
-    port_delays clk $mesh_period $ejection_taker_share \
+    port_delays clk $mesh_period [expr {1.0 - $ejection_router_share - $ejection_link_share}] \
       {tgt_ej_ctl* tgt_ej_payload* rob_rsp_ctl* rob_rsp_payload*}
   }
   gx_unit_initiator {
@@ -119,23 +133,34 @@ switch $unit {
       {regions* qos_* timestamp* axi_* ep_* rd_* wr_req_* r_* b_* inj_* err*}
     port_delays clk $mesh_period $init_axreq_share \
       [concat [port_slice axi_req $req_ar_lo $req_ar_hi] [port_slice axi_req $req_aw_lo $req_aw_hi]]
-    port_delays clk $mesh_period $init_axready_taker_share \
+    port_delays clk $mesh_period [expr {1.0 - $axready_init_share}] \
       [concat [port_slice axi_rsp $rsp_ar_ready $rsp_ar_ready] \
          [port_slice axi_rsp $rsp_aw_ready $rsp_aw_ready]]
-    port_delays clk $mesh_period $reserve_rob_share {rd_req_ready rd_fast_*}
-    port_delays clk $mesh_period $inj_ready_share {inj_ready*}
+    port_delays clk $mesh_period [expr {1.0 - $reserve_fields_share}] \
+      {rd_req_valid rd_req_id* rd_req_crit rd_req_first rd_req_last rd_req_decerr rd_req_beats_m1*}
+    port_delays clk $mesh_period [expr {1.0 - $reserve_taker_share}] {rd_req_ready}
+    port_delays clk $mesh_period [expr {1.0 - $fast_init_share}] {rd_fast_*}
+    port_delays clk $mesh_period [expr {1.0 - $grant_possible_init_share}] {rd_grant_possible}
+    port_delays clk $mesh_period [expr {1.0 - $wr_ready_init_share}] {wr_req_ready}
+    port_delays clk $mesh_period [expr {1.0 - $inj_ready_taker_share}] {inj_ready*}
   }
   gx_unit_rob {
     port_delays clk $mesh_period $link_share {rd_* wr_req_* r_* b_*}
-    port_delays clk $mesh_period $reserve_init_share {rd_req_ready rd_fast_*}
-    port_delays clk $mesh_period $ejection_link_share {rsp_ctl* rsp_payload*}
+    port_delays clk $mesh_period $reserve_fields_share \
+      {rd_req_valid rd_req_id* rd_req_crit rd_req_first rd_req_last rd_req_decerr rd_req_beats_m1*}
+    port_delays clk $mesh_period [expr {1.0 - $reserve_fields_share - $reserve_ready_share}] \
+      {rd_req_ready}
+    port_delays clk $mesh_period [expr {1.0 - $fast_rob_share}] {rd_fast_*}
+    port_delays clk $mesh_period [expr {1.0 - $grant_possible_rob_share}] {rd_grant_possible}
+    port_delays clk $mesh_period [expr {1.0 - $wr_ready_rob_share}] {wr_req_ready}
+    port_delays clk $mesh_period [expr {1.0 - $ejection_taker_share}] {rsp_ctl* rsp_payload*}
     port_delays clk $mesh_period $link_share {rsp_credit*}
   }
   gx_unit_target {
     port_delays clk $mesh_period $link_share \
       {timestamp* ej_credit* axi_* ar_* aw_* r_made b_made ep_in_reset inj_* err*}
-    port_delays clk $mesh_period $ejection_link_share {ej_ctl* ej_payload*}
-    port_delays clk $mesh_period $inj_ready_share {inj_ready*}
+    port_delays clk $mesh_period [expr {1.0 - $ejection_taker_share}] {ej_ctl* ej_payload*}
+    port_delays clk $mesh_period [expr {1.0 - $inj_ready_taker_share}] {inj_ready*}
   }
   gx_unit_cfg {
     port_delays clk $mesh_period $outside_share {apb_* irq}
@@ -148,7 +173,7 @@ switch $unit {
     port_delays clk $mesh_period $link_share {axi_* ep_in_reset ep_hold r_made b_made}
     port_delays clk $mesh_period $link_share {ar_beat_size* aw_beat_size* ar_room aw_room}
     if {$unit eq "gx_unit_conv_init64"} {
-      port_delays clk $mesh_period $init_axready_share \
+      port_delays clk $mesh_period [expr {1.0 - $axready_conv_share}] \
         [concat [port_slice axi_rsp $rsp_ar_ready $rsp_ar_ready] \
            [port_slice axi_rsp $rsp_aw_ready $rsp_aw_ready]]
     }
