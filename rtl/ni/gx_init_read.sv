@@ -556,11 +556,17 @@ module gx_init_read
   assert property (@(posedge clk) disable iff (!rst_n || !accept_run)
       ar_valid && !ar_ready |=> ar_valid);
 
+  // The class of a waiting AR follows the QoS registers until it is taken,
+  // so it is checked once stored in the slot
   ar_payload_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !accept_run)
       ar_valid && !ar_ready |=> $stable(
-      {ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_cache, ar_prot, ar_qos, ar_crit}
+      {ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_cache, ar_prot, ar_qos}
   ));
+
+  slot_entry_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_q && !slot_grant && !held_take |=> slot_q && $stable(slot_entry_q));
 
   held_only_critical :
   assert property (@(posedge clk) disable iff (!rst_n) held_take |-> !held_q && cur.crit);

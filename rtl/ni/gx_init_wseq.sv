@@ -333,10 +333,16 @@ module gx_init_wseq
   aw_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n || !run) aw_valid && !aw_ready |=> aw_valid);
 
+  // The class of a waiting AW follows the QoS registers until it is taken,
+  // so it is checked once stored in the queue
   aw_payload_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !run) aw_valid && !aw_ready |=> $stable(
-    {aw_addr, aw_len, aw_size, aw_burst, aw_cache, aw_prot, aw_qos, aw_crit}
+    {aw_id, aw_addr, aw_len, aw_size, aw_burst, aw_cache, aw_prot, aw_qos}
   ));
+
+  aw_front_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_front_valid && !aw_pop |=> aw_front_valid && $stable(aw_front));
 
   wrap_start_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
