@@ -169,11 +169,6 @@ Tests that fail
        R and a stray B in two consecutive cycles. With every target doing
        so, the large build counts 84 of 96 and the small build 23 of 24.
        With a stray R and B in every cycle, about half are counted.
-   * - ``top_qos_wait_*`` (eight tests)
-     - The initiator's ``ar_payload_stable`` and ``aw_payload_stable``
-       assertions fire when a write of QOS_THRESH, or of QOS_REG RATE to
-       zero and back, changes the class of a request waiting in the port's
-       input buffer. Every response and class is correct.
    * - ``top_narrow_hold_n1_large``, ``top_narrow_hold_n12_large``
      - The 128-bit and 64-bit mesh-clock initiator converters drop an
        offered AR without a handshake when their read tracking is one
