@@ -699,8 +699,16 @@ module gx_conv_init
     // leaves it, which is no earlier than its queue lets the burst go
     logic [BurstCountWidth-1:0] bursts_q;
     logic                       burst_done;
+    logic                       room_after_push;
+    logic                       room_after_idle;
 
     assign burst_done = m_r_valid && m_r_ready && m_r.last;
+
+    // The next room is worked out for both outcomes of this cycle's AR, and
+    // the late ar_ready only selects one. Room offered with an AR then stays
+    // until the AR is taken, as the handshake requires.
+    assign room_after_push = 32'(bursts_q) + 2 <= TrackDepth;
+    assign room_after_idle = 32'(bursts_q) + 1 <= TrackDepth;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -711,7 +719,7 @@ module gx_conv_init
         burst_room_q <= 1'b0;
       end else begin
         bursts_q     <= bursts_q + BurstCountWidth'(burst_push) - BurstCountWidth'(burst_done);
-        burst_room_q <= 32'(bursts_q) + 32'(burst_room_q) + 1 <= TrackDepth;
+        burst_room_q <= burst_push ? room_after_push : room_after_idle;
       end
     end
 
