@@ -298,9 +298,9 @@ readers   R beats per  R beats out  what held reads back
 ========  ===========  ===========  ========================================
 1         0.613        0.613        the reader's reorder buffer (see the
                                     interface specification)
-2         0.817        0.813        the local link, each reader waiting for
+2         0.839        0.835        the local link, each reader waiting for
                                     reorder buffer room behind it
-4         0.835        0.831        the local link, with the response
+4         0.834        0.831        the local link, with the response
                                     staging full
 ========  ===========  ===========  ========================================
 
@@ -315,7 +315,7 @@ idled in the windows of two and four readers, and every wait of the local
 link was a head waiting for its credits. With two readers the tree before
 the bulk staging change gave 0.864 and 0.842. There the staging filled
 early, which starts the window later, and the local link waited 296 cycles
-for VC 3 credits against 409 now. Which of the two moved the figure has not
+for VC 3 credits against 332 now. Which of the two moved the figure has not
 been traced.
 
 A critical read leaves VC 0 as soon as it has its return-ID entry and the

@@ -564,8 +564,15 @@ its table. All transactions of one pair that are in flight at the same time
 use the same ID.
 
 The subordinate may return responses of different IDs in any order and may
-interleave R beats of different IDs. A response whose ID has nothing
-outstanding is dropped and logged (kind 4).
+interleave R beats of different IDs. The target checks a response against
+its return-ID entry when the response reaches the target's response side,
+which is some cycles after the port handshake (more at an asynchronous port,
+where it first passes the R crossing). A request is bound to its entry
+before the port presents it. A response whose entry has no request bound at
+that check is unknown, and it is dropped and logged (kind 4). A response
+that comes early for a bound entry, even before the port has presented the
+AR or AW it answers, is taken as that request's response and is not logged.
+AXI forbids such a response, so this only matters for a faulty subordinate.
 
 When a request finds no entry for its pair and no free entry in its table,
 it waits inside the network on its VC until one is freed. This stalls the
@@ -1204,7 +1211,7 @@ BUILD_ASYNC        31:16    TGT             0x5A5A        0x0009        ``TgtAsy
 A width code is 0 for 64 bits, 1 for 128, 2 for 256 and 3 for 512
 (``gx_ep_width_e``). The same-clock variants read 0 in BUILD_ASYNC. The
 whole registers read 0x00000100 (BUILD_VERSION), 0x01000444 and 0x00800422
-(BUILD_MESH), 0x08101010 and 0x08100408 (BUILD_SIZES), 0x00800080 and
+(BUILD_MESH), 0x08101010 and 0x08100408 (BUILD_SIZES), 0x01000080 and
 0x00200020 (BUILD_BUFFERS), large and small.
 
 Interrupts and error log
@@ -1238,8 +1245,8 @@ kind    event                                   address logged
 1       unmapped request at an initiator        AxADDR of the burst
 2       SLVERR from a subordinate               AxADDR of the piece
 3       DECERR from a subordinate               AxADDR of the piece
-4       response with an ID that has nothing    zero
-        outstanding, dropped
+4       unknown response (no request bound to   zero
+        its ID's entry), dropped
 5       EXOKAY from a subordinate               AxADDR of the piece
 ======  ======================================  =================================
 
