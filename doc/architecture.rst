@@ -89,7 +89,8 @@ small trackers of what it owes that survive a mesh reset.
 
 Only the converters cross clock domains, through gray-coded asynchronous
 FIFOs, one per AXI channel. A FIFO is flushed on both sides when either side
-is in reset. The flush follows three rules:
+is in reset, except the R and B FIFOs of a target port, which a port reset
+alone leaves for the mesh side to empty. The flush follows three rules:
 
 * A transfer that the live side is already presenting (VALID high) stays
   until its handshake with its payload unchanged. A presented AW or AR
@@ -449,8 +450,9 @@ Latency
 Zero load
 ~~~~~~~~~
 
-For a bulk read at zero load in the same-clock build, counting cycles from
-the AR handshake at the initiator port (cycle 0):
+For a bulk read at zero load between two ports on the mesh clock (any pair
+of the same-clock build, and the mesh-clock pairs of the shipped builds),
+counting cycles from the AR handshake at the initiator port (cycle 0):
 
 ============================================  ==========
 step                                          cycles

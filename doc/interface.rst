@@ -75,7 +75,7 @@ Ports
 -----
 
 Arrays are indexed by node. On a port that the build puts on the mesh
-clock, the port's clock input is unused, and its reset still resets the
+clock, the port's clock input has no effect, and its reset still resets the
 endpoint side of that port.
 
 =================  ===  =================================  ================================================
@@ -83,13 +83,13 @@ port               dir  type or width                      meaning
 =================  ===  =================================  ================================================
 ``clk``            in   1                                  mesh clock, also the APB clock
 ``rst_n``          in   1                                  mesh reset, active low, asynchronous assertion
-``init_clk``       in   ``[NumNodes]``                     initiator port clock (unused and tied to ``clk``
-                                                           on a mesh-clock port)
+``init_clk``       in   ``[NumNodes]``                     initiator port clock (no effect on a mesh-clock
+                                                           port, may be tied to ``clk`` or a constant)
 ``init_rst_n``     in   ``[NumNodes]``                     initiator port reset, active low
 ``init_req``       in   ``axi_req_t [NumNodes]``           AXI requests from the managers
 ``init_rsp``       out  ``axi_rsp_t [NumNodes]``           AXI responses to the managers
-``tgt_clk``        in   ``[NumNodes]``                     target port clock (unused and tied to ``clk`` on
-                                                           a mesh-clock port)
+``tgt_clk``        in   ``[NumNodes]``                     target port clock (no effect on a mesh-clock
+                                                           port, may be tied to ``clk`` or a constant)
 ``tgt_rst_n``      in   ``[NumNodes]``                     target port reset, active low
 ``tgt_req``        out  ``axi_req_t [NumNodes]``           AXI requests to the subordinates
 ``tgt_rsp``        in   ``axi_rsp_t [NumNodes]``           AXI responses from the subordinates
@@ -109,7 +109,10 @@ port               dir  type or width                      meaning
 Every reset input may be asserted at any time, asynchronously. Each is
 released through a two-stage reset synchronizer in its own clock domain, so
 the logic behind it leaves reset on the second rising edge of that clock
-after the input rises.
+after the input rises. A reset input must stay low for at least two cycles
+of each clock whose logic it resets: the mesh clock for ``rst_n`` and for
+the reset of a mesh-clock port, and the port's own clock for the reset of
+an asynchronous port. A shorter pulse is not allowed.
 
 AXI structs
 ~~~~~~~~~~~
@@ -271,11 +274,11 @@ before, as room allows.
 
 For example, take bulk ARs of one piece each (at most 16 network beats, no
 4 KB boundary crossed, up to 16 distinct IDs), offered in consecutive cycles
-to an idle same-clock port with the network idle. The table gives the
-number of ARs handshaken in consecutive cycles. The read head of the
-second cannot enter the network until the local link has its VC credits
-back, which takes a few cycles, and at most one bulk read head per VC
-credit round trip can leave a port.
+to an idle mesh-clock port with the network idle. The table gives the
+number of ARs handshaken in consecutive cycles, which does not depend on
+the port's width. The read head of the second cannot enter the network
+until the local link has its VC credits back, which takes a few cycles, and
+at most one bulk read head per VC credit round trip can leave a port.
 
 =====  ==========================================================  ===========
 build  what happens                                                handshakes
@@ -298,12 +301,12 @@ The write sequencer takes the AW queue front once its ID is in flight in
 the same class or a local ID is free, and, for an unmapped AW, once the
 previous unmapped event has been logged. It takes one burst per cycle while
 write tags are free and the W intake's queue of two pieces has room. At an
-idle same-clock port of either build, seven AWs of one piece each with up
-to 16 IDs are handshaken in seven consecutive cycles even when no W beat
-has been offered yet (two pieces at the W intake, one burst in the
-sequencer, two in the AW queue and two in the input buffer), and AWREADY
-is low in the eighth cycle. With W beats offered for each burst, AWs are
-accepted one per cycle as long as the write staging keeps up.
+idle mesh-clock port of either build and any width, seven AWs of one piece
+each with up to 16 IDs are handshaken in seven consecutive cycles even when
+no W beat has been offered yet (two pieces at the W intake, one burst in
+the sequencer, two in the AW queue and two in the input buffer), and
+AWREADY is low in the eighth cycle. With W beats offered for each burst,
+AWs are accepted one per cycle as long as the write staging keeps up.
 
 The other limits of one port are the read tags (``ReadTags``, 64 read
 packets in flight), the write tags (``WriteTags``, 64 write bursts in
@@ -627,8 +630,10 @@ Request order and priority
   its W beats then follow that burst.
 * Every write piece is staged whole before its AW, so once WVALID rises the
   port presents the beats of the burst back to back while WREADY is high.
-* RREADY and BREADY are high whenever the port is out of reset. Room for
-  every response is reserved before a request is presented. The one
+* RREADY and BREADY are first sampled high at the fourth rising edge of the
+  port's clock after ``tgt_rst_n`` rises, one cycle after the logic behind
+  the port leaves reset, and stay high from then on. Room for every
+  response is reserved before a request is presented. The one
   exception is RREADY at an asynchronous port clocked above the mesh clock
   (see `Port clocks`_).
 
@@ -890,13 +895,16 @@ A settings write is in effect from the cycle after its APB access ends
 Latency
 -------
 
-In the same-clock build at zero load, with the initiator's resources free
-and the regulator not involved (a bulk read), an AR handshake at the
-initiator port at clock edge 0 makes ARVALID at the target port first
-sampled high at edge ``2R + 3``, where ``R`` is the number of routers on the
-XY route (``R = H + 1`` for ``H`` links between routers). This holds for
-every port width. For a read from a node to its own target port it is edge
-5. The requirement is 2 cycles per hop plus at most 3 of injection and 2 of
+Between an initiator port and a target port that are both on the mesh
+clock, at zero load, with the initiator's resources free and the regulator
+not involved (a bulk read), an AR handshake at the initiator port at clock
+edge 0 makes ARVALID at the target port first sampled high at edge
+``2R + 3``, where ``R`` is the number of routers on the XY route (``R = H +
+1`` for ``H`` links between routers). This holds for every port width, for
+every pair of the same-clock variants and for the mesh-clock pairs of the
+shipped builds. It does not cover a pair with an asynchronous port, whose
+clock crossing adds cycles of its own. For a read from a node to its own
+target port it is edge 5. The requirement is 2 cycles per hop plus at most 3 of injection and 2 of
 ejection, which is the same figure. The tile document, section "Initiator ports",
 shows where each of those cycles is spent. A critical read whose charge is in the
 bucket spends one more cycle in the held register, so its ARVALID rises at
@@ -1041,9 +1049,16 @@ Target port reset alone
 
 The subordinate is assumed to be reset with its port. Every transaction
 outstanding at the port is answered with SLVERR: R beats not yet received
-carry zero data and SLVERR, beats received before the reset keep their data
-and RRESP, and writes get BRESP SLVERR (merged as usual with the other
-pieces of their burst). W beats not yet sent are dropped. Requests that
+carry zero data and SLVERR, and writes get BRESP SLVERR (merged as usual
+with the other pieces of their burst). R beats and B responses that the
+target took from the port's crossing (or the stages of a mesh-clock port)
+before the reset reached it keep their data and RRESP, or their BRESP. One
+handshaken at the port within one port cycle plus six mesh cycles before
+``tgt_rst_n`` falls can reach the target after that and then be answered
+like one not yet received. At a port clocked above the mesh clock this
+also holds for the beats still waiting in the R crossing. A write answered
+with SLVERR in this way may have been performed. W beats not yet sent are
+dropped. Requests that
 reach the target while the port is in reset, or that were waiting there,
 are answered the same way at once, so the network never stalls on a port in
 reset. A request counts as outstanding once the target has handed it to
@@ -1145,7 +1160,8 @@ registers and to reserved bits are ignored without error, and reserved bits
 read as zero.
 
 Access types: RO read only, RW read and write, W1C write one to clear, WO
-write only (reads zero), RWC read only with any write clearing it to zero.
+write only (reads zero), RWC read only and cleared to zero by every write,
+whatever ``apb_pstrb`` holds.
 
 =================  ================  ======  ============================================
 offset             register          access  contents
@@ -1261,7 +1277,10 @@ first event since it was last cleared, and every event is counted and sets
 its IRQ_STATUS bit. ``irq`` is high while any bit of ``IRQ_STATUS &
 IRQ_ENABLE`` was set in the cycle before. Responses made up by a reset are
 neither logged nor counted, and neither are the responses that a target port
-drops because its subordinate still owed them at a mesh reset. A clear applies to the events raised before the
+drops because its subordinate still owed them at a mesh reset. A read cut by
+a target port reset is still logged and counted for the beats that the
+subordinate returned before the reset, so a read cut after one EXOKAY beat
+adds one to ERR_COUNT_PROTO. A clear applies to the events raised before the
 second access cycle of the clearing write, and an event raised in that
 cycle or later is kept.
 

@@ -666,7 +666,10 @@ that answer is taken. The R and B crossings of an asynchronous
 port are not emptied by the port reset. The mesh side goes on taking the
 beats and responses that the subordinate returned before it, and the made-up
 answers start only once the crossings (or the stages of a same-clock port)
-are empty, so those beats keep their data and RRESP. Requests that reach
+are empty, so the converter hands those beats over with their data and
+RRESP. One that reaches the target after the reset has reached the mesh
+side can still be answered with SLVERR, in the window that the interface
+specification gives. Requests that reach
 the converter while the port is in reset are taken and answered the same
 way. Once the port is back, new requests wait until every answer is out.
 

@@ -90,7 +90,7 @@ row says synthesis. Targets are the customer's requirements.
 | zero-load latency per router, mesh only | 2 cycles | 2.00 for every pair, both builds | `test-mesh_zero_load_small`, `test-mesh_zero_load_large` |
 | uniform-random saturation throughput, 17-flit packets, large mesh | at least 0.40 flits per node per cycle | 0.560 | `test-mesh_saturation_large` |
 | the same on the two bulk VCs only | none | 0.456 | `test-mesh_saturation_bulk_large` |
-| uniform-random saturation throughput through the network interfaces, 16-beat AXI reads and writes at 1.0 flit per node per cycle offered, large build | at least 0.40 flits per node per cycle | 0.407 accepted | `test-top_throughput_large` |
+| uniform-random saturation throughput through the network interfaces, large build. Every manager offers 1.0 flit per node per cycle of aligned 16-beat INCR reads and writes at its port width (packed into flit-width beats where a narrow manager's burst is modifiable), half of them reads, to random targets of other nodes. Reads and writes queue apart, at most four waiting of each per manager, and the AR and AW channels each drain their own queue, so reads waiting for reorder-buffer room do not hold writes back. Accepted flits are counted over the 2,000 mesh cycles that follow 1,000 of warm-up | at least 0.40 flits per node per cycle | 0.407 accepted | `test-top_throughput_large` |
 | the same, small build | at least 0.40 flits per node per cycle | 0.509 accepted | `test-top_throughput_small` |
 | 17-flit packets within 19 cycles head to tail, anchoring on, 0.40 offered load, AXI traffic through the network interfaces (the figure the target is judged on) | at least 90% | 91.3%, 804 of 881 | `test-top_perf_large` |
 | the same over a longer run | at least 90% | 90.7%, 5,460 of 6,018 | `test-top_perf_large_long` |
