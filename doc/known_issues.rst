@@ -169,11 +169,6 @@ Tests that fail
        R and a stray B in two consecutive cycles. With every target doing
        so, the large build counts 84 of 96 and the small build 23 of 24.
        With a stray R and B in every cycle, about half are counted.
-   * - ``top_narrow_hold_n1_large``, ``top_narrow_hold_n12_large``
-     - The 128-bit and 64-bit mesh-clock initiator converters drop an
-       offered AR without a handshake when their read tracking is one
-       short of full (``nif_ar_held`` and ``ar_valid_held`` fire). Every
-       response is correct.
 
 Open faults
 -----------
