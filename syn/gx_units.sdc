@@ -139,7 +139,8 @@ switch $unit {
   }
   gx_unit_cfg {
     port_delays clk $mesh_period $outside_share {apb_* irq}
-    port_delays clk $mesh_period $link_share {err_events* lat_* regions* anchor_* qos_*}
+    port_delays clk $mesh_period $link_share \
+      {err_events* err_unknown* lat_* regions* anchor_* qos_*}
   }
   gx_unit_conv_init64 - gx_unit_conv_tgt512 {
     define_clock ep_clk $port_period

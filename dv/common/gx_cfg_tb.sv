@@ -1,4 +1,4 @@
-// APB access lengths and setup around a reset at the configuration unit
+// APB access lengths, setup around a reset and error counting at the configuration unit
 module gx_cfg_tb
   import gx_pkg::*;
 ;
@@ -10,6 +10,13 @@ module gx_cfg_tb
 
   // Register map values of the interface specification
   localparam logic [11:0] AddrBuildId = 12'h000;
+  localparam logic [11:0] AddrIrqStatus = 12'h020;
+  localparam logic [11:0] AddrErrInfo = 12'h030;
+  localparam logic [11:0] AddrErrAddrLo = 12'h034;
+  localparam logic [11:0] AddrErrCountDecode = 12'h03C;
+  localparam logic [11:0] AddrErrCountSub = 12'h040;
+  localparam logic [11:0] AddrErrCountProto = 12'h044;
+  localparam logic [11:0] AddrErrClear = 12'h048;
   localparam logic [11:0] AddrAnchorTimeout = 12'h050;
   localparam logic [11:0] AddrRegionBase0 = 12'h100;
   localparam logic [11:0] AddrAnchorEn0 = 12'h200;
@@ -38,6 +45,7 @@ module gx_cfg_tb
   logic        [          NumNodes-1:0][              10:0] qos_rate;
   logic        [          NumNodes-1:0][               9:0] qos_depth;
   gx_err_t     [        2*NumNodes-1:0]                     err_events;
+  logic        [          NumNodes-1:0][               1:0] err_unknown;
   logic        [          NumNodes-1:0]                     lat_valid;
   logic        [          NumNodes-1:0]                     lat_crit;
   logic        [          NumNodes-1:0]                     lat_response;
@@ -53,7 +61,6 @@ module gx_cfg_tb
 
   always_ff @(posedge clk) cycle <= cycle + 1;
 
-  assign err_events   = '0;
   assign lat_valid    = '0;
   assign lat_crit     = '0;
   assign lat_response = '0;
@@ -82,6 +89,7 @@ module gx_cfg_tb
     .qos_rate      (qos_rate),
     .qos_depth     (qos_depth),
     .err_events    (err_events),
+    .err_unknown   (err_unknown),
     .lat_valid     (lat_valid),
     .lat_crit      (lat_crit),
     .lat_response  (lat_response),
@@ -185,21 +193,139 @@ module gx_cfg_tb
     rst_n <= 1'b1;
   endtask
 
+  // Error events held for a number of cycles, with the counts they add per
+  // cause: decode, subordinate, protocol
+  int unsigned expected_counts[3];
+
+  function automatic gx_err_t make_event(gx_err_kind_e kind, int node, bit write, bit crit,
+                                         logic [AddrWidth-1:0] addr);
+    gx_err_t event_new;
+    event_new       = '0;
+    event_new.valid = 1'b1;
+    event_new.kind  = kind;
+    event_new.node  = NodeWidth'(node);
+    event_new.write = write;
+    event_new.crit  = crit;
+    event_new.addr  = addr;
+    return event_new;
+  endfunction
+
+  function automatic logic [31:0] info_word(gx_err_t event_seen);
+    return {
+      1'b1, 20'b0, event_seen.kind, 2'b0, event_seen.crit, event_seen.write, 4'(event_seen.node)
+    };
+  endfunction
+
+  task automatic raise_events(gx_err_t [2*NumNodes-1:0] events, logic [NumNodes-1:0][1:0] unknown,
+                              int cycles);
+    for (int source = 0; source < 2 * NumNodes; source++) begin
+      if (!events[source].valid) continue;
+      case (events[source].kind)
+        ErrDecode: expected_counts[0] += cycles;
+        ErrSlverr, ErrDecerr: expected_counts[1] += cycles;
+        default: expected_counts[2] += cycles;
+      endcase
+    end
+    for (int n = 0; n < NumNodes; n++) begin
+      expected_counts[2] += cycles * (int'(unknown[n][0]) + int'(unknown[n][1]));
+    end
+    err_events  <= events;
+    err_unknown <= unknown;
+    repeat (cycles) @(posedge clk);
+    err_events  <= '0;
+    err_unknown <= '0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  function automatic gx_err_t unknown_record(int node, bit write);
+    return make_event(ErrUnknownId, node, write, 1'b0, '0);
+  endfunction
+
+  task automatic check_record(gx_err_t expected, string label);
+    int unsigned errors_before = errors;
+    expect_read(AddrErrInfo, info_word(expected), ReadWaits);
+    expect_read(AddrErrAddrLo, expected.addr[31:0], ReadWaits);
+    if (errors != errors_before) fail($sformatf("first error record after %s", label));
+  endtask
+
+  task automatic check_counts(string label);
+    int unsigned errors_before = errors;
+    expect_read(AddrErrCountDecode, 32'(expected_counts[0]), ReadWaits);
+    expect_read(AddrErrCountSub, 32'(expected_counts[1]), ReadWaits);
+    expect_read(AddrErrCountProto, 32'(expected_counts[2]), ReadWaits);
+    if (errors != errors_before) fail($sformatf("counts after %s", label));
+  endtask
+
+  task automatic check_error_log();
+    gx_err_t [2*NumNodes-1:0] events;
+    logic [NumNodes-1:0][1:0] unknown;
+    gx_err_kind_e built_kinds[3] = '{ErrSlverr, ErrDecerr, ErrExokay};
+
+    // Every lane in every cycle: each initiator, and per target a built
+    // response, a dropped R and a dropped B
+    for (int n = 0; n < NumNodes; n++) begin
+      events[n] = make_event(ErrDecode, n, n[0], n[1], AddrWidth'(40'h10_0000_1000 * (n + 1)));
+      events[NumNodes+n] =
+        make_event(built_kinds[n%3], n, !n[0], n[0], AddrWidth'(40'h20_0000_0040 * (n + 1)));
+      unknown[n] = 2'b11;
+    end
+    raise_events(events, unknown, 10);
+    check_counts("ten cycles of events on every lane");
+    check_record(events[0], "events on every lane");
+    expect_read(AddrIrqStatus, 32'h7, ReadWaits);
+
+    // Targets alone: a dropped R of a lower node goes ahead of a built response
+    expect_write(AddrErrClear, 32'h1, WriteWaits);
+    events = '0;
+    unknown = '0;
+    events[NumNodes+2] = make_event(ErrDecerr, 2, 1'b1, 1'b0, 40'h00_1234_5000);
+    unknown[1] = 2'b11;
+    raise_events(events, unknown, 1);
+    check_record(unknown_record(1, 1'b0), "a dropped R and B and a built response");
+
+    // A dropped R goes ahead of a dropped B, and a built response ahead of both
+    expect_write(AddrErrClear, 32'h1, WriteWaits);
+    events = '0;
+    unknown = '0;
+    unknown[3] = 2'b10;
+    unknown[1] = 2'b11;
+    raise_events(events, unknown, 1);
+    check_record(unknown_record(1, 1'b0), "dropped responses of two targets");
+    expect_write(AddrErrClear, 32'h1, WriteWaits);
+    unknown = '0;
+    unknown[1] = 2'b10;
+    events[NumNodes+1] = make_event(ErrExokay, 1, 1'b0, 1'b1, 40'h00_0000_8000);
+    raise_events(events, unknown, 1);
+    check_record(events[NumNodes+1], "a built response and a dropped B of one target");
+    expect_write(AddrErrClear, 32'h1, WriteWaits);
+    events = '0;
+    raise_events(events, unknown, 1);
+    check_record(unknown_record(1, 1'b1), "a dropped B");
+    check_counts("the ordering cases");
+
+    expect_write(AddrErrClear, 32'h3, WriteWaits);
+    expected_counts = '{0, 0, 0};
+    check_counts("a clear");
+  endtask
+
   logic [31:0] unlisted_rdata;
   bit          slverr_seen;
   int          unlisted_waits;
 
   initial begin
-    errors   = 0;
-    accesses = 0;
-    cycle    = 0;
-    psel     = 1'b0;
-    penable  = 1'b0;
-    pwrite   = 1'b0;
-    paddr    = '0;
-    pwdata   = '0;
-    pstrb    = '0;
-    rst_n    = 1'b0;
+    errors          = 0;
+    accesses        = 0;
+    expected_counts = '{0, 0, 0};
+    err_events      = '0;
+    err_unknown     = '0;
+    cycle           = 0;
+    psel            = 1'b0;
+    penable         = 1'b0;
+    pwrite          = 1'b0;
+    paddr           = '0;
+    pwdata          = '0;
+    pstrb           = '0;
+    rst_n           = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -262,6 +388,8 @@ module gx_cfg_tb
       expect_write(AddrAnchorTimeout, 32'd21, WriteWaits);
       expect_read(AddrAnchorTimeout, 32'd21, ReadWaits);
     end
+
+    check_error_log();
 
     repeat (4) @(posedge clk);
     if (accesses < 30) fail($sformatf("only %0d accesses were made", accesses));

@@ -39,6 +39,7 @@ module gx_target_tb;
   logic [1:0][PayloadBits-1:0] inj_payload;
   logic [1:0] inj_ready;
   gx_err_t err;
+  logic [1:0] err_unknown;
   logic ep_in_reset;
   logic ar_room;
   logic aw_room;
@@ -70,7 +71,8 @@ module gx_target_tb;
     .inj_ctl,
     .inj_payload,
     .inj_ready,
-    .err
+    .err,
+    .err_unknown
   );
 
   initial begin
@@ -1427,28 +1429,44 @@ module gx_target_tb;
   // ------------------------------------------------------------------
   // Error events
 
-  function automatic void watch_err();
+  function automatic void match_err(gx_err_t e);
     tgt_err_owed hit = null;
     int kind;
-    if (!err.valid) return;
-    kind = int'(err.kind);
+    kind = int'(e.kind);
     err_events++;
-    if (err.node !== NodeWidth'(TgtNode))
-      fail($sformatf("error event from node %0d, the target is node %0d", err.node, TgtNode));
+    if (e.node !== NodeWidth'(TgtNode))
+      fail($sformatf("error event from node %0d, the target is node %0d", e.node, TgtNode));
     foreach (errs_owed[i]) begin
       tgt_err_owed o = errs_owed[i];
-      if ((o.kinds >> kind) & 1 && !((o.seen >> kind) & 1) && o.write == err.write &&
-          (kind == int'(ErrUnknownId) || o.crit == err.crit && o.addr == err.addr)) begin
+      if ((o.kinds >> kind) & 1 && !((o.seen >> kind) & 1) && o.write == e.write &&
+          (kind == int'(ErrUnknownId) || o.crit == e.crit && o.addr == e.addr)) begin
         hit = o;
         break;
       end
     end
     if (hit == null)
       fail($sformatf("error event kind %0d write %0d crit %0d addr %h matches no failed response",
-                     kind, err.write, err.crit, err.addr));
-    if (kind == int'(ErrUnknownId) && (err.crit !== 1'b0 || err.addr !== '0))
+                     kind, e.write, e.crit, e.addr));
+    if (kind == int'(ErrUnknownId) && (e.crit !== 1'b0 || e.addr !== '0))
       fail("unknown-ID event with a class or an address");
     hit.seen |= 1 << kind;
+  endfunction
+
+  // Built responses on err, and dropped R (bit 0) and B (bit 1) on err_unknown,
+  // all three possibly in one cycle
+  function automatic void watch_err();
+    gx_err_t dropped;
+    if (err.valid && err.kind == ErrUnknownId) fail("unknown-ID event among the built responses");
+    if (err.valid) match_err(err);
+    for (int b = 0; b < 2; b++) begin
+      if (err_unknown[b] !== 1'b1) continue;
+      dropped = '0;
+      dropped.valid = 1'b1;
+      dropped.kind = ErrUnknownId;
+      dropped.node = NodeWidth'(TgtNode);
+      dropped.write = b[0];
+      match_err(dropped);
+    end
   endfunction
 
   function automatic void check_errors_owed();
@@ -1492,10 +1510,10 @@ module gx_target_tb;
     reset_cycles++;
     if (reset_cycles < 2) return;
     if (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid || inj_valid != 2'b00 ||
-        inj_ctl[0].valid || inj_ctl[1].valid || ej_credit != '0 || err.valid)
-      fail($sformatf("an output is active during reset: AR %0d AW %0d W %0d inj %b credit %b err %0d",
+        inj_ctl[0].valid || inj_ctl[1].valid || ej_credit != '0 || err.valid || err_unknown != '0)
+      fail($sformatf("an output is active during reset: AR %0d AW %0d W %0d inj %b credit %b err %0d %b",
                      axi_req.ar_valid, axi_req.aw_valid, axi_req.w_valid, inj_valid, ej_credit,
-                     err.valid));
+                     err.valid, err_unknown));
   endfunction
 
   function automatic void drive_idle();
@@ -2220,6 +2238,11 @@ module gx_target_tb;
     exokay_per_mille = 40;
     unknown_per_mille = 8;
     run_random(200);
+
+    // Dropped R and B in most cycles, often together and back to back, beside
+    // failed responses of the traffic
+    unknown_per_mille = 600;
+    run_random(60);
     unknown_per_mille = 0;
     wait_cycles(20);
 

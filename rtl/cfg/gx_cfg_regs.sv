@@ -35,8 +35,9 @@ module gx_cfg_regs
   output logic       [          NumNodes-1:0][               3:0] qos_thresh,
   output logic       [          NumNodes-1:0][              10:0] qos_rate,
   output logic       [          NumNodes-1:0][               9:0] qos_depth,
-  // error events, initiators then targets by node
+  // error events, initiators then targets by node, and unknown-ID responses with bit 1 for B
   input  gx_err_t    [     NumErrSources-1:0]                     err_events,
+  input  logic       [          NumNodes-1:0][               1:0] err_unknown,
   // latency samples at ejection, one per node and cycle
   input  logic       [          NumNodes-1:0]                     lat_valid,
   input  logic       [          NumNodes-1:0]                     lat_crit,
@@ -572,11 +573,12 @@ module gx_cfg_regs
       wdata_q[NumCauses-1:0] : '0;
 
   gx_cfg_err #(
-    .NumSources(NumErrSources)
+    .NumNodes(NumNodes)
   ) u_err (
     .clk         (clk),
     .rst_n       (rst_n),
     .events      (err_events),
+    .unknown     (err_unknown),
     .clear_record(clear_record),
     .clear_counts(clear_counts),
     .clear_status(clear_status),

@@ -44,8 +44,9 @@ module gx_target
   output gx_flit_ctl_t [               1:0]                   inj_ctl,
   output logic         [               1:0][PayloadWidth-1:0] inj_payload,
   input  logic         [               1:0]                   inj_ready,
-  // error events
-  output gx_err_t                                             err
+  // error events of built responses, and unknown-ID responses with bit 1 for B
+  output gx_err_t                                             err,
+  output logic         [               1:0]                   err_unknown
 );
 
   localparam int unsigned Entries = Cfg.RetIdShare;
@@ -317,7 +318,8 @@ module gx_target
     .inj_ctl          (inj_ctl),
     .inj_payload      (inj_payload),
     .inj_ready        (inj_ready),
-    .err              (err)
+    .err              (err),
+    .err_unknown      (err_unknown)
   );
 
   // AXI master port

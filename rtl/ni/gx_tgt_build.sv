@@ -4,7 +4,8 @@
 // critical first and alternating reads and writes within a class, and reads
 // its attributes back from the attribute RAMs. The second stage builds the
 // response head, hands it to the class stream and frees the write slot.
-// Error events of the picked responses and of unknown IDs go out one a cycle.
+// The error event of a built response and the dropped R and B of unknown IDs
+// leave on lanes of their own, so all three can be raised in one cycle.
 module gx_tgt_build
   import gx_pkg::*;
 #(
@@ -48,8 +49,9 @@ module gx_tgt_build
   // write slot release
   output logic     [               1:0] wr_free_release,
   output logic     [   WrSlotWidth-1:0] wr_release_tracker,
-  // error events
-  output gx_err_t                       err
+  // error events of built responses, and unknown-ID responses with bit 1 for B
+  output gx_err_t                       err,
+  output logic     [               1:0] err_unknown
 );
 
   localparam int unsigned RespSlots = Cfg.RespStageSlots;
@@ -163,7 +165,6 @@ module gx_tgt_build
   logic         [1:0] rd_ok;
   logic         [1:0] wr_ok;
   logic         [1:0] prefer_write_q;
-  logic               event_free;
   logic               build_valid_q;
   logic               build_crit_q;
   logic               build_write_q;
@@ -171,23 +172,14 @@ module gx_tgt_build
   logic         [1:0] build_resp_q;
   gx_err_kind_e       build_kind_q;
   slot_t              build_tracker_q;
-  gx_err_t            build_err_q;
 
   for (genvar cls = 0; cls < 2; cls++) begin : g_pick
     logic reserved;
     assign reserved = build_valid_q && build_packet_q && build_crit_q == cls[0];
-    assign rd_ok[cls] = rd_done_valid[cls] && stream_free[cls] && !reserved &&
-        (event_free || err_kind(
-      rd_done_front[cls].log_resp, rd_done_front[cls].exokay
-    ) == ErrNone);
+    assign rd_ok[cls] = rd_done_valid[cls] && stream_free[cls] && !reserved;
     assign wr_ok[cls] = wr_done_valid[cls] &&
-        (!wr_done_front[cls].last || (stream_free[cls] && !reserved)) &&
-        (event_free || err_kind(
-      wr_done_front[cls].piece_resp, wr_done_front[cls].exokay
-    ) == ErrNone);
+        (!wr_done_front[cls].last || (stream_free[cls] && !reserved));
   end
-
-  assign event_free = !build_err_q.valid && !(build_valid_q && build_kind_q != ErrNone);
 
   always_comb begin
     rd_pick = '0;
@@ -279,11 +271,10 @@ module gx_tgt_build
   };
   assign wr_release_tracker = wr_slot_t'(build_tracker_q);
 
-  // Error events, one a cycle
-  gx_err_t err_r_q;
-  gx_err_t err_b_q;
-  gx_err_t err_q;
-  gx_err_t build_err_new;
+  // Error event lanes
+  gx_err_t    build_err_new;
+  gx_err_t    err_q;
+  logic [1:0] unknown_q;
 
   always_comb begin
     build_err_new       = '0;
@@ -297,50 +288,24 @@ module gx_tgt_build
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_r_q     <= '0;
-      err_b_q     <= '0;
-      build_err_q <= '0;
-      err_q       <= '0;
+      err_q     <= '0;
+      unknown_q <= '0;
     end else begin
-      err_q <= '0;
-      if (err_r_q.valid) begin
-        err_q         <= err_r_q;
-        err_r_q.valid <= 1'b0;
-      end else if (err_b_q.valid) begin
-        err_q         <= err_b_q;
-        err_b_q.valid <= 1'b0;
-      end else if (build_err_q.valid) begin
-        err_q             <= build_err_q;
-        build_err_q.valid <= 1'b0;
-      end
-      // An unknown ID is logged once per burst, on its last beat
-      if (r_unknown) begin
-        err_r_q       <= '0;
-        err_r_q.valid <= 1'b1;
-        err_r_q.kind  <= ErrUnknownId;
-        err_r_q.node  <= NodeWidth'(MyNode);
-      end
-      if (b_unknown) begin
-        err_b_q       <= '0;
-        err_b_q.valid <= 1'b1;
-        err_b_q.kind  <= ErrUnknownId;
-        err_b_q.node  <= NodeWidth'(MyNode);
-        err_b_q.write <= 1'b1;
-      end
-      if (build_err_new.valid) build_err_q <= build_err_new;
+      err_q     <= build_err_new.valid ? build_err_new : '0;
+      unknown_q <= {b_unknown, r_unknown};
     end
   end
 
-  assign err = err_q;
-  assign head_slot = build_tracker_q;
+  assign err         = err_q;
+  assign err_unknown = unknown_q;
+
+  assign head_slot   = build_tracker_q;
 
 `ifndef SYNTHESIS
   a_done_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(rd_retire[0] && rd_done_full[0]) && !(rd_retire[1] && rd_done_full[1]) &&
       !(wr_retire[0] && wr_done_full[0]) && !(wr_retire[1] && wr_done_full[1]));
-  a_build_event_room :
-  assert property (@(posedge clk) disable iff (!rst_n) build_err_new.valid |-> !build_err_q.valid);
   a_stream_load_free :
   assert property (@(posedge clk) disable iff (!rst_n) stream_load[Crit] |-> stream_free[Crit]);
 `endif

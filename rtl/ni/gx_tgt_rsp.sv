@@ -79,8 +79,9 @@ module gx_tgt_rsp
   output gx_flit_ctl_t [               1:0]                    inj_ctl,
   output logic         [               1:0][ PayloadWidth-1:0] inj_payload,
   input  logic         [               1:0]                    inj_ready,
-  // error events
-  output gx_err_t                                              err
+  // error events of built responses, and unknown-ID responses with bit 1 for B
+  output gx_err_t                                              err,
+  output logic         [               1:0]                    err_unknown
 );
 
   localparam int unsigned Entries = Cfg.RetIdShare;
@@ -739,7 +740,8 @@ module gx_tgt_rsp
     .head_slot         (head_slot),
     .wr_free_release   (wr_free_release),
     .wr_release_tracker(wr_release_tracker),
-    .err               (err)
+    .err               (err),
+    .err_unknown       (err_unknown)
   );
 
   // Staging RAM and the streams that read it. We register an R beat's write

@@ -112,6 +112,7 @@ module gx_noc
   logic       [          NumNodes-1:0][      NumPorts-1:0] anchor_en;
   logic       [AnchorTimeoutWidth-1:0]                     anchor_timeout;
   gx_err_t    [        2*NumNodes-1:0]                     err_events;
+  logic       [          NumNodes-1:0][               1:0] err_unknown;
   logic       [          NumNodes-1:0]                     lat_valid;
   logic       [          NumNodes-1:0]                     lat_crit;
   logic       [          NumNodes-1:0]                     lat_response;
@@ -149,6 +150,7 @@ module gx_noc
     .qos_rate      (qos_rate),
     .qos_depth     (qos_depth),
     .err_events    (err_events),
+    .err_unknown   (err_unknown),
     .lat_valid     (lat_valid),
     .lat_crit      (lat_crit),
     .lat_response  (lat_response),
@@ -205,34 +207,35 @@ module gx_noc
       .axi_req_t (flit_req_t),
       .axi_rsp_t (flit_rsp_t)
     ) u_tile (
-      .clk         (clk),
-      .rst_n       (mesh_rst_n),
-      .init_clk    (init_clk[n]),
-      .init_rst_n  (init_rst_n[n]),
-      .init_req    (init_req[n]),
-      .init_rsp    (init_rsp[n]),
-      .tgt_clk     (tgt_clk[n]),
-      .tgt_rst_n   (tgt_rst_n[n]),
-      .tgt_req     (tgt_req[n]),
-      .tgt_rsp     (tgt_rsp[n]),
-      .inj_ctl     (inj_ctl[n]),
-      .inj_payload (inj_payload[n]),
-      .inj_rev     (inj_rev[n]),
-      .ej_ctl      (ej_ctl[n]),
-      .ej_payload  (ej_payload[n]),
-      .ej_credit   (ej_credit[n]),
-      .regions     (regions),
-      .qos_thresh  (qos_thresh[n]),
-      .qos_rate    (qos_rate[n]),
-      .qos_depth   (qos_depth[n]),
-      .timestamp   (timestamp_q),
-      .init_err    (err_events[n]),
-      .tgt_err     (err_events[NumNodes+n]),
-      .lat_valid   (lat_valid[n]),
-      .lat_crit    (lat_crit[n]),
-      .lat_response(lat_response[n]),
-      .lat_source  (lat_source[n]),
-      .lat_cycles  (lat_cycles[n])
+      .clk            (clk),
+      .rst_n          (mesh_rst_n),
+      .init_clk       (init_clk[n]),
+      .init_rst_n     (init_rst_n[n]),
+      .init_req       (init_req[n]),
+      .init_rsp       (init_rsp[n]),
+      .tgt_clk        (tgt_clk[n]),
+      .tgt_rst_n      (tgt_rst_n[n]),
+      .tgt_req        (tgt_req[n]),
+      .tgt_rsp        (tgt_rsp[n]),
+      .inj_ctl        (inj_ctl[n]),
+      .inj_payload    (inj_payload[n]),
+      .inj_rev        (inj_rev[n]),
+      .ej_ctl         (ej_ctl[n]),
+      .ej_payload     (ej_payload[n]),
+      .ej_credit      (ej_credit[n]),
+      .regions        (regions),
+      .qos_thresh     (qos_thresh[n]),
+      .qos_rate       (qos_rate[n]),
+      .qos_depth      (qos_depth[n]),
+      .timestamp      (timestamp_q),
+      .init_err       (err_events[n]),
+      .tgt_err        (err_events[NumNodes+n]),
+      .tgt_err_unknown(err_unknown[n]),
+      .lat_valid      (lat_valid[n]),
+      .lat_crit       (lat_crit[n]),
+      .lat_response   (lat_response[n]),
+      .lat_source     (lat_source[n]),
+      .lat_cycles     (lat_cycles[n])
     );
   end
 

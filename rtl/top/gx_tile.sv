@@ -45,6 +45,7 @@ module gx_tile
   input  logic         [TimestampWidth-1:0] timestamp,
   output gx_err_t                           init_err,
   output gx_err_t                           tgt_err,
+  output logic         [               1:0] tgt_err_unknown,
   output logic                              lat_valid,
   output logic                              lat_crit,
   output logic                              lat_response,
@@ -348,7 +349,8 @@ module gx_tile
     .inj_ctl    (tgt_inj_ctl),
     .inj_payload(tgt_inj_payload),
     .inj_ready  (tgt_inj_ready),
-    .err        (tgt_err)
+    .err        (tgt_err),
+    .err_unknown(tgt_err_unknown)
   );
 
   // Local link

@@ -23,7 +23,8 @@ module gx_unit_target
     output gx_flit_ctl_t   [               1:0]                   inj_ctl,
     output logic           [               1:0][PayloadWidth-1:0] inj_payload,
     input  logic           [               1:0]                   inj_ready,
-    output gx_err_t                                               err
+    output gx_err_t                                               err,
+    output logic           [               1:0]                   err_unknown
 );
 
   gx_target #(
@@ -50,7 +51,8 @@ module gx_unit_target
       .inj_ctl    (inj_ctl),
       .inj_payload(inj_payload),
       .inj_ready  (inj_ready),
-      .err        (err)
+      .err        (err),
+      .err_unknown(err_unknown)
   );
 
 endmodule
