@@ -1251,7 +1251,11 @@ For kind 4, WRITE tells a B response from an R response, and CRIT is
 zero. A piece counts once however many of its beats failed, as the most severe
 kind among its beats: DECERR (3) over SLVERR (2) over EXOKAY (5). The log holds the
 first event since it was last cleared, and every event is counted and sets
-its IRQ_STATUS bit. ``irq`` is high while any bit of ``IRQ_STATUS &
+its IRQ_STATUS bit, however many arrive in one cycle. Of the events that
+reach the log in the same cycle, it holds the first in this order:
+initiator events by node, then target events by node, and at one target a
+SLVERR, DECERR or EXOKAY response ahead of a dropped R and a dropped R ahead
+of a dropped B. ``irq`` is high while any bit of ``IRQ_STATUS &
 IRQ_ENABLE`` was set in the cycle before. Responses made up by a reset are
 neither logged nor counted, and neither are the responses that a target port
 drops because its subordinate still owed them at a mesh reset. A clear applies to the events raised before the

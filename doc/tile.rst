@@ -273,8 +273,12 @@ converter room                  ``ar_room``, ``aw_room`` (in, from registers of
                                 take one more AR or AW
 timestamp                       ``timestamp`` (in, 16 bits)
 packet streams                  ``inj_*[2]`` as above, VC 2 and 3
-error events                    ``err`` (out, ``gx_err_t``), a one-cycle
-                                event per SLVERR, DECERR, EXOKAY or unknown ID
+error events                    ``err`` (out, ``gx_err_t``, from a register),
+                                a one-cycle event per response built with
+                                SLVERR, DECERR or EXOKAY, and ``err_unknown``
+                                (out, 2 bits, from a register), a one-cycle
+                                pulse per dropped R burst (bit 0) or B
+                                (bit 1) with an unknown ID
 made-up responses               ``r_made``, ``b_made`` (in), high with an R
                                 beat or B that the converter made up for a
                                 port in reset (tied low when unconnected)
@@ -444,9 +448,23 @@ multiplexer.
 A mesh-wide ``timestamp`` counter runs from the mesh reset and is
 distributed to every tile, so all heads are stamped against the same count.
 Error events and latency samples go back to the configuration unit from
-registers in their tile (the initiator's and target's ``err`` and the latency
-probe's outputs), and the configuration unit registers them again as they
-arrive before it logs, counts or captures them.
+registers in their tile (the initiator's ``err``, the target's ``err`` and
+``err_unknown`` and the latency probe's outputs), and the configuration unit
+registers them again as they arrive before it logs, counts or captures them.
+
+The error log gives each kind of source a lane of its own: every initiator,
+and per target its built responses, its dropped R and its dropped B, so four
+lanes per node. A target can raise all three of its events in one cycle, for
+example a write response built with SLVERR while its subordinate returns an
+R and a B with IDs that the target never used, and it can do so in every
+cycle. Each cause's count adds the events of all lanes through a tree of
+adders (six levels for the 64 lanes of the large build) into its saturating
+counter, and the first-error record takes the lowest lane with an event
+through a tree of two-way choices, in the order that the interface
+specification gives. Neither grows into a chain with the number of nodes.
+The initiator raises at most one event a cycle. Its read and write sides
+each hold an unmapped burst until that side's event register is free, and
+the two registers take turns at ``err``, so no decode event is lost.
 
 A latency sample reaches its record at the end of the third cycle after its
 tail was ejected, because the probe registers the link and then the sample,
