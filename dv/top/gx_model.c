@@ -66,6 +66,7 @@ typedef struct {
   int exokay_logged;
   int mesh_owed;
   int orphan_owed;
+  int filled;  // a mesh reset has started filling its W beats
   int alias;   // as a handle: the piece its presentation stands for
   int handle;  // the handle whose presentation this piece is, or -1
 } piece_t;
@@ -944,14 +945,15 @@ int gx_model_req(int node, int write, int id, int64_t addr, int len, int size, i
   txn->must_match = -1;
   txn->crit = is_critical(node, qos);
   txn->target = decode(addr);
-  if (in_mesh_reset && time > mesh_reset_time + 3 * init_period[node]) {
+  if (in_mesh_reset && time > mesh_reset_time + 3 * mesh_period + 3 * init_period[node]) {
     return fail("node %d: %s accepted while the mesh is in reset", node, write ? "AW" : "AR");
   }
   if (orphans_owed[node] > 0) {
     return fail("node %d: %s accepted after the port reset while %d of its old pieces are still owed at targets", node,
                 write ? "AW" : "AR", orphans_owed[node]);
   }
-  // Taken while the reset crosses into the port's clock, so answered with SLVERR like the rest
+  // Taken while the reset clears the mesh and crosses into the port's clock, so answered with
+  // SLVERR like the rest
   if (in_mesh_reset) {
     txn->mesh_hit = 1;
     txn->target = -1;
@@ -1050,6 +1052,14 @@ int gx_model_wbeat(int node, const uint32_t *data, const uint32_t *strb, int las
   stats[GX_STAT_WBEATS]++;
   if (txn->beats_in == txn->len + 1) w_order_head[node]++;
   return 0;
+}
+
+// Time from the mesh reset input falling until a target port has stopped presenting. The mesh
+// is cleared up to three mesh edges after the input falls, and the port side learns of it through
+// its synchronizer: five port edges at a mesh-clock port, three port edges and a mesh cycle at an
+// asynchronous one.
+static int64_t mesh_reset_reach(int node) {
+  return 3 * mesh_period + 3 * tgt_period[node] + (tgt_async[node] ? mesh_period : 2 * tgt_period[node]);
 }
 
 // Target reset episodes: could a piece of this burst have been answered by a reset?
@@ -1578,10 +1588,10 @@ int gx_model_tgt_req(int node, int write, int id, int64_t addr, int len, int siz
     piece->target_id = id;
     piece->alias = found;
     piece->handle = found;
-    if (in_mesh_reset && time > mesh_reset_time + 3 * tgt_period[node] + mesh_period) {
+    if (in_mesh_reset && time > mesh_reset_time + mesh_reset_reach(node)) {
       return fail("target %d: %s presented while the mesh is in reset", node, text);
     }
-    if (txn->mesh_hit && !in_mesh_reset && time > mesh_reset_time + 3 * tgt_period[node] + mesh_period) {
+    if (txn->mesh_hit && !in_mesh_reset && time > mesh_reset_time + mesh_reset_reach(node)) {
       return fail("target %d: %s presented after the mesh reset that lost it", node, text);
     }
     if (!txn->mesh_hit && mesh_hit_owed[node] > 0) {
@@ -1749,6 +1759,40 @@ static void choose_by_data(int handle, const uint8_t *bytes, const uint8_t *stro
 }
 
 // Check W beat t of a piece against the manager's bytes, and keep it for the commit
+// After a mesh reset a W beat at the target carries whole flits of the manager's bytes or the
+// port's zero-strobe fill, and once the fill has started every later beat of the piece is fill
+static int check_fill(piece_t *piece, int t, int64_t start, int64_t end, int64_t window, const uint8_t *strobes,
+                      const char *text) {
+  txn_t *txn = &txns[piece->txn];
+  int port = tgt_bytes[piece->target];
+  int chunk = port < flit_bytes ? port : flit_bytes;
+  int fill = 0;
+  for (int first = 0; first < port; first += chunk) {
+    int wanted = 0;
+    int matched = 0;
+    for (int lane = first; lane < first + chunk; lane++) {
+      int64_t x = window + lane;
+      int j;
+      if (x < start || x >= end) continue;
+      j = manager_beat_for(piece, t, x);
+      if (j >= txn->beats_in || !txn->wstrb[j * MAX_LANES + x % txn->port_bytes]) continue;
+      wanted++;
+      if (strobes[lane]) matched++;
+    }
+    if (matched != 0 && matched != wanted) {
+      return fail("target %d: W beat %d of %s after a mesh reset has %d of the %d manager strobes of lanes %d to %d",
+                  piece->target, t, text, matched, wanted, first, first + chunk - 1);
+    }
+    if (matched != 0 && piece->filled) {
+      return fail("target %d: W beat %d of %s carries manager bytes after a zero-strobe fill beat", piece->target, t,
+                  text);
+    }
+    if (wanted != 0 && matched == 0) fill = 1;
+  }
+  if (fill) piece->filled = 1;
+  return 0;
+}
+
 int gx_model_tgt_wbeat(int handle, const uint32_t *data, const uint32_t *strb, int last) {
   piece_t *piece;
   txn_t *txn;
@@ -1779,6 +1823,7 @@ int gx_model_tgt_wbeat(int handle, const uint32_t *data, const uint32_t *strb, i
   if (last != (t == piece->len)) return fail("target %d: WLAST %d on beat %d of %s", piece->target, last, t, text);
   target_beat(piece, t, &start, &end);
   window = align_down(start, port);
+  if (txn->mesh_hit && !txn->orphan && check_fill(piece, t, start, end, window, strobes, text) < 0) return -1;
   for (int lane = 0; lane < port; lane++) {
     int64_t x = window + lane;
     int inside = x >= start && x < end;
