@@ -211,6 +211,7 @@ package gx_tb_pkg;
   int stray_b_count[MaxNodes];
   int stray_r_count[MaxNodes];
   bit stray_flood;              // READY may drop under the stray responses
+  int fill_gap_limit;           // WVALID low cycles allowed in a burst cut by a mesh reset, -1 any
 
   // Subordinate limits that the latency bound assumes, -1 where a node has none
   int ready_limit[MaxNodes];
@@ -256,6 +257,7 @@ package gx_tb_pkg;
     exokay_pct = 0;
     crit_first = 0;
     stray_flood = 0;
+    fill_gap_limit = -1;
     aw_back_to_back = 0;
     quiet = 0;
     mesh_cycle = 0;

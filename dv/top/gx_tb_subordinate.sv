@@ -53,6 +53,7 @@ module gx_tb_subordinate
   int     next_slot;
   int     w_order[$];  // write slots owed W beats, in AW order
   bit     w_mid_burst;
+  int     fill_gap;     // WVALID low cycles in the current burst, cut by a mesh reset
 
   // Responses being presented
   bit     r_busy;
@@ -79,6 +80,7 @@ module gx_tb_subordinate
     write_order.delete();
     w_order.delete();
     w_mid_burst = 0;
+    fill_gap = 0;
     r_busy = 0;
     r_current = -1;
     r_entered.delete();
@@ -163,6 +165,14 @@ module gx_tb_subordinate
         && writes[w_order[0]].resets == mesh_resets) begin
       late_fail("W bubble", $sformatf("target %0d: WVALID dropped inside a burst", Node));
     end
+    if (w_mid_burst && !req.w_valid && w_order.size() != 0
+        && writes[w_order[0]].resets != mesh_resets) begin
+      fill_gap++;
+      if (fill_gap_limit >= 0 && fill_gap == fill_gap_limit + 1) begin
+        late_fail("W fill gap", $sformatf("target %0d: WVALID low for %0d cycles inside a burst cut by the mesh reset, at most %0d allowed",
+                                          Node, fill_gap, fill_gap_limit));
+      end
+    end
     if (PortBytes < 64 && req.w_valid && ((req.w.data >> (PortBytes * 8)) != '0
                                           || (req.w.strb >> PortBytes) != '0)) begin
       fail($sformatf("target %0d: WDATA or WSTRB above the %0d-byte port is not zero", Node,
@@ -176,6 +186,7 @@ module gx_tb_subordinate
       model_check(result, $sformatf("target %0d W", Node));
       writes[slot].beat++;
       w_mid_burst = !req.w.last;
+      if (req.w.last) fill_gap = 0;
       if (req.w.last) begin
         writes[slot].w_done = 1;
         writes[slot].limit_cycle = cycle;
