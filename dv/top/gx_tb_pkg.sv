@@ -201,6 +201,7 @@ package gx_tb_pkg;
   int error_high[MaxNodes];
   int force_resp[MaxNodes];
   bit ready_hold[MaxNodes];
+  bit ar_ready_hold[MaxNodes];  // ARREADY alone held low
   bit response_hold[MaxNodes];  // no new R or B is started
   real rready_drain[MaxNodes];  // R crossing drain per port cycle where RREADY may drop, else -1
   int  rready_lag[MaxNodes];    // port cycles before the mesh side sees an R beat
@@ -278,6 +279,7 @@ package gx_tb_pkg;
       ar_accept_cycles[node].delete();
       aw_accept_cycles[node].delete();
       ready_hold[node] = 0;
+      ar_ready_hold[node] = 0;
       response_hold[node] = 0;
       rready_drain[node] = -1.0;
       rready_lag[node] = 0;

@@ -426,7 +426,7 @@ module gx_tb_subordinate
   endfunction
 
   function automatic void drive();
-    rsp.ar_ready <= !ready_hold[Node] && (percent(ar_ready_pct) || at_limit(ar_low));
+    rsp.ar_ready <= !ready_hold[Node] && !ar_ready_hold[Node] && (percent(ar_ready_pct) || at_limit(ar_low));
     rsp.aw_ready <= !ready_hold[Node] && (percent(aw_ready_pct) || at_limit(aw_low));
     if (gx_tb_stall_pkg::w_stall[Node] && ready_limit[Node] >= 0) begin
       rsp.w_ready <= !ready_hold[Node] && at_limit(w_low);
