@@ -1558,6 +1558,7 @@ module gx_noc_tb;
 `include "gx_tb_registered.svh"
 `include "gx_tb_stray.svh"
 `include "gx_tb_waiting.svh"
+`include "gx_tb_reset_edge.svh"
 
   // Main
   // Every reset is asserted by an edge just after time zero, as at power-on
@@ -1656,6 +1657,7 @@ module gx_noc_tb;
       "stray": run_stray();
       "qos_waiting": run_qos_waiting();
       "narrow_hold": run_narrow_hold();
+      "reset_edge": run_reset_edge();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 
