@@ -179,6 +179,13 @@ Tests that fail
        offered AR without a handshake when their read tracking is one
        short of full (``nif_ar_held`` and ``ar_valid_held`` fire). Every
        response is correct.
+   * - ``top_reset_edge_init_*``, ``top_reset_edge_tgt_w_*``,
+       ``top_reset_edge_tgt_ar_*`` (eight tests)
+     - When the mesh reset input falls with ``clk`` low, the mesh-clock
+       ports change outputs before the next rising edge: ARREADY, AWREADY
+       and WREADY at the initiators, and ARVALID, WDATA and WSTRB at the
+       targets. Every response is correct in simulation, where each
+       register sees the reset at the same time.
 
 Open faults
 -----------
