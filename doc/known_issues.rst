@@ -169,6 +169,13 @@ Tests that fail
        R and a stray B in two consecutive cycles. With every target doing
        so, the large build counts 84 of 96 and the small build 23 of 24.
        With a stray R and B in every cycle, about half are counted.
+   * - ``top_reset_edge_init_*``, ``top_reset_edge_tgt_w_*``,
+       ``top_reset_edge_tgt_ar_*`` (eight tests)
+     - When the mesh reset input falls with ``clk`` low, the mesh-clock
+       ports change outputs before the next rising edge: ARREADY, AWREADY
+       and WREADY at the initiators, and ARVALID, WDATA and WSTRB at the
+       targets. Every response is correct in simulation, where each
+       register sees the reset at the same time.
 
 Open faults
 -----------

@@ -201,6 +201,7 @@ package gx_tb_pkg;
   int error_high[MaxNodes];
   int force_resp[MaxNodes];
   bit ready_hold[MaxNodes];
+  bit ar_ready_hold[MaxNodes];  // ARREADY alone held low
   bit response_hold[MaxNodes];  // no new R or B is started
   real rready_drain[MaxNodes];  // R crossing drain per port cycle where RREADY may drop, else -1
   int  rready_lag[MaxNodes];    // port cycles before the mesh side sees an R beat
@@ -211,6 +212,7 @@ package gx_tb_pkg;
   int stray_b_count[MaxNodes];
   int stray_r_count[MaxNodes];
   bit stray_flood;              // READY may drop under the stray responses
+  int fill_gap_limit;           // WVALID low cycles allowed in a burst cut by a mesh reset, -1 any
 
   // Subordinate limits that the latency bound assumes, -1 where a node has none
   int ready_limit[MaxNodes];
@@ -256,6 +258,7 @@ package gx_tb_pkg;
     exokay_pct = 0;
     crit_first = 0;
     stray_flood = 0;
+    fill_gap_limit = -1;
     aw_back_to_back = 0;
     quiet = 0;
     mesh_cycle = 0;
@@ -276,6 +279,7 @@ package gx_tb_pkg;
       ar_accept_cycles[node].delete();
       aw_accept_cycles[node].delete();
       ready_hold[node] = 0;
+      ar_ready_hold[node] = 0;
       response_hold[node] = 0;
       rready_drain[node] = -1.0;
       rready_lag[node] = 0;
