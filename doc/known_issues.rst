@@ -164,11 +164,6 @@ Tests that fail
    * - ``top_bound_short``
      - The required critical load has no bound, above. The run measures
        every critical packet and then fails.
-   * - ``top_stray_*`` (six tests)
-     - ERR_COUNT_PROTO loses kind-4 events when a target port takes a stray
-       R and a stray B in two consecutive cycles. With every target doing
-       so, the large build counts 84 of 96 and the small build 23 of 24.
-       With a stray R and B in every cycle, about half are counted.
    * - ``top_reset_edge_init_*``, ``top_reset_edge_tgt_w_*``,
        ``top_reset_edge_tgt_ar_*`` (eight tests)
      - When the mesh reset input falls with ``clk`` low, the mesh-clock

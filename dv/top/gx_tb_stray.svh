@@ -83,4 +83,10 @@
 
       default: fail($sformatf("unknown stray mode '%s'", mode));
     endcase
+
+    // Traffic after the strays
+    program_random_map();
+    start_random(8);
+    wait_idle("traffic after the strays");
+    check_error_log("traffic after the strays");
   endtask
