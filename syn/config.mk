@@ -60,8 +60,12 @@ export CORE_MARGIN = 2
 
 export POST_FLOORPLAN_TCL = $(SYN_DIR)gx_units_ports.tcl
 
-# Resets are timed from the clock tree on, once placement has buffered them
+# Resets are timed from the clock tree on, once placement has buffered them.
+# The timer forgets its clear arc setting between stages, so every later stage
+# that times sets it again.
 export PRE_CTS_TCL = $(SYN_DIR)gx_units_cts.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)gx_units_clear_arcs.tcl
+export PRE_FINAL_REPORT_TCL = $(SYN_DIR)gx_units_clear_arcs.tcl
 
 # Figures for the summary
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)gx_units_report.tcl

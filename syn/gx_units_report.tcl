@@ -40,6 +40,20 @@ foreach net [$block getNets] {
 check_setup -verbose -no_input_delay -no_output_delay > $::env(REPORTS_DIR)/gx_port_delays.rpt
 set port_delays_set [check_setup -no_input_delay -no_output_delay]
 
+# Worst path from the mesh reset through a register's clear or preset arc. A
+# unit without one would leave the reset's assertion untimed.
+set clear_through [all_registers -output_pins]
+set clear_paths [find_timing_paths -from [get_ports rst_n] -through $clear_through \
+  -path_delay max -corner WC]
+set clear_arc_wns none
+if {[llength $clear_paths] > 0} {
+  set clear_arc_wns [get_property [lindex $clear_paths 0] slack]
+}
+report_checks -from [get_ports rst_n] -through $clear_through -path_delay max -corner WC \
+  -fields {input_pins fanout} -digits 1 > $::env(REPORTS_DIR)/gx_clear_arcs.rpt
+report_checks -from [get_ports rst_n] -through $clear_through -path_delay min -corner BC \
+  -fields {input_pins fanout} -digits 1 >> $::env(REPORTS_DIR)/gx_clear_arcs.rpt
+
 set registers [expr {[llength [all_registers -edge_triggered]] - $macros}]
 set antennas [check_antennas]
 report_power -corner WC > $::env(REPORTS_DIR)/gx_power.rpt
@@ -51,6 +65,7 @@ foreach {name value} [list \
   setup_wns_bc [worst_slack -max -corner BC] \
   hold_wns_bc [worst_slack -min -corner BC] \
   hold_wns_wc [worst_slack -min -corner WC] \
+  clear_arc_wns_wc $clear_arc_wns \
   cells $cells \
   registers $registers \
   macros $macros \

@@ -15,14 +15,14 @@ value() {
   awk -v name="$1" '$1 == name { print $2; found = 1 } END { exit !found }' "$summary"
 }
 
-for file in gx_summary.txt gx_power.rpt 5_route_drc.rpt; do
+for file in gx_summary.txt gx_power.rpt gx_clear_arcs.rpt 5_route_drc.rpt; do
   [[ -e $dir/$file ]] || fail "report $file is missing"
 done
 [[ $failed -eq 0 ]] || exit 1
 
 declare -A figure
-for name in setup_wns_wc setup_tns_wc setup_wns_bc hold_wns_bc hold_wns_wc cells registers \
-  macros area_um2 utilisation unplaced unrouted antenna_violations port_delays_set run_time_s; do
+for name in setup_wns_wc setup_tns_wc setup_wns_bc hold_wns_bc hold_wns_wc clear_arc_wns_wc cells \
+  registers macros area_um2 utilisation unplaced unrouted antenna_violations port_delays_set run_time_s; do
   if ! figure[$name]=$(value "$name") || [[ ! ${figure[$name]} =~ ^-?[0-9.e+-]+$ ]]; then
     fail "no figure $name"
     figure[$name]=NaN
@@ -56,4 +56,6 @@ printf '%-12s %10.1f %10.1f %9.1f %8s %9s %9s %5s %6s %4s %4s %8s %6s %7s\n' "$u
   "${figure[registers]}" "${figure[area_um2]}" "${figure[utilisation]}" "${figure[macros]}" \
   "${figure[drc]}" "${figure[antenna_violations]}" "${figure[power_w]}" "${figure[run_time_s]}" \
   "${figure[peak_mb]}"
+printf 'worst setup slack through a clear or preset arc from rst_n: %.1f ps (gx_clear_arcs.rpt)\n' \
+  "${figure[clear_arc_wns_wc]}"
 exit $failed
