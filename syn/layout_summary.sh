@@ -21,13 +21,23 @@ done
 [[ $failed -eq 0 ]] || exit 1
 
 declare -A figure
-for name in setup_wns_wc setup_tns_wc setup_wns_bc hold_wns_bc hold_wns_wc clear_arc_wns_wc cells \
-  registers macros area_um2 utilisation unplaced unrouted antenna_violations port_delays_set run_time_s; do
+for name in setup_wns_wc setup_tns_wc setup_wns_bc hold_wns_bc hold_wns_wc cells registers \
+  macros area_um2 utilisation unplaced unrouted antenna_violations port_delays_set run_time_s; do
   if ! figure[$name]=$(value "$name") || [[ ! ${figure[$name]} =~ ^-?[0-9.e+-]+$ ]]; then
     fail "no figure $name"
     figure[$name]=NaN
   fi
 done
+
+# Worst path from rst_n through a clear or preset arc. Every path of the
+# router and the local link ends in the mesh domain and is not timed.
+figure[clear_arc_wns_wc]=$(value clear_arc_wns_wc)
+case $unit in
+  router | local_link) expected='^none$' ;;
+  *) expected='^-?[0-9.e+-]+$' ;;
+esac
+[[ ${figure[clear_arc_wns_wc]} =~ $expected ]] ||
+  fail "clear arc slack is '${figure[clear_arc_wns_wc]}', see gx_clear_arcs.rpt"
 
 # Peak memory of synthesis and of the worst layout stage, where measured
 figure[peak_mb]=$(awk '$1 ~ /_peak_mb$/ && $2 > peak { peak = $2 } END { print peak + 0 }' "$summary")
@@ -56,6 +66,5 @@ printf '%-12s %10.1f %10.1f %9.1f %8s %9s %9s %5s %6s %4s %4s %8s %6s %7s\n' "$u
   "${figure[registers]}" "${figure[area_um2]}" "${figure[utilisation]}" "${figure[macros]}" \
   "${figure[drc]}" "${figure[antenna_violations]}" "${figure[power_w]}" "${figure[run_time_s]}" \
   "${figure[peak_mb]}"
-printf 'worst setup slack through a clear or preset arc from rst_n: %.1f ps (gx_clear_arcs.rpt)\n' \
-  "${figure[clear_arc_wns_wc]}"
+echo "worst setup slack from rst_n through a clear or preset arc (ps): ${figure[clear_arc_wns_wc]}"
 exit $failed
