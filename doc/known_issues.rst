@@ -249,12 +249,16 @@ Checks not run
        as functions, so those stay inlined into the top testbench.
    * - timing beyond setup
      - ``make synth`` times setup at the slow corner before placement only.
-       Layout times setup and hold at both corners, and reset recovery and
-       removal once the clock tree is built, for each unit on its own. The
-       tile and the mesh are not timed as a whole. Clock crossings outside
-       the asynchronous FIFOs and synchronizers are timed as synchronous,
-       because the clock groups allow paths so that the gray-pointer bound
-       is checked.
+       Layout times setup and hold at both corners, and from the clock tree
+       on also the reset's release and the mesh reset's assertion through
+       the registers' clear arcs, for each unit on its own. Synthesis of the
+       whole NoC times neither the reset trees nor the clear arcs. The port
+       side of a mesh-clock converter is in no layout unit, so the mesh
+       reset's paths into it and into its port outputs are timed only up to
+       the initiator's and the target's outputs. The tile and the mesh are
+       not timed as a whole. Clock crossings outside the asynchronous FIFOs
+       and synchronizers are timed as synchronous, because the clock groups
+       allow paths so that the gray-pointer bound is checked.
    * - converter equivalence
      - Units with more than one clock are checked with the control rule
        off, so glitches and clock crossings are not judged there. Every

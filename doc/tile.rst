@@ -809,3 +809,45 @@ local input and output above. The target's AR, AW and W at a mesh-clock
 port are its own registers and go to the port through the converter's
 mesh-reset copy alone (see `Converters`_), or also through the narrow-port
 rewrite while ``PortBeats`` is clear, so they keep the link share too.
+
+Reset paths
+~~~~~~~~~~~
+
+Before placement the unit constraints keep every path from ``rst_n`` and
+``ep_rst_n`` out of timing, because the reset nets are not buffered yet.
+From the clock tree stage on, the layout times the release of both resets
+(recovery and removal at every clear and preset pin) and the assertion of
+the mesh reset. ``rst_n`` arrives at each unit as a register output does,
+with the link share. For the assertion the timer follows the registers'
+clear and preset arcs, so a path runs from ``rst_n`` through the reset tree
+and a register's clear-to-Q arc into the logic behind it, and it must meet
+setup and hold at the next edge.
+
+These paths are timed where they leave the mesh domain:
+
+=====================  =====================================================
+unit                   timed ends
+=====================  =====================================================
+initiator              ``axi_rsp`` and ``ep_hold``, towards its converter
+reorder buffer         R and B, which pass the initiator into the converter
+target                 ``axi_req``, towards its converter
+configuration unit     the APB outputs and ``irq``
+converters             every end but the registers that ``rst_n`` alone clears
+                       and the outputs to the initiator or the target
+=====================  =====================================================
+
+They are not timed where they end in the mesh domain, which is in reset
+together with the register that starts them. A register that the reset
+clears cannot take a wrong value, and a register without a reset holds an
+arbitrary value after any mesh reset anyway. The mesh-domain ends are the
+registers of every unit but the converters that are cleared by ``rst_n``
+alone or have no reset, the converters' registers that ``rst_n`` alone
+clears, and the outputs of each unit that go only to other mesh units of the
+tile. Every end of the router and the local link is of this kind. The port
+resets are asserted asynchronously, so only their release is timed.
+
+``make pnr-UNIT`` writes the worst path from ``rst_n`` through a clear arc
+to ``gx_clear_arcs.rpt`` and fails when a unit with timed ends has none, or
+when the router or the local link has one. In the configuration unit, for
+example, the worst of them runs from ``rst_n`` through the reset tree and
+the clear arc of the register behind ``irq`` to that output.
