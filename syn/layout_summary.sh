@@ -15,7 +15,7 @@ value() {
   awk -v name="$1" '$1 == name { print $2; found = 1 } END { exit !found }' "$summary"
 }
 
-for file in gx_summary.txt gx_power.rpt 5_route_drc.rpt; do
+for file in gx_summary.txt gx_power.rpt gx_clear_arcs.rpt 5_route_drc.rpt; do
   [[ -e $dir/$file ]] || fail "report $file is missing"
 done
 [[ $failed -eq 0 ]] || exit 1
@@ -28,6 +28,16 @@ for name in setup_wns_wc setup_tns_wc setup_wns_bc hold_wns_bc hold_wns_wc cells
     figure[$name]=NaN
   fi
 done
+
+# Worst path from rst_n through a clear or preset arc. Every path of the
+# router and the local link ends in the mesh domain and is not timed.
+figure[clear_arc_wns_wc]=$(value clear_arc_wns_wc)
+case $unit in
+  router | local_link) expected='^none$' ;;
+  *) expected='^-?[0-9.e+-]+$' ;;
+esac
+[[ ${figure[clear_arc_wns_wc]} =~ $expected ]] ||
+  fail "clear arc slack is '${figure[clear_arc_wns_wc]}', see gx_clear_arcs.rpt"
 
 # Peak memory of synthesis and of the worst layout stage, where measured
 figure[peak_mb]=$(awk '$1 ~ /_peak_mb$/ && $2 > peak { peak = $2 } END { print peak + 0 }' "$summary")
@@ -56,4 +66,5 @@ printf '%-12s %10.1f %10.1f %9.1f %8s %9s %9s %5s %6s %4s %4s %8s %6s %7s\n' "$u
   "${figure[registers]}" "${figure[area_um2]}" "${figure[utilisation]}" "${figure[macros]}" \
   "${figure[drc]}" "${figure[antenna_violations]}" "${figure[power_w]}" "${figure[run_time_s]}" \
   "${figure[peak_mb]}"
+echo "worst setup slack from rst_n through a clear or preset arc (ps): ${figure[clear_arc_wns_wc]}"
 exit $failed
