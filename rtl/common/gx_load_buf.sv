@@ -1,0 +1,69 @@
+// Shift buffer that takes each load with a single flop
+//
+// Entries shift towards the head as in gx_head_buf, so the head and its valid
+// bit are registers. Occupancy is one valid bit per entry, and the first free
+// entry stores the input in every cycle. A load therefore reaches only the
+// valid bit of that entry, and a load that changes late in the cycle (a
+// handshake cut by the other domain's reset) is taken whole or not at all.
+module gx_load_buf #(
+  parameter int unsigned Depth = 2,
+  parameter int unsigned Width = 8,
+  localparam int unsigned CountWidth = $clog2(Depth + 1)
+) (
+  input  logic                  clk,
+  input  logic                  rst_n,
+  input  logic [     Width-1:0] store_data,
+  input  logic                  load,
+  input  logic                  pop,
+  output logic                  valid,
+  output logic [     Width-1:0] head,
+  output logic [CountWidth-1:0] count
+);
+
+  logic [Depth-1:0][Width-1:0] data_q;
+  logic [Depth-1:0]            full_q;
+  logic [Depth-1:0]            kept;
+  logic [Depth-1:0]            place;
+
+  // Entries left after the pop, and the first free one
+  assign kept  = pop ? full_q >> 1 : full_q;
+  assign place = ~kept & (kept + 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) full_q <= '0;
+    else full_q <= kept | (place & {Depth{load}});
+  end
+
+  // Data registers are not reset, the valid bits cover them
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < Depth; index++) begin
+      if (place[index]) begin
+        data_q[index] <= store_data;
+      end else if (pop && index < Depth - 1) begin
+        data_q[index] <= data_q[index+1];
+      end
+    end
+  end
+
+  always_comb begin
+    count = '0;
+    for (int index = 0; index < Depth; index++) begin
+      count = count + CountWidth'(full_q[index]);
+    end
+  end
+
+  assign valid = full_q[0];
+  assign head  = data_q[0];
+
+`ifndef SYNTHESIS
+  a_load_room :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> !full_q[Depth-1] || pop);
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> valid);
+  a_packed_to_head :
+  assert property (@(posedge clk) disable iff (!rst_n) (full_q & (full_q + 1'b1)) == '0);
+  a_head_held :
+  assert property (@(posedge clk) disable iff (!rst_n) valid && !pop |=> valid && $stable(head));
+`endif
+
+endmodule
