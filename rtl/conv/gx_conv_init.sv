@@ -189,6 +189,8 @@ module gx_conv_init
   logic                    up_b_valid;
   logic                    up_b_ready;
   port_b_t                 up_b;
+  logic                    up_r_room_next;
+  logic                    up_b_room_next;
   logic                    r_sink_ready;
   logic                    b_sink_ready;
 
@@ -242,7 +244,7 @@ module gx_conv_init
     logic port_up;
     logic rsp_clear;
     logic unused_port_state;
-    assign unused_port_state = ^{port_up, rsp_clear};
+    assign unused_port_state = ^{port_up, rsp_clear, up_r_room_next, up_b_room_next};
 
     gx_conv_cross #(
       .ReqToMesh(1'b1),
@@ -313,44 +315,46 @@ module gx_conv_init
     assign mesh_down = !ep_open;
   end else begin : g_same_clock
     logic ep_live;
-    logic buf_rst_n;
+    logic ep_open;
+    logic ep_mesh_up;
+    logic mesh_up;
+    logic unused_gate;
     logic unused_ep_clk;
 
-    gx_rst_sync #(
-      .Stages(2)
-    ) u_ep_rst (
+    // Each side sees the other's reset only through the gate's synchronizers,
+    // as at an asynchronous port, and clears its flops with its own reset
+    gx_conv_gate u_gate (
+      .ep_clk    (clk),
+      .ep_rst_n  (ep_rst_n),
       .clk       (clk),
-      .rst_n     (ep_rst_n),
-      .sync_rst_n(ep_live)
+      .rst_n     (rst_n),
+      .ep_live   (ep_live),
+      .ep_open   (ep_open),
+      .ep_mesh_up(ep_mesh_up),
+      .mesh_up   (mesh_up),
+      .mesh_open (mesh_open)
     );
 
+    assign unused_gate   = ^{ep_mesh_up, mesh_up};
     assign unused_ep_clk = ep_clk;
     assign port_clk      = clk;
     assign ep_rst        = ep_live;
-    assign mesh_down     = !rst_n;
-    assign mesh_open     = ep_live;
+    assign mesh_down     = !ep_open;
     assign port_hold     = ep_hold;
 
-    // The mesh reset takes the readies low at once, as the raw port reset does
-    assign ep_ar_ready   = ar_ok && rst_n;
-    assign ep_aw_ready   = aw_ok && rst_n;
-    assign ep_w_ready    = w_ok && rst_n;
-
-    // Input buffers, cleared by the mesh reset and by a port reset
-    assign buf_rst_n     = rst_n && ep_live;
+    assign ep_ar_ready   = ar_ok;
+    assign ep_aw_ready   = aw_ok;
+    assign ep_w_ready    = w_ok;
 
     logic [1:0] ar_count;
     logic [1:0] aw_count;
     logic [1:0] w_count;
-    logic [1:0] ar_next;
-    logic [1:0] aw_next;
-    logic [1:0] w_next;
     logic       ar_full;
     logic       aw_full;
     logic       w_full;
-    logic       unused_next;
+    logic       unused_full;
 
-    assign unused_next = ^{ar_full, aw_full, w_full, ar_next, aw_next, w_next};
+    assign unused_full = ^{ar_full, aw_full, w_full};
 
     // Packing at a narrow port, so that the initiator's decode starts from
     // the buffer head register
@@ -406,76 +410,89 @@ module gx_conv_init
     assign m_ar = ar_here.ax;
     assign m_aw = aw_here.ax;
 
-    // The head also stores the input on a pop that empties the buffer, as the
-    // converter's two-entry buffers always did, so its value while not valid
-    // stays the same
-    gx_head_buf #(
+    // Input buffers on the mesh side, cleared by the mesh reset alone. A
+    // handshake cut by the port reset sets one valid bit or none, and a port
+    // reset drops what the initiator has not taken once req_drop rises.
+    gx_load_buf #(
       .Depth(2),
       .Width(BufAxWidth)
     ) u_ar_buf (
       .clk       (clk),
-      .rst_n     (buf_rst_n),
-      .store     (ar_fire || m_ar_pop),
+      .rst_n     (rst_n),
       .store_data(ar_in),
       .load      (ar_fire),
       .pop       (m_ar_pop),
       .valid     (m_ar_valid),
       .head      (ar_head),
-      .count     (ar_count),
-      .count_next(ar_next)
+      .count     (ar_count)
     );
 
     assign ar_full = ar_count == 2'd2;
 
-    gx_head_buf #(
+    gx_load_buf #(
       .Depth(2),
       .Width(BufAxWidth)
     ) u_aw_buf (
       .clk       (clk),
-      .rst_n     (buf_rst_n),
-      .store     (aw_fire || m_aw_pop),
+      .rst_n     (rst_n),
       .store_data(aw_in),
       .load      (aw_fire),
       .pop       (m_aw_pop),
       .valid     (m_aw_valid),
       .head      (aw_head),
-      .count     (aw_count),
-      .count_next(aw_next)
+      .count     (aw_count)
     );
 
     assign aw_full = aw_count == 2'd2;
 
-    gx_head_buf #(
+    gx_load_buf #(
       .Depth(2),
       .Width(WWidth)
     ) u_w_buf (
       .clk       (clk),
-      .rst_n     (buf_rst_n),
-      .store     ((w_fire && !completing) || m_w_pop),
+      .rst_n     (rst_n),
       .store_data(ep_w),
       .load      (w_fire && !completing),
       .pop       (m_w_pop),
       .valid     (m_w_valid),
       .head      (m_w),
-      .count     (w_count),
-      .count_next(w_next)
+      .count     (w_count)
     );
 
-    assign w_full       = w_count == 2'd2;
+    assign w_full  = w_count == 2'd2;
 
     // Room for one more in the next cycle, with a handshake assumed in this
     // one whenever READY is high
-    assign ar_room      = 32'(ar_count) - 32'(m_ar_pop) + 32'(ar_ok) <= 1;
-    assign aw_room      = 32'(aw_count) - 32'(m_aw_pop) + 32'(aw_ok) <= 1;
-    assign w_room       = 32'(w_count) - 32'(m_w_pop) + 32'(w_ok) <= 1;
+    assign ar_room = 32'(ar_count) - 32'(m_ar_pop) + 32'(ar_ok) <= 1;
+    assign aw_room = 32'(aw_count) - 32'(m_aw_pop) + 32'(aw_ok) <= 1;
+    assign w_room  = 32'(w_count) - 32'(m_w_pop) + 32'(w_ok) <= 1;
 
-    // Responses go straight to the port side's output registers
+    // Responses go straight to the port side's output registers. The mesh
+    // side takes its readies from copies of the port side's room registers,
+    // which load the same value and are cleared by the mesh reset, so a port
+    // reset never moves a ready that the mesh side samples.
+    logic r_room_mesh_q;
+    logic b_room_mesh_q;
+    logic unused_room;
+
+    assign unused_room = ^{up_r_ready, up_b_ready};
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        r_room_mesh_q <= 1'b0;
+        b_room_mesh_q <= 1'b0;
+      end else begin
+        r_room_mesh_q <= up_r_room_next;
+        b_room_mesh_q <= up_b_room_next;
+      end
+    end
+
     assign up_r_valid   = m_r_valid;
     assign up_r         = m_r;
-    assign r_sink_ready = up_r_ready;
+    assign r_sink_ready = r_room_mesh_q;
     assign up_b_valid   = m_b_valid;
     assign up_b         = port_b_t'(m_b);
-    assign b_sink_ready = up_b_ready;
+    assign b_sink_ready = b_room_mesh_q;
   end
 
   // Port side
@@ -486,44 +503,46 @@ module gx_conv_init
     .ReadDepth (Cfg.ReadTags),
     .WriteDepth(Cfg.WriteTags)
   ) u_owe (
-    .clk       (port_clk),
-    .rst_n     (ep_rst),
-    .mesh_down (mesh_down),
-    .ar_room   (ar_room),
-    .aw_room   (aw_room),
-    .w_room    (w_room),
-    .hold      (Async ? 1'b0 : port_hold),
-    .ar_ok     (ar_ok),
-    .aw_ok     (aw_ok),
-    .w_ok      (w_ok),
-    .completing(completing),
-    .ar_fire   (ar_fire),
-    .ar_id     (ar_fields.id),
-    .ar_len    (ar_fields.len),
-    .aw_fire   (aw_fire),
-    .aw_id     (aw_fields.id),
-    .aw_len    (aw_fields.len),
-    .w_fire    (w_fire),
-    .r_valid   (ep_r_valid),
-    .r_ready   (port_req.r_ready),
-    .r_id      (ep_r.id),
-    .r_data    (ep_r.data),
-    .r_resp    (ep_r.resp),
-    .r_last    (ep_r.last),
-    .b_valid   (ep_b_valid),
-    .b_ready   (port_req.b_ready),
-    .b_id      (b_id),
-    .b_resp    (b_resp),
-    .up_r_valid(up_r_valid),
-    .up_r_ready(up_r_ready),
-    .up_r_id   (up_r.id),
-    .up_r_data (up_r.data),
-    .up_r_resp (up_r.resp),
-    .up_r_last (up_r.last),
-    .up_b_valid(up_b_valid),
-    .up_b_ready(up_b_ready),
-    .up_b_id   (up_b.id),
-    .up_b_resp (up_b.resp)
+    .clk           (port_clk),
+    .rst_n         (ep_rst),
+    .mesh_down     (mesh_down),
+    .ar_room       (ar_room),
+    .aw_room       (aw_room),
+    .w_room        (w_room),
+    .hold          (Async ? 1'b0 : port_hold),
+    .ar_ok         (ar_ok),
+    .aw_ok         (aw_ok),
+    .w_ok          (w_ok),
+    .completing    (completing),
+    .ar_fire       (ar_fire),
+    .ar_id         (ar_fields.id),
+    .ar_len        (ar_fields.len),
+    .aw_fire       (aw_fire),
+    .aw_id         (aw_fields.id),
+    .aw_len        (aw_fields.len),
+    .w_fire        (w_fire),
+    .r_valid       (ep_r_valid),
+    .r_ready       (port_req.r_ready),
+    .r_id          (ep_r.id),
+    .r_data        (ep_r.data),
+    .r_resp        (ep_r.resp),
+    .r_last        (ep_r.last),
+    .b_valid       (ep_b_valid),
+    .b_ready       (port_req.b_ready),
+    .b_id          (b_id),
+    .b_resp        (b_resp),
+    .up_r_valid    (up_r_valid),
+    .up_r_ready    (up_r_ready),
+    .up_r_room_next(up_r_room_next),
+    .up_r_id       (up_r.id),
+    .up_r_data     (up_r.data),
+    .up_r_resp     (up_r.resp),
+    .up_r_last     (up_r.last),
+    .up_b_valid    (up_b_valid),
+    .up_b_ready    (up_b_ready),
+    .up_b_room_next(up_b_room_next),
+    .up_b_id       (up_b.id),
+    .up_b_resp     (up_b.resp)
   );
 
   // Width conversion on the mesh clock
@@ -914,6 +933,25 @@ module gx_conv_init
     // the earliest, and never from the port in its own cycle
     ar_not_through : assert property (@(posedge clk) disable iff (!rst_n || !ep_rst)
         axi_req.ar_valid |-> g_same_clock.ar_count != '0);
+
+    // A port reset leaves an offered request in place until the mesh side
+    // drops it
+    ar_offer_held : assert property (@(posedge clk) disable iff (!rst_n)
+        m_ar_valid && !m_ar_pop |=> m_ar_valid && $stable(m_ar));
+
+    aw_offer_held : assert property (@(posedge clk) disable iff (!rst_n)
+        m_aw_valid && !m_aw_pop |=> m_aw_valid && $stable(m_aw));
+
+    w_offer_held : assert property (@(posedge clk) disable iff (!rst_n)
+        m_w_valid && !m_w_pop |=> m_w_valid && $stable(m_w));
+
+    // The mesh copies of the room registers agree with the port side's from
+    // the first edge at which both domains were out of reset
+    r_room_copy_agrees : assert property (@(posedge clk) disable iff (!rst_n || !ep_rst)
+        $past(rst_n && ep_rst) |-> g_same_clock.r_room_mesh_q == up_r_ready);
+
+    b_room_copy_agrees : assert property (@(posedge clk) disable iff (!rst_n || !ep_rst)
+        $past(rst_n && ep_rst) |-> g_same_clock.b_room_mesh_q == up_b_ready);
     // verilog_format: on
   end
 

@@ -51,12 +51,14 @@ module gx_conv_init_owe #(
   // responses from the mesh side
   input  logic                 up_r_valid,
   output logic                 up_r_ready,
+  output logic                 up_r_room_next,
   input  logic [  IdWidth-1:0] up_r_id,
   input  logic [DataWidth-1:0] up_r_data,
   input  logic [          1:0] up_r_resp,
   input  logic                 up_r_last,
   input  logic                 up_b_valid,
   output logic                 up_b_ready,
+  output logic                 up_b_room_next,
   input  logic [  IdWidth-1:0] up_b_id,
   input  logic [          1:0] up_b_resp
 );
@@ -407,6 +409,9 @@ module gx_conv_init_owe #(
     end
   end
 
+  // A mesh-clock converter keeps a copy of the room register on the mesh side
+  assign up_r_room_next = 32'(r_head_valid_q) + 32'(r_tail_valid_q) + 32'(r_push) - 32'(r_pop) <= 1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_head_valid_q <= 1'b0;
@@ -422,7 +427,7 @@ module gx_conv_init_owe #(
         r_head_valid_q <= 1'b1;
         r_tail_valid_q <= r_head_valid_q;
       end
-      r_room_q <= 32'(r_head_valid_q) + 32'(r_tail_valid_q) + 32'(r_push) - 32'(r_pop) <= 1;
+      r_room_q <= up_r_room_next;
       if (r_push) begin
         r_open_q    <= !r_push_last;
         r_open_id_q <= r_push_id;
@@ -487,6 +492,8 @@ module gx_conv_init_owe #(
     if (mesh_down) b_tail.resp = RespSlverr;
   end
 
+  assign up_b_room_next = 32'(b_head_valid_q) + 32'(b_tail_valid_q) + 32'(b_push) - 32'(b_pop) <= 1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_head_valid_q <= 1'b0;
@@ -500,7 +507,7 @@ module gx_conv_init_owe #(
         b_head_valid_q <= 1'b1;
         b_tail_valid_q <= b_head_valid_q;
       end
-      b_room_q <= 32'(b_head_valid_q) + 32'(b_tail_valid_q) + 32'(b_push) - 32'(b_pop) <= 1;
+      b_room_q <= up_b_room_next;
     end
   end
 
