@@ -679,7 +679,8 @@
     wait_idle($sformatf("target %0d reset", target));
   endtask
 
-  // No AR or AW can be taken while the mesh is in reset or in the first two edges after it
+  // No AR or AW can be taken once the ports have seen the mesh reset, nor in the first two edges
+  // after its release
   function automatic void reg_no_request_ready(string when);
     for (int n = 0; n < Nodes; n++) begin
       if (init_rsp[n].ar_ready !== 1'b0 || init_rsp[n].aw_ready !== 1'b0) begin
@@ -701,6 +702,7 @@
     /*verilator no_inline_task*/
     bit ar_held;
     bit w_mid;
+    int cleared;
     int target;
     int data;
     int expected;
@@ -724,10 +726,16 @@
     gx_model_mesh_reset(1, now_ps());
     read_queue[node].delete();
     write_queue[node].delete();
-    repeat (6) begin
+
+    // A port sees the mesh reset through a synchronizer, so it can still take a request at the
+    // first three edges after the mesh logic is cleared
+    cleared = -1;
+    for (int edge_count = 1; edge_count <= 6; edge_count++) begin
       @(posedge clk);
-      reg_no_request_ready("in mesh reset");
+      if (cleared < 0 && !dut.mesh_rst_n) cleared = edge_count - 1;
+      if (cleared >= 0 && edge_count > cleared + 3) reg_no_request_ready("in mesh reset");
     end
+    if (cleared < 0) reg_miss("mesh reset: the mesh logic was not cleared within six edges");
     ready_hold[target] = 0;
     rready_hold[node] = 0;
     w_ready_pct = 100;
