@@ -210,8 +210,9 @@ alternating high and low until a second AR is handshaken.
 ========  ==============================================================
 signal    high when, in the cycle before, all of these held
 ========  ==============================================================
-ARREADY   the port and the mesh were out of reset, the initiator's
-          ``ep_hold`` was low (no earlier port reset still being flushed),
+ARREADY   the port was out of reset and saw the mesh out of reset
+          through its synchronizer, the initiator's ``ep_hold`` was low
+          (no earlier port reset still being flushed),
           the port was not completing transactions for a mesh reset, the
           AR buffer keeps a free entry after that cycle's pop and a
           handshake, and fewer than ``ReadTags`` - 1 reads were
@@ -985,9 +986,12 @@ reset values, so every region is disabled afterwards.
   already presented when the reset came stays until its handshake with its
   original contents. A response behind it in the port's output register is
   replaced by a made-up one with the same ID (and RLAST), zero data and
-  SLVERR. At a mesh-clock port ARREADY, AWREADY and WREADY fall with the
-  mesh reset, and requests in the input buffers are answered like every
-  other outstanding transaction.
+  SLVERR. A mesh-clock port also learns of the mesh reset through a
+  synchronizer, so its readies change only at rising edges of ``clk``.
+  A request can still be accepted at each of the first three rising edges
+  of ``clk`` after the mesh logic is cleared. Such a request, and every
+  request in the input buffers, is answered with SLVERR like every other
+  outstanding transaction.
 * Each target port completes a W burst in progress with beats of zero data
   and zero WSTRB, up to WLAST. An AR or AW already presented stays until its
   handshake and then counts as issued, so an AW presented with no W beats
@@ -1008,18 +1012,26 @@ low and then completes against the reset values.
 Initiator port reset alone
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The mesh keeps running. Requests of the port that were accepted but had not
-yet reached the initiator on the mesh side are dropped (they may still be in
-the input buffer of a mesh-clock port or in the clock-crossing FIFO of an
-asynchronous one), and so are W beats still in that buffer or FIFO. Such a
-request is neither decoded nor logged, so an unmapped one handshaken shortly
-before the reset may or may not appear in the error log. Every write burst whose AW has reached the initiator is
-completed: missing W beats are filled with zero WSTRB, so every piece reaches
-its target and completes there. Bytes of W beats that had not reached the
-initiator are not written, and that includes the beats of a packed write
-that were merged into a flit the initiator had not yet taken. Reads in
-flight are performed and their data is
-discarded. Of a read burst that was partly issued when the reset came, the
+The mesh keeps running. The manager is assumed to be reset with its port,
+and to hold its AR, AW and W payload stable through the first rising edge
+of its port clock after ``init_rst_n[n]`` falls. A handshake that the reset
+cuts at that edge is then taken whole or not at all.
+
+Requests of the port that were accepted but had not reached the initiator
+when the mesh side sees the reset are dropped, and so are W beats. At an
+asynchronous port they are in the clock-crossing FIFO. At a mesh-clock port
+they are in the input buffers, from which the initiator can still take
+requests and W beats up to the second rising edge of ``clk`` after
+``init_rst_n[n]`` falls (the third if the first synchronizer stage resolves
+late). What it takes by then is performed like every other request in
+flight. A dropped request is neither decoded nor logged, so an unmapped one
+handshaken shortly before the reset may or may not appear in the error log.
+Every write burst whose AW has reached the initiator is completed: missing W
+beats are filled with zero WSTRB, so every piece reaches its target and
+completes there. Bytes of dropped W beats are not written, and that
+includes the beats of a packed write that were merged into a flit the
+initiator had not yet taken. Reads in flight are performed and their data
+is discarded. Of a read burst that was partly issued when the reset came, the
 pieces not yet issued may or may not still reach the target, and either
 outcome is correct. Responses for the port are discarded until nothing of it is
 outstanding.

@@ -577,6 +577,18 @@ Weaknesses
        port's input buffer. No test yet writes ``QOS_THRESH`` while requests
        wait there, because the reference model takes the class at the
        handshake.
+   * - manager payload at its port reset
+     - The input buffers of a mesh-clock initiator port store the manager's
+       AR, AW and W payload in every cycle and take the handshake with one
+       flop. A manager that changes its payload after ``init_rst_n`` falls
+       and before the next rising edge of ``clk`` can leave a request or W
+       beat of mixed old and new bits in the buffer, and the initiator may
+       still take it and perform it (a read at a mixed address, or bytes
+       the manager never sent written at a subordinate that is not in
+       reset). The interface specification therefore requires the manager
+       to hold its payload through that edge. Clearing the W buffer's
+       strobes with the port reset would put the port's reset on mesh-side
+       registers, so it was not done.
    * - exclusive access
      - An exclusive write is performed as a normal write and answered
        OKAY. A manager that carries on after the OKAY of its exclusive

@@ -507,10 +507,10 @@ the mesh clock, AR, AW and W go into two-entry input buffers. ARREADY,
 AWREADY and WREADY are registers, set for the next cycle from the buffer
 counts, the port side's trackers and the initiator's ``ep_hold``, and a
 handshake is assumed in every cycle in which READY is high. The initiator
-sees ``ar_valid``, ``aw_valid`` and ``w_valid`` from the buffer counts and
-pops a buffer with its ready. At an asynchronous port the crossing FIFOs
-take the requests from the port with only their write enable, and the
-crossing's read register is what the mesh side sees.
+sees ``ar_valid``, ``aw_valid`` and ``w_valid`` from the buffers' head
+valid bits and pops a buffer with its ready. At an asynchronous port the
+crossing FIFOs take the requests from the port with only their write
+enable, and the crossing's read register is what the mesh side sees.
 
 A port narrower than the flit packs a modifiable INCR or WRAP burst as the
 interface specification describes. At a mesh-clock port the packed AxADDR
@@ -558,13 +558,34 @@ the initiator takes it from the buffer head in the next cycle. That is one
 cycle more than a port without the buffer, and the target's ejection bypass
 takes it back.
 
-The mesh reset and a port reset clear the input buffers of a mesh-clock
-port (a port reset is seen on the mesh side as ``ep_in_reset``), so the
-initiator never sees a request from before either reset. The port side
-keeps its trackers and its output registers through a mesh reset. A
-response at the head of an output register stays as it is until its
-handshake, and one behind it becomes a made-up beat (zero data and SLVERR,
-or BRESP SLVERR) with its ID and RLAST. The tracker counted it when it
+A mesh-clock port has two reset domains on ``clk``. The port side
+(``gx_conv_init_owe``) is cleared by the port's own reset, and the input
+buffers and everything after them by the mesh reset. No register takes the
+other domain's reset, and neither domain uses the other's reset net as data.
+As at an asynchronous port, each side learns of the other's reset through
+``gx_conv_gate``, here with both of its clocks tied to ``clk``. The port
+side completes its transactions while the gate's ``ep_open`` is low, and
+the mesh side drops requests and raises ``ep_in_reset`` while its
+``mesh_open`` is low. The port's readies are port-side registers gated only
+by the raw port reset.
+
+Each input buffer (``gx_load_buf``) has a valid bit per entry, and its first
+free entry stores the port's request in every cycle. A handshake therefore
+reaches the mesh side through one flop, and a handshake that a port reset
+cuts late in the cycle is loaded whole or not at all. The buffers keep their
+entries through a port reset until ``ep_in_reset`` rises, two or three
+cycles later, and the initiator may take them until then. The converter's
+R and B readies towards the initiator (at a port of another width, the R
+ready of the read converter's output) come from mesh-side copies of the
+port side's R and B room registers. Both copies load the same value, and
+only the port-side copy is cleared by a port reset, so beats handed over
+while the port is in reset reach output registers held in reset and are
+discarded.
+
+The port side keeps its trackers and its output registers through a mesh
+reset. A response at the head of an output register stays as it is until
+its handshake, and one behind it becomes a made-up beat (zero data and
+SLVERR, or BRESP SLVERR) with its ID and RLAST. The tracker counted it when it
 entered, so every owed response is still answered exactly once.
 
 The beats still owed after a mesh reset are made up one at a time. We look
@@ -788,6 +809,8 @@ share of its own. The shares leave about 50 ps for clock uncertainty.
      - converter, the rest
      - The valid passes one gate of the port-reset flush, so that no
        response is handed over while the port's reset is being flushed.
+       The flush is formed from registers only (the converter's gate and
+       the initiator's ``ep_hold``).
 
 The unit constraints give every reservation port the pair of 35% and 63%,
 not the finer shares of the table. ``make synth_small`` shows that the
