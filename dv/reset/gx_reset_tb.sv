@@ -231,6 +231,16 @@ module gx_reset_tb;
     );
   end
 
+  // The mesh reset clears its registers only at the second clock edge after
+  // power-on, and they hold the seed's values until then, so the assertions
+  // start after that edge
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    #0.1;
+    $asserton;
+  end
+
   // Test sequence
   initial begin
     string name;

@@ -74,6 +74,7 @@ module gx_noc_tb;
   // Anchoring settings expected at the mesh ports, sampled at the falling clock edge
   bit                                  watch_settings;
   longint                              settings_edge;
+  int                                  settings_clearing;
   logic [AnchorTimeoutWidth-1:0]       expected_timeout;
   logic [Nodes-1:0][NumPorts-1:0]      expected_en;
   longint                              pending_edge[$];
@@ -321,6 +322,7 @@ module gx_noc_tb;
   // initial block they made one C++ function too large to compile in minutes.
   task automatic watch_settings_at_mesh();
     settings_edge = 0;
+    settings_clearing = 0;
     settings_checked = 0;
     settings_taken = 0;
     settings_ignored = 0;
@@ -334,10 +336,21 @@ module gx_noc_tb;
         @(negedge rst_n);
         reset_settings();
       end
+      // The mesh logic is cleared at the second edge of a reset, and the
+      // settings are compared from the cycle after it
+      forever begin
+        @(negedge rst_n);
+        settings_clearing = 2;
+      end
+      forever begin
+        @(posedge clk);
+        if (settings_clearing != 0) settings_clearing--;
+      end
       begin
         @(negedge rst_n);
+        repeat (2) @(posedge clk);
         #0.1;
-        check_settings("right after rst_n falls");
+        check_settings("two edges after rst_n falls");
         forever begin
           @(negedge clk);
           settings_edge++;
@@ -348,7 +361,9 @@ module gx_noc_tb;
             void'(pending_offset.pop_front());
             void'(pending_value.pop_front());
           end
-          check_settings($sformatf("%s cycle %0d", rst_n ? "mesh" : "reset", settings_edge));
+          if (settings_clearing == 0) begin
+            check_settings($sformatf("%s cycle %0d", rst_n ? "mesh" : "reset", settings_edge));
+          end
         end
       end
     join_none
@@ -1290,9 +1305,16 @@ module gx_noc_tb;
         random_reads[node] = 0;
         random_writes[node] = 0;
       end
-      repeat ($urandom_range(30, 3)) begin
-        @(posedge clk);
-        if (apb_pready !== 1'b0 || irq !== 1'b0) late_fail("APB in reset", "apb_pready or irq high in mesh reset");
+      // The mesh logic is cleared just after the second edge of the reset
+      begin
+        int reset_edges;
+        reset_edges = $urandom_range(30, 3);
+        for (int edge_count = 1; edge_count <= reset_edges; edge_count++) begin
+          @(posedge clk);
+          if (edge_count > 2 && (apb_pready !== 1'b0 || irq !== 1'b0)) begin
+            late_fail("APB in reset", "apb_pready or irq high in mesh reset");
+          end
+        end
       end
       for (int node = 0; node < Nodes; node++) begin
         ready_hold[node] = 0;
@@ -1556,6 +1578,16 @@ module gx_noc_tb;
 `include "gx_tb_rate.svh"
 `endif
 `include "gx_tb_registered.svh"
+
+  // The mesh reset clears its registers only at the second clock edge after
+  // power-on, and they hold the seed's values until then, so the assertions
+  // start after that edge
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    #0.1;
+    $asserton;
+  end
 
   // Main
   // Every reset is asserted by an edge just after time zero, as at power-on

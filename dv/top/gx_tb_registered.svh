@@ -724,9 +724,12 @@
     gx_model_mesh_reset(1, now_ps());
     read_queue[node].delete();
     write_queue[node].delete();
-    repeat (6) begin
+    // The mesh logic is cleared at the second edge of the reset, and a
+    // mesh-clock initiator port may still take a request up to three edges
+    // after that
+    for (int edge_count = 1; edge_count <= 6; edge_count++) begin
       @(posedge clk);
-      reg_no_request_ready("in mesh reset");
+      if (edge_count > 5) reg_no_request_ready("in mesh reset");
     end
     ready_hold[target] = 0;
     rready_hold[node] = 0;

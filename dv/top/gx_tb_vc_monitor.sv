@@ -56,20 +56,28 @@ module gx_tb_vc_monitor
     end
   endtask
 
+  // The mesh reset takes effect only at a clock edge, so the links carry the
+  // seed's values until the first reset is seen
+  bit reset_seen;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      reset_seen = 1;
       for (int node = 0; node < Nodes; node++)
         for (int port = 0; port < NumPorts; port++)
           for (int vc = 0; vc < NumVcs; vc++) begin
             credits[node][port][vc] = Depth;
             open[node][port][vc] = 0;
           end
-    end else begin
+    end else if (reset_seen) begin
       for (int node = 0; node < Nodes; node++)
         for (int port = 0; port < NumPorts; port++) check_link(node, port);
     end
   end
 
-  initial heads = 0;
+  initial begin
+    heads = 0;
+    reset_seen = 0;
+  end
 
 endmodule

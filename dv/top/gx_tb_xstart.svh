@@ -89,11 +89,14 @@
     end
   endfunction
 
-  // The APB outputs are on the mesh clock, low while the mesh is in reset
+  // The APB outputs are on the mesh clock, low while the mesh is in reset from
+  // the second edge of the reset on
+  int rst_low_edges;
+
   function automatic void check_apb_x();
     x_checks++;
     if (!rst_n) begin
-      if ({apb_pready, irq} !== 2'b0) begin
+      if (rst_low_edges > 2 && {apb_pready, irq} !== 2'b0) begin
         x_fail($sformatf("mesh in reset: apb_pready %b irq %b, expected low", apb_pready, irq));
       end
       return;
@@ -112,7 +115,10 @@
     always @(posedge tgt_clk[n]) if (four_state && $realtime > 0.5) check_tgt_port_x(n);
   end
 
-  always @(posedge clk) if (four_state && $realtime > 0.5) check_apb_x();
+  always @(posedge clk) begin
+    rst_low_edges = rst_n ? 0 : rst_low_edges + 1;
+    if (four_state && $realtime > 0.5) check_apb_x();
+  end
 
   // One register read, with the read data kept in four states
   task automatic apb_read_x(int addr);

@@ -87,10 +87,15 @@ module gx_noc
     $error("flit-width bundles differ from those of gx_axi_pkg");
   end
 
-  // Mesh reset
+  // Mesh reset. It asserts at a clock edge as well, so that every mesh register
+  // seen by a mesh-clock port changes just after an edge, as the port's own
+  // registers do. The clear arcs from its output must be timed in one cycle.
   logic mesh_rst_n;
 
-  gx_rst_sync u_rst_sync (
+  gx_rst_sync #(
+    .Stages    (2),
+    .SyncAssert(1'b1)
+  ) u_rst_sync (
     .clk       (clk),
     .rst_n     (rst_n),
     .sync_rst_n(mesh_rst_n)
@@ -237,11 +242,10 @@ module gx_noc
   end
 
 `ifndef SYNTHESIS
-  // Outputs of the mesh domain are low in reset and in the two cycles after it.
-  // Sampled from the edge after the input is seen low, because a simulation that
-  // starts in reset has no falling edge to clear the registers before then.
+  // Outputs of the mesh domain are low from the second edge at which the input
+  // is seen low, through the reset and the two cycles after it
   apb_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |=> (!apb_pready && !apb_pslverr && !irq) [* 3]);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |=> (!apb_pready && !apb_pslverr && !irq) [* 3]);
 
   // verilog_format: off
   timestamp_counts : assert property (@(posedge clk) disable iff (!mesh_rst_n)
