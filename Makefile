@@ -24,8 +24,14 @@ include $(wildcard dv/*/*.mk)
 
 all: lint elab test
 
-lint: $(addprefix check-lint-,$(LINT_TOPS))
-	@$(call summary,$(addprefix lint-,$(LINT_TOPS)))
+# The shipped builds once more with SYNTHESIS defined. Without assertions, a
+# reset net that logic samples can no longer hide behind their disable clauses.
+# Signals that only assertions read are unused there, and the normal pass
+# checks those.
+LINT_SYNTH_TOPS := noc_large noc_small
+
+lint: $(addprefix check-lint-,$(LINT_TOPS)) $(addprefix check-lint_synth-,$(LINT_SYNTH_TOPS))
+	@$(call summary,$(addprefix lint-,$(LINT_TOPS)) $(addprefix lint_synth-,$(LINT_SYNTH_TOPS)))
 
 elab: $(addprefix check-elab-,$(LINT_TOPS))
 	@$(call summary,$(addprefix elab-,$(LINT_TOPS)))
@@ -38,6 +44,10 @@ lint-%:
 	  dv/lint/waivers.vlt -f dv/models/models.f $(call lint_defines,$*))
 	$(call gx_lint_slang,$(call lint_list,$*),$(call lint_top,$*),\
 	  -f dv/models/models.f $(call lint_defines,$*))
+
+lint_synth-%:
+	$(call gx_lint_verilator,$(call lint_list,$*),$(call lint_top,$*),\
+	  dv/lint/waivers.vlt -f dv/models/models.f $(call lint_defines,$*) +define+SYNTHESIS -Wno-UNUSED)
 
 elab-%:
 	$(call gx_elab,$(call lint_list,$*),$(call lint_top,$*),$(call lint_defines,$*))

@@ -1,9 +1,5 @@
 `verilator_config
 
-// Assertions are disabled by rst_n, which counts as a synchronous use of the
-// asynchronous reset. No RTL samples rst_n in a clocked process.
-lint_off -rule SYNCASYNCNET -file "*" -match "*Signal flopped as both synchronous and async: 'rst_n'*"
-
 // The package holds the constants of every unit and both builds, and a single
 // build leaves some of them unused (the same-clock configurations are for tests).
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/gx_pkg.sv"
@@ -12,10 +8,18 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/gx_pkg.sv"
 // the fields they need.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/gx_pkg.sv" -match "*Bits of function variable are not used*"
 
-// A reset synchronizer's output is an asynchronous reset downstream and is also
-// sampled by the assertions of the logic it resets, in their disable clause.
-lint_off -rule SYNCASYNCNET -file "*rtl/common/gx_sync.sv" -match "*Signal flopped as both synchronous and async: '*stage_q'*"
+// Reset nets that clear registers are also sampled by assertions, in their
+// disable clauses, which lint counts as a synchronous use. These three waivers
+// hold only where assertions are compiled. The pass with SYNTHESIS defined has
+// no assertions and runs without them, so it reports any reset net that logic
+// samples.
+`ifndef SYNTHESIS
+// The mesh and common lint tops take rst_n straight to their registers
+lint_off -rule SYNCASYNCNET -file "*dv/lint/gx_lint_*.sv" -match "*Signal flopped as both synchronous and async: 'rst_n'*"
 
-// The converters' assertions sample the raw port resets in their disable clause.
-// No RTL samples them in a clocked process.
+// Outputs of the reset synchronizers
+lint_off -rule SYNCASYNCNET -file "*rtl/common/gx_rst_sync.sv" -match "*Signal flopped as both synchronous and async: '*.out_q'*"
+
+// The raw port resets, and the converter resets made from them
 lint_off -rule SYNCASYNCNET -file "*" -match "*Signal flopped as both synchronous and async: '*_rst_n'*"
+`endif
