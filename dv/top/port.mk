@@ -30,7 +30,7 @@ test-top_clock_spread_large:
 test-top_s3_mesh_reset:
 	$(call top_sim,top_s3_mesh_reset,405,$(TOP_SMALL),+test=s3_mesh_reset +txns=24 +rounds=4)
 
-# Seeds of the reset sweep kept in CI, one of them failing on the target port reset
+# Seeds of the reset sweep kept in CI
 test-top_reset_mesh_large:
 	$(call top_sim,top_reset_mesh_large,1101,$(TOP_LARGE),+test=reset_mesh +txns=12 +rounds=2)
 test-top_reset_init_large:

@@ -5,7 +5,7 @@
 // first place left free after this cycle's pop, and only `load` counts it. A
 // plain buffer ties the two together, and a user whose decision comes late in
 // the cycle stores every cycle and loads late, so the decision reaches only the
-// count and the valid bit.
+// count and the valid bit. A flush empties the buffer and wins over a load.
 module gx_head_buf #(
   parameter int unsigned Depth = 2,
   parameter int unsigned Width = 8,
@@ -17,6 +17,7 @@ module gx_head_buf #(
   input  logic [     Width-1:0] store_data,
   input  logic                  load,
   input  logic                  pop,
+  input  logic                  flush = 1'b0,
   output logic                  valid,
   output logic [     Width-1:0] head,
   output logic [CountWidth-1:0] count,
@@ -38,6 +39,9 @@ module gx_head_buf #(
   // the latest input of the cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      count_q <= '0;
+      valid_q <= 1'b0;
+    end else if (flush) begin
       count_q <= '0;
       valid_q <= 1'b0;
     end else begin
@@ -65,13 +69,15 @@ module gx_head_buf #(
   a_load_stored :
   assert property (@(posedge clk) disable iff (!rst_n) load |-> store);
   a_load_room :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> count_q < count_t'(Depth) || pop);
+  assert property (@(posedge clk) disable iff (!rst_n) load && !flush |-> count_q < count_t'(Depth) || pop);
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> valid);
   a_valid_count :
   assert property (@(posedge clk) disable iff (!rst_n) valid == (count_q != '0));
   a_head_held :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !pop |=> valid && $stable(head));
+  assert property (@(posedge clk) disable iff (!rst_n) valid && !pop && !flush |=> valid && $stable(head));
+  a_flush_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !valid && count_q == '0);
 `endif
 
 endmodule

@@ -1,13 +1,13 @@
 // Width and clock converter of a target port
 //
-// At a mesh-clock port, AR and AW are the target's output registers and the
-// port's ARREADY and AWREADY only push our trackers. The target loads those
-// registers against the registered ar_room and aw_room that we give it, and at
-// a port narrower than the flit it presents them in port beats. We split W
-// beats and join R beats per ID by the network-beat shape of each burst, and
-// an asynchronous port takes AR, AW and W into its crossing FIFOs. On the port
-// side we finish what was presented when the mesh is reset, and a port reset
-// is answered here with SLVERR for everything it left owed.
+// At a mesh-clock port, AR and AW are the target's output registers. We record
+// every AR and AW when the target loads it, against the registered ar_room and
+// aw_room that we give it, so the port's READYs only pop the target's buffers.
+// We split W beats and join R beats per ID by the network-beat shape of each
+// burst, and an asynchronous port takes AR, AW and W into its crossing FIFOs.
+// Each side learns of the other's reset through the reset handshake only. The
+// port side finishes what was presented when the mesh is reset, and a port
+// reset is answered here with SLVERR for everything it left owed.
 module gx_conv_tgt
   import gx_pkg::*;
   import gx_conv_pkg::*;
@@ -38,7 +38,18 @@ module gx_conv_tgt
   output logic            aw_room,
   output logic            ep_in_reset,
   output logic            r_made,
-  output logic            b_made
+  output logic            b_made,
+  // AR and AW as the target loaded them, in network beats. The AR comes from
+  // a register a cycle after its load.
+  input  logic                   ar_loaded,
+  input  gx_axi_pkg::gx_axi_ax_t ar_loaded_ax,
+  input  logic                   aw_loaded,
+  input  gx_axi_pkg::gx_axi_ax_t aw_loaded_ax,
+  // the target has loaded W bursts whose WLAST it has not handed over
+  input  logic                   w_owed,
+  // The mesh side has just seen the port go down. The target empties its
+  // output buffers and rebuilds what their pops had counted.
+  output logic                   port_lost
 );
 
   localparam int unsigned PortLog = port_bytes_log(Width);
@@ -160,19 +171,20 @@ module gx_conv_tgt
   logic                   u_b_valid;
   logic                   u_b_ready;
 
-  // Requests for a port that is in reset are taken and dropped, and the
-  // answers make up their responses. Once the port is back, new AR and AW
-  // wait until the old responses are out and the answers are done, because
-  // answering them too could keep the answers going as long as requests keep
-  // coming. W beats are dropped only for a W burst already owed, since the
-  // target may present the W of an AW that is still waiting.
+  // Requests are answered from their load, so whatever the target presents
+  // while the port is not open is taken and dropped, and the answers make up
+  // its responses. The target gets no room once the port is back and until
+  // the answers are done, because answering new requests too could keep the
+  // answers going as long as requests keep coming. W beats are dropped only
+  // for a W burst already owed.
   logic                   w_drop;
   logic                   w_owed_any;
 
-  assign m_aw_ready  = (aw_sink_ready && open) || !port_up;
+  assign m_aw_ready  = aw_sink_ready || !open;
   assign m_w_ready   = (w_sink_ready && open) || w_drop;
-  assign m_ar_ready  = (ar_sink_ready && open) || !port_up;
+  assign m_ar_ready  = ar_sink_ready || !open;
   assign ep_in_reset = !open;
+  assign w_owed_any  = w_owed;
 
   if (Async) begin : g_async
     logic ep_live;
@@ -237,14 +249,64 @@ module gx_conv_tgt
     );
 
     // R bursts are forgotten once every beat received before a port reset is
-    // through the converter
-    assign r_flush   = !mesh_open && rsp_clear;
+    // through the converter. Reads recorded while the port is not open are
+    // dropped, so their bursts go too. The crossing FIFOs take the pops on the
+    // mesh clock, so nothing here is torn by a port reset.
+    assign r_flush   = !open && rsp_clear;
     assign ep_rst    = ep_live;
     assign mesh_down = !ep_open;
     assign port_clk  = ep_clk;
+    assign port_lost = 1'b0;
   end else begin : g_same_clock
     logic ep_live;
+    logic ep_open;
+    logic       gate_open;
+    logic [1:0] gate_open_q;
+    logic unused_ep_mesh_up;
+    logic unused_mesh_up;
     logic unused_ep_clk;
+
+    // The asynchronous port's handshake with both clocks on clk. The mesh side
+    // sees a port reset at the second or third edge after it, through
+    // registers only.
+    gx_conv_gate u_gate (
+      .ep_clk    (clk),
+      .ep_rst_n  (ep_rst_n),
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ep_live   (ep_live),
+      .ep_open   (ep_open),
+      .ep_mesh_up(unused_ep_mesh_up),
+      .mesh_up   (unused_mesh_up),
+      .mesh_open (gate_open)
+    );
+
+    // A port reset can tear the pops of the target's buffers in the cycle in
+    // which it asserts. They are rebuilt when the mesh side sees the port go.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) gate_open_q <= '0;
+      else gate_open_q <= {gate_open_q[0], gate_open};
+    end
+
+    assign port_lost = gate_open_q[0] && !gate_open;
+
+    // After a port reset the port side opens two cycles after the mesh side,
+    // when the echo of its up flag is back, and it would drop what it is shown
+    // before then. So the mesh side counts the port as up only once the gate
+    // has been open for two cycles.
+    assign port_up   = gate_open && &gate_open_q;
+
+`ifndef SYNTHESIS
+    // verilog_format: off
+    // The mesh side sees the port go only while the port side is still closed
+    lost_while_closed : assert property (@(posedge clk) disable iff (!rst_n)
+        port_lost |-> !ep_open);
+
+    // Nothing that the mesh side shows the port side is dropped there
+    up_when_port_open : assert property (@(posedge clk) disable iff (!rst_n)
+        port_up && ep_live |-> ep_open);
+    // verilog_format: on
+`endif
 
     gx_conv_tgt_stage #(
       .RWidth(RWidth),
@@ -252,8 +314,7 @@ module gx_conv_tgt
     ) u_stage (
       .clk        (clk),
       .rst_n      (rst_n),
-      .ep_rst_n   (ep_rst_n),
-      .ep_live    (ep_live),
+      .port_up    (port_up),
       .mesh_open  (mesh_open),
       .rsp_clear  (rsp_clear),
       .in_r_valid (u_r_valid),
@@ -274,10 +335,9 @@ module gx_conv_tgt
     assign port_clk      = clk;
 
     // The port side below keeps the outputs low in reset
-    assign port_up       = ep_live;
-    assign r_flush       = !mesh_open && rsp_clear;
+    assign r_flush       = !open && rsp_clear;
     assign ep_rst        = ep_live;
-    assign mesh_down     = !rst_n;
+    assign mesh_down     = !ep_open;
     assign u_aw_valid    = m_aw_valid;
     assign u_aw          = m_aw;
     assign aw_sink_ready = u_aw_ready;
@@ -356,7 +416,7 @@ module gx_conv_tgt
   logic aw_pack;
   logic unused_net;
 
-  assign unused_net = ^{net_ar, net_aw};
+  assign unused_net = ^{net_ar, net_aw, aw_pack};
 
   gx_conv_tgt_shape #(
     .PortLog  (PortLog),
@@ -376,36 +436,49 @@ module gx_conv_tgt
     .aw_pack     (aw_pack)
   );
 
-  // Handshakes with the target. ARREADY and AWREADY pop the target's buffers
-  // and push the trackers. An AW is offered to the port side once the W walk
-  // of its burst can be queued, and its W beats are owed from that cycle,
-  // which can be well before the AW is taken, because the W beats do not
-  // wait for the AW. An AW dropped in a port reset before it was offered owes
-  // its beats from its handshake.
+  // Handshakes with the target. ARREADY and AWREADY only pop the target's
+  // buffers. Each AR and AW is recorded at its load, with its W walk queued
+  // and its W beats owed from then on, since the target shows W beats only
+  // behind their AW.
+  ax_t  load_ar;
+  ax_t  load_aw;
+  ax_t  unused_load_port_ar;
+  ax_t  unused_load_port_aw;
+  logic load_pack;
   logic nif_aw_ready;
   logic nif_w_ready;
   logic nif_ar_ready;
-  logic aw_gate;
-  logic aw_offered_q;
-  logic aw_offer;
   logic rd_push;
   logic wr_push;
-  logic w_commit;
   logic wr_stage_room;
+
+  gx_conv_tgt_shape #(
+    .PortLog  (PortLog),
+    .FlitLog  (FlitLog),
+    .Async    (Async),
+    .PortBeats(1'b0),
+    .ax_t     (ax_t)
+  ) u_load_shape (
+    .ar          (ax_t'(ar_loaded_ax)),
+    .aw          (ax_t'(aw_loaded_ax)),
+    .ar_beat_size(3'd0),
+    .aw_beat_size(3'd0),
+    .net_ar      (load_ar),
+    .net_aw      (load_aw),
+    .port_ar     (unused_load_port_ar),
+    .port_aw     (unused_load_port_aw),
+    .aw_pack     (load_pack)
+  );
+
+  logic unused_load;
+  assign unused_load  = ^{load_ar, load_aw};
 
   assign m_ar_valid   = axi_req.ar_valid && open;
   assign nif_ar_ready = m_ar_ready;
-  assign m_aw_valid   = axi_req.aw_valid && open && aw_gate;
-  assign nif_aw_ready = (m_aw_ready && aw_gate) || !port_up;
-  assign aw_offer     = m_aw_valid && !aw_offered_q;
-  assign rd_push      = axi_req.ar_valid && nif_ar_ready;
-  assign wr_push      = axi_req.aw_valid && nif_aw_ready;
-  assign w_commit     = aw_offer || (wr_push && !aw_offered_q && !aw_offer);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) aw_offered_q <= 1'b0;
-    else aw_offered_q <= m_aw_valid && !m_aw_ready;
-  end
+  assign m_aw_valid   = axi_req.aw_valid && open;
+  assign nif_aw_ready = m_aw_ready;
+  assign rd_push      = ar_loaded;
+  assign wr_push      = aw_loaded;
 
   // Width conversion on the mesh clock
   logic                     nif_r_valid;
@@ -457,14 +530,13 @@ module gx_conv_tgt
     logic unused_flush;
     logic w_owned;
 
-    assign unused_flush  = r_flush ^ aw_pack;
+    assign unused_flush  = ^{r_flush, load_pack, port_lost, unused_load_port_ar,
+                             unused_load_port_aw};
 
-    // A W beat goes only with or behind its AW, so that the count of owed
-    // bursts never runs below zero and a port reset drops only beats of
-    // taken AWs
-    assign aw_gate       = 1'b1;
+    // A W beat goes only behind its AW's load, so that a port reset drops
+    // only beats of recorded AWs
     assign wr_stage_room = 1'b1;
-    assign w_owned       = w_owed_any || aw_offer;
+    assign w_owned       = w_owed_any;
     assign m_w_valid     = axi_req.w_valid && open && w_owned;
     assign m_w           = '{data: axi_req.w.data, strb: axi_req.w.strb, last: axi_req.w.last};
     assign m_r_ready     = axi_req.r_ready;
@@ -483,11 +555,14 @@ module gx_conv_tgt
     logic unused_w_last;
     logic conv_w_valid;
     logic conv_w_ready;
+    logic conv_flush;
     w_t   conv_w;
 
-    // AW goes out with its W walk queued, which the port never waits for
-    assign aw_gate       = aw_offered_q || info_ready;
-    assign unused_w_last = ^{axi_req.w.last, w_owed_any};
+    // The W converter's output is popped by the port at a wide mesh-clock
+    // port, so it is emptied when the port is lost as well
+    assign conv_flush    = w_drop || port_lost;
+    assign unused_w_last = ^{axi_req.w.last, w_owed_any, unused_load_port_ar,
+                             unused_load_port_aw};
 
     gx_conv_wconv #(
       .InBytesLog (FlitLog),
@@ -496,14 +571,14 @@ module gx_conv_tgt
     ) u_wconv (
       .clk       (clk),
       .rst_n     (rst_n),
-      .flush     (w_drop),
-      .info_valid(aw_offer),
+      .flush     (conv_flush),
+      .info_valid(wr_push),
       .info_ready(info_ready),
-      .info_addr (net_aw.addr[11:0]),
-      .info_len  (net_aw.len),
-      .info_size (net_aw.size),
-      .info_burst(net_aw.burst),
-      .info_pack (aw_pack),
+      .info_addr (load_aw.addr[11:0]),
+      .info_len  (load_aw.len),
+      .info_size (load_aw.size),
+      .info_burst(load_aw.burst),
+      .info_pack (load_pack),
       .in_valid  (axi_req.w_valid),
       .in_ready  (nif_w_ready),
       .in_data   (axi_req.w.data),
@@ -519,9 +594,9 @@ module gx_conv_tgt
     logic [$clog2(InfoDepth+1)-1:0] info_used_q;
     logic [$clog2(InfoDepth+1)-1:0] info_used_next;
 
-    assign info_used_next = w_drop ? '0 : info_used_q + ($clog2(
+    assign info_used_next = conv_flush ? '0 : info_used_q + ($clog2(
       InfoDepth + 1
-    ))'(aw_offer) - ($clog2(
+    ))'(wr_push) - ($clog2(
       InfoDepth + 1
     ))'(conv_w_valid && conv_w_ready && conv_w.last);
     assign wr_stage_room = info_used_q < ($clog2(InfoDepth + 1))'(InfoDepth - 1);
@@ -588,13 +663,13 @@ module gx_conv_tgt
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (r_flush),
-      .burst_valid(m_ar_valid && m_ar_ready && open),
+      .burst_valid(rd_push),
       .burst_ready(track_ready),
-      .burst_key  (net_ar.id),
-      .burst_addr (net_ar.addr[11:0]),
-      .burst_len  (net_ar.len),
-      .burst_size (net_ar.size),
-      .burst_type (net_ar.burst),
+      .burst_key  (load_ar.id),
+      .burst_addr (load_ar.addr[11:0]),
+      .burst_len  (load_ar.len),
+      .burst_size (load_ar.size),
+      .burst_type (load_ar.burst),
       .burst_pack (1'b0),
       .in_valid   (m_r_valid),
       .in_ready   (m_r_ready),
@@ -622,10 +697,10 @@ module gx_conv_tgt
     // The read converter's queues are as deep as the answer queues, which
     // pop no earlier
     burst_has_track : assert property (@(posedge clk) disable iff (!rst_n)
-        m_ar_valid && m_ar_ready && open |-> track_ready);
+        rd_push |-> track_ready);
 
-    offer_queues_walk : assert property (@(posedge clk) disable iff (!rst_n)
-        aw_offer |-> info_ready);
+    load_queues_walk : assert property (@(posedge clk) disable iff (!rst_n)
+        wr_push |-> info_ready);
 
     walks_counted : assert property (@(posedge clk) disable iff (!rst_n)
         info_ready == (info_used_q < ($clog2(InfoDepth + 1))'(InfoDepth)));
@@ -634,12 +709,12 @@ module gx_conv_tgt
   end
 
   // Answers for a port reset. Both classes share these queues, so they are
-  // as deep as the target's own limits. Every read outstanding holds at least
-  // one response staging slot, and the target keeps 16 write trackers per
-  // class. A shallower queue lets bulk requests fill it and then hold a
-  // presented bulk AR or AW, with the critical ones waiting behind it.
-  // The registered AW room falls with one entry still free, so the write
-  // queue has one entry more than the 32 writes the target can have out.
+  // as deep as the target's own limits. Every read loaded holds at least one
+  // response staging slot, and every write loaded holds one of the target's 16
+  // write trackers of its class. A shallower queue lets bulk requests fill it
+  // and then hold back a critical load. The registered AW room falls with one
+  // entry still free, so the write queue has one entry more than the 32 writes
+  // the target can have out.
   gx_conv_tgt_answer #(
     .IdWidth   (IdWidth),
     .NumPortIds(NumPortIds),
@@ -653,17 +728,17 @@ module gx_conv_tgt
     .rsp_clear     (rsp_clear),
     .open          (open),
     .rd_push       (rd_push),
-    .rd_push_id    (net_ar.id),
-    .rd_push_len   (net_ar.len),
+    .rd_push_id    (load_ar.id),
+    .rd_push_len   (load_ar.len),
     .wr_push       (wr_push),
-    .wr_push_id    (net_aw.id),
-    .wr_push_len   (net_aw.len),
+    .wr_push_id    (load_aw.id),
+    .wr_push_len   (load_aw.len),
     .wr_stage_room (wr_stage_room),
     .ar_room       (ar_room),
     .aw_room       (aw_room),
-    .w_commit      (w_commit),
     .w_take        (axi_req.w_valid && nif_w_ready),
     .w_last        (axi_req.w.last),
+    .port_lost     (port_lost),
     .w_drop        (w_drop),
     .w_owed_any    (w_owed_any),
     .r_valid       (axi_rsp.r_valid),
@@ -715,12 +790,13 @@ module gx_conv_tgt
       axi_rsp.b_valid && $stable(axi_rsp.b));
 
   // READY to the target is a handshake enable: a take is either the port
-  // side taking the request or a drop while the port is in reset
+  // side taking the request or a drop while the port is not open
   ar_take_is_push : assert property (@(posedge clk) disable iff (!rst_n)
-      axi_req.ar_valid && axi_rsp.ar_ready |-> (m_ar_valid && m_ar_ready) || !port_up);
+      axi_req.ar_valid && axi_rsp.ar_ready |-> (m_ar_valid && m_ar_ready) || !open);
 
   aw_take_is_push : assert property (@(posedge clk) disable iff (!rst_n)
-      axi_req.aw_valid && axi_rsp.aw_ready |-> (m_aw_valid && m_aw_ready) || !port_up);
+      axi_req.aw_valid && axi_rsp.aw_ready |-> (m_aw_valid && m_aw_ready) || !open);
+
 
   // A request is never offered twice, and an offered one stays until taken
   aw_offer_held : assert property (@(posedge clk) disable iff (!rst_n)

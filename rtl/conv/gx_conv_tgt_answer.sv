@@ -1,11 +1,11 @@
 // Answers of a target converter for a port in reset
 //
-// Every AR and AW that the target hands over is queued under its ID until its
-// last R beat or its B. While the port is down, and afterwards until nothing
-// is owed, requests are taken and dropped and each queue is answered from its
+// Every AR and AW that the target loads is queued under its ID until its last
+// R beat or its B. While the port is down, and afterwards until nothing is
+// owed, requests are taken and dropped and each queue is answered from its
 // head with SLVERR, zero data on R. A made-up B waits until the target has
-// sent every W beat it owes. The room that the target loads its AR and AW
-// buffers against is registered here from the same queues.
+// handed over every W burst it owes. The room that the target loads its AR and
+// AW buffers against is registered here from the same queues.
 module gx_conv_tgt_answer #(
   parameter int unsigned IdWidth = 8,
   parameter int unsigned NumPortIds = 8,
@@ -19,7 +19,7 @@ module gx_conv_tgt_answer #(
   input  logic               port_up,
   input  logic               rsp_clear,
   output logic               open,
-  // requests taken from the target, with their length in network beats
+  // requests loaded by the target, with their length in network beats
   input  logic               rd_push,
   input  logic [IdWidth-1:0] rd_push_id,
   input  logic [        7:0] rd_push_len,
@@ -31,12 +31,12 @@ module gx_conv_tgt_answer #(
   // room for the target, from registers
   output logic               ar_room,
   output logic               aw_room,
-  // W beats the target owes
-  input  logic               w_commit,
+  // W beats taken from the target, and whether it owes more
   input  logic               w_take,
   input  logic               w_last,
+  input  logic               port_lost,
   output logic               w_drop,
-  output logic               w_owed_any,
+  input  logic               w_owed_any,
   // responses shown to the target
   input  logic               r_valid,
   input  logic               r_ready,
@@ -81,7 +81,6 @@ module gx_conv_tgt_answer #(
   logic                 made_b_shown_q;
   logic [SlotWidth-1:0] made_b_slot_q;
   logic                 unused_first_high;
-  logic [          7:0] w_owed_q;
   logic                 unused_track;
 
   assign open    = mesh_open && !answer_q;
@@ -91,18 +90,11 @@ module gx_conv_tgt_answer #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) answer_q <= 1'b0;
     else if (!mesh_open) answer_q <= 1'b1;
-    else if (!rd_first_valid && !wr_first_valid && w_owed_q == '0 && !rd_push && !wr_push)
+    else if (!rd_first_valid && !wr_first_valid && !w_owed_any && !rd_push && !wr_push)
       answer_q <= 1'b0;
   end
 
-  // W bursts the target still owes, from the commit of the AW to WLAST
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) w_owed_q <= '0;
-    else w_owed_q <= w_owed_q + 8'(w_commit) - 8'(w_take && w_last);
-  end
-
-  assign w_owed_any = w_owed_q != '0;
-  assign w_drop     = !open && w_owed_any;
+  assign w_drop = !open && w_owed_any;
 
   // Reads by ID, with the beats left in the head burst
   logic [NumPortIds-1:0][7:0] rd_heads;
@@ -166,10 +158,11 @@ module gx_conv_tgt_answer #(
 
   assign unused_track = ^{rd_slot, wr_slot, wr_info, rd_heads, wr_heads};
 
-  // Room for the target. It counts a request taken in this cycle as if one
+  // Room for the target. It counts a request loaded in this cycle as if one
   // always were, and an entry freed in this cycle from the next, so that
-  // neither ARREADY nor the response lookup nor the pools' free-entry search
-  // reaches these registers.
+  // neither the load nor the response lookup nor the pools' free-entry search
+  // reaches these registers. A read is pushed a cycle after its load, so the
+  // read room also counts the push of this cycle.
   logic [RdUsedWidth-1:0] rd_used_q;
   logic [RdUsedWidth-1:0] rd_used_next;
   logic [WrUsedWidth-1:0] wr_used_q;
@@ -195,7 +188,7 @@ module gx_conv_tgt_answer #(
     end else begin
       rd_used_q <= rd_used_next;
       wr_used_q <= wr_used_next;
-      ar_room_q <= rd_used_q < RdUsedWidth'(RdDepth - 1) && takes_now;
+      ar_room_q <= rd_used_q + RdUsedWidth'(rd_push) < RdUsedWidth'(RdDepth - 1) && takes_now;
       aw_room_q <= wr_used_q < WrUsedWidth'(WrDepth - 1) && wr_stage_room && takes_now;
     end
   end
@@ -233,7 +226,7 @@ module gx_conv_tgt_answer #(
   assign made_r_id = made_r_shown_q ? IdWidth'(made_r_slot_q) : rd_pick_q;
   assign made_r_last = rd_left == '0;
   assign made_b_valid = answer_q && !real_b_valid &&
-      (made_b_shown_q || (rsp_clear && wr_pick_ok_q && w_owed_q == '0));
+      (made_b_shown_q || (rsp_clear && wr_pick_ok_q && !w_owed_any));
   assign made_b_id = made_b_shown_q ? IdWidth'(made_b_slot_q) : wr_pick_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -256,10 +249,22 @@ module gx_conv_tgt_answer #(
   assign unused_first_high = ^{made_r_id >> SlotWidth, made_b_id >> SlotWidth};
 
 `ifndef SYNTHESIS
-  // Beats owed to each AW committed to the W path, in AW order. A port
-  // reset must neither lose nor add a W beat here, since beats of dropped
-  // bursts are taken and dropped too.
+  // Beats owed to each AW loaded, in AW order. A port reset must neither lose
+  // nor add a W beat here, since beats of dropped bursts are taken and dropped
+  // too. The target empties its W buffer when the port is lost, so the check
+  // stops there and starts afresh once nothing is owed.
   localparam int unsigned CheckDepth = 64;
+
+  logic w_commit;
+  logic w_check_off_q;
+
+  assign w_commit = wr_push && !w_check_off_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) w_check_off_q <= 1'b0;
+    else if (port_lost) w_check_off_q <= 1'b1;
+    else if (!w_owed_any && !wr_push) w_check_off_q <= 1'b0;
+  end
 
   logic [CheckDepth-1:0][8:0] w_check_beats_q;
   logic [$clog2(CheckDepth):0] w_check_count_q;
@@ -275,6 +280,8 @@ module gx_conv_tgt_answer #(
     if (!rst_n) begin
       w_check_count_q <= '0;
       w_check_head_q  <= '0;
+    end else if (port_lost || w_check_off_q) begin
+      w_check_count_q <= '0;
     end else begin
       automatic logic [$clog2(CheckDepth)-1:0] tail;
       automatic logic [  $clog2(CheckDepth):0] count;
@@ -300,10 +307,14 @@ module gx_conv_tgt_answer #(
 
   // verilog_format: off
   w_beat_has_aw : assert property (@(posedge clk) disable iff (!rst_n)
-      w_take |-> w_check_any);
+      w_take && !w_check_off_q && !port_lost |-> w_check_any);
 
   w_last_in_count : assert property (@(posedge clk) disable iff (!rst_n)
-      w_take && w_check_any |-> w_last == (w_check_left == 9'd1));
+      w_take && w_check_any && !w_check_off_q && !port_lost |-> w_last == (w_check_left == 9'd1));
+
+  // The owed count from the target agrees with the beats checked here
+  w_owed_agrees : assert property (@(posedge clk) disable iff (!rst_n)
+      !w_check_off_q && !port_lost |-> w_owed_any == (w_check_count_q != '0));
 
   w_check_room : assert property (@(posedge clk) disable iff (!rst_n)
       w_check_count_q < ($clog2(CheckDepth) + 1)'(CheckDepth));

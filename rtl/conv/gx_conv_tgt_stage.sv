@@ -2,18 +2,18 @@
 //
 // B and R beats are taken into two-entry stages first, because the return-ID
 // lookups of the target and of the read converter do not fit behind the port's
-// input delay. The port reset is brought onto the mesh clock here. Responses
-// received before a port reset are still handed over, so the port counts as
-// in reset until both stages are empty.
+// input delay. A port reset can cut a push in the middle of a cycle, so each
+// push reaches one valid flop only, and the free entry stores the port's beat
+// in every cycle. Responses received before a port reset are still handed
+// over, so the port counts as in reset until both stages are empty.
 module gx_conv_tgt_stage #(
   parameter int unsigned RWidth = 8,
   parameter int unsigned BWidth = 8
 ) (
   input  logic              clk,
   input  logic              rst_n,
-  input  logic              ep_rst_n,
-  // port state on the mesh clock
-  output logic              ep_live,
+  // the port as the mesh side sees it, from the reset handshake
+  input  logic              port_up,
   output logic              mesh_open,
   output logic              rsp_clear,
   // from the port
@@ -32,100 +32,85 @@ module gx_conv_tgt_stage #(
   output logic [BWidth-1:0] out_b
 );
 
-  logic b_stale;
-  logic r_stale;
-
-  gx_rst_sync #(
-    .Stages(2)
-  ) u_ep_rst (
-    .clk       (clk),
-    .rst_n     (ep_rst_n),
-    .sync_rst_n(ep_live)
-  );
-
-  assign mesh_open = ep_live && !b_stale && !r_stale;
-  assign rsp_clear = !r_stale && !b_stale;
-
-  // Stages
-  logic       b_push;
-  logic       b_pop;
-  logic       b_stage_full;
-  logic [1:0] b_stage_count;
-  logic [1:0] b_stage_next;
-  logic       b_stale_q;
-  logic       r_push;
-  logic       r_pop;
-  logic       r_stage_full;
-  logic [1:0] r_stage_count;
-  logic [1:0] r_stage_next;
-  logic       r_stale_q;
-
-  assign b_push = in_b_valid && in_b_ready;
-  assign b_pop  = out_b_valid && out_b_ready;
-  assign r_push = in_r_valid && in_r_ready;
-  assign r_pop  = out_r_valid && out_r_ready;
-
-  gx_fifo #(
-    .Depth(2),
-    .Width(BWidth)
-  ) u_b_stage (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push     (b_push),
-    .push_data(in_b),
-    .pop      (b_pop),
-    .valid    (out_b_valid),
-    .front    (out_b),
-    .full     (b_stage_full),
-    .count    (b_stage_count)
-  );
-
-  // The R front is always the same register, with no read select, because
-  // its ID reaches the read converter's queue state in the same cycle
+  // Entry 0 is the front. Every entry left after this cycle's pop moves up, and
+  // the first free place after them takes the port's beat, whether or not the
+  // beat is pushed. The number held after the pop is known from the mesh side
+  // alone, so it picks the one valid bit that the push sets.
   logic [1:0][RWidth-1:0] r_entry_q;
-  logic [1:0]             r_count_q;
+  logic [1:0]             r_valid_q;
+  logic [1:0]             r_held;
+  logic                   r_push;
+  logic                   r_pop;
+  logic [1:0][BWidth-1:0] b_entry_q;
+  logic [1:0]             b_valid_q;
+  logic [1:0]             b_held;
+  logic                   b_push;
+  logic                   b_pop;
 
-  assign out_r_valid   = r_count_q != '0;
-  assign out_r         = r_entry_q[0];
-  assign r_stage_full  = r_count_q == 2'd2;
-  assign r_stage_count = r_count_q;
+  assign in_r_ready  = !r_valid_q[1];
+  assign r_push      = in_r_valid && in_r_ready;
+  assign r_pop       = out_r_valid && out_r_ready;
+  assign out_r_valid = r_valid_q[0];
+  assign out_r       = r_entry_q[0];
+  assign r_held      = r_pop ? {1'b0, r_valid_q[1]} : r_valid_q;
+
+  assign in_b_ready  = !b_valid_q[1];
+  assign b_push      = in_b_valid && in_b_ready;
+  assign b_pop       = out_b_valid && out_b_ready;
+  assign out_b_valid = b_valid_q[0];
+  assign out_b       = b_entry_q[0];
+  assign b_held      = b_pop ? {1'b0, b_valid_q[1]} : b_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) r_count_q <= '0;
-    else r_count_q <= r_stage_next;
-  end
-
-  always_ff @(posedge clk) begin
-    if (r_pop) r_entry_q[0] <= r_entry_q[1];
-    if (r_push) begin
-      if (r_count_q == 2'd0 || (r_count_q == 2'd1 && r_pop)) r_entry_q[0] <= in_r;
-      else r_entry_q[1] <= in_r;
+    if (!rst_n) begin
+      r_valid_q <= '0;
+      b_valid_q <= '0;
+    end else begin
+      r_valid_q[0] <= r_held[0] || r_push;
+      r_valid_q[1] <= r_held[1] || (r_held[0] && r_push);
+      b_valid_q[0] <= b_held[0] || b_push;
+      b_valid_q[1] <= b_held[1] || (b_held[0] && b_push);
     end
   end
 
-  assign in_b_ready   = !b_stage_full;
-  assign in_r_ready   = !r_stage_full;
-  assign b_stage_next = b_stage_count + 2'(b_push) - 2'(b_pop);
-  assign r_stage_next = r_stage_count + 2'(r_push) - 2'(r_pop);
+  always_ff @(posedge clk) begin
+    if (!r_held[0]) r_entry_q[0] <= in_r;
+    else if (r_pop) r_entry_q[0] <= r_entry_q[1];
+    if (!r_held[1]) r_entry_q[1] <= in_r;
+
+    if (!b_held[0]) b_entry_q[0] <= in_b;
+    else if (b_pop) b_entry_q[0] <= b_entry_q[1];
+    if (!b_held[1]) b_entry_q[1] <= in_b;
+  end
 
   // Beats staged before a port reset
+  logic b_stale_q;
+  logic r_stale_q;
+  logic b_stale;
+  logic r_stale;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_stale_q <= 1'b0;
       r_stale_q <= 1'b0;
     end else begin
-      b_stale_q <= b_stage_next != '0 && (b_stale_q || !ep_live);
-      r_stale_q <= r_stage_next != '0 && (r_stale_q || !ep_live);
+      b_stale_q <= (b_held[0] || b_push) && (b_stale_q || !port_up);
+      r_stale_q <= (r_held[0] || r_push) && (r_stale_q || !port_up);
     end
   end
 
-  assign b_stale = b_stale_q || (!ep_live && out_b_valid);
-  assign r_stale = r_stale_q || (!ep_live && out_r_valid);
+  assign b_stale   = b_stale_q || (!port_up && out_b_valid);
+  assign r_stale   = r_stale_q || (!port_up && out_r_valid);
+  assign mesh_open = port_up && !b_stale && !r_stale;
+  assign rsp_clear = !r_stale && !b_stale;
 
 `ifndef SYNTHESIS
   // verilog_format: off
-  r_count_in_range : assert property (@(posedge clk) disable iff (!rst_n)
-      r_count_q <= 2'd2);
+  r_valid_packed : assert property (@(posedge clk) disable iff (!rst_n)
+      r_valid_q[1] |-> r_valid_q[0]);
+
+  b_valid_packed : assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid_q[1] |-> b_valid_q[0]);
 
   out_r_held : assert property (@(posedge clk) disable iff (!rst_n)
       out_r_valid && !out_r_ready |=> out_r_valid && $stable(out_r));
@@ -133,8 +118,15 @@ module gx_conv_tgt_stage #(
   out_b_held : assert property (@(posedge clk) disable iff (!rst_n)
       out_b_valid && !out_b_ready |=> out_b_valid && $stable(out_b));
 
+  // A beat pushed behind one that stays is the second entry next cycle
+  r_push_behind : assert property (@(posedge clk) disable iff (!rst_n)
+      r_push && r_held[0] |=> r_valid_q[1] && r_entry_q[1] == $past(in_r));
+
+  r_push_front : assert property (@(posedge clk) disable iff (!rst_n)
+      r_push && !r_held[0] |=> r_entry_q[0] == $past(in_r));
+
   stale_only_after_reset : assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(r_stale_q) || $rose(b_stale_q) |-> $past(!ep_live));
+      $rose(r_stale_q) || $rose(b_stale_q) |-> $past(!port_up));
   // verilog_format: on
 `endif
 

@@ -34,9 +34,18 @@ module gx_target
   input  logic                                                b_made = 1'b0,
   // the converter's port is in reset or still answering for one
   input  logic                                                ep_in_reset,
+  // the converter has just seen its port go down, low where it never does
+  input  logic                                                port_lost = 1'b0,
   // the converter can take one more AR or AW
   input  logic                                                ar_room,
   input  logic                                                aw_room,
+  // AR and AW as loaded, in network beats, the AR a cycle after its load
+  output logic                                                ar_loaded,
+  output gx_axi_pkg::gx_axi_ax_t                              ar_loaded_ax,
+  output logic                                                aw_loaded,
+  output gx_axi_pkg::gx_axi_ax_t                              aw_loaded_ax,
+  // W bursts loaded whose WLAST has not been handed over
+  output logic                                                w_owed,
   // mesh timestamp
   input  logic         [TimestampWidth-1:0]                   timestamp,
   // response streams, VC 2 and 3
@@ -172,14 +181,20 @@ module gx_target
     .wr_alloc_drop      (wr_alloc_drop),
     .wr_drop_free       (wr_drop_free),
     .ep_in_reset        (ep_in_reset),
+    .port_lost          (port_lost),
     .ar                 (ar),
     .ar_valid           (ar_valid),
     .ar_ready           (axi_rsp.ar_ready),
     .ar_room            (ar_room),
+    .ar_loaded          (ar_loaded),
+    .ar_loaded_ax       (ar_loaded_ax),
     .aw                 (aw),
     .aw_valid           (aw_valid),
     .aw_ready           (axi_rsp.aw_ready),
     .aw_room            (aw_room),
+    .aw_loaded          (aw_loaded),
+    .aw_loaded_ax       (aw_loaded_ax),
+    .w_owed             (w_owed),
     .w_data             (w_data),
     .w_strb             (w_strb),
     .w_last             (w_last),

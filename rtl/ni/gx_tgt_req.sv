@@ -26,8 +26,9 @@ module gx_tgt_req
   input  gx_flit_ctl_t                                                   ej_ctl,
   input  logic                   [   PayloadWidth-1:0]                   ej_payload,
   output logic                   [         NumVcs-1:0]                   ej_credit,
-  // port in reset, from the converter
+  // port in reset, and the cycle in which it is lost, from the converter
   input  logic                                                           ep_in_reset,
+  input  logic                                                           port_lost,
   // return-ID tables, [class] with 0 for bulk
   output logic                   [                1:0][ SourceWidth-1:0] lookup_source,
   output logic                   [                1:0][LocalIdWidth-1:0] lookup_id,
@@ -62,10 +63,16 @@ module gx_tgt_req
   output logic                                                           ar_valid,
   input  logic                                                           ar_ready,
   input  logic                                                           ar_room,
+  // the AR loaded in the last cycle, in network beats
+  output logic                                                           ar_loaded,
+  output gx_axi_pkg::gx_axi_ax_t                                         ar_loaded_ax,
   output gx_axi_pkg::gx_axi_ax_t                                         aw,
   output logic                                                           aw_valid,
   input  logic                                                           aw_ready,
   input  logic                                                           aw_room,
+  output logic                                                           aw_loaded,
+  output gx_axi_pkg::gx_axi_ax_t                                         aw_loaded_ax,
+  output logic                                                           w_owed,
   output logic                   [  Cfg.FlitWidth-1:0]                   w_data,
   output logic                   [Cfg.FlitWidth/8-1:0]                   w_strb,
   output logic                                                           w_last,
@@ -350,6 +357,7 @@ module gx_tgt_req
     .store_data(ar_store_ax),
     .load      (ar_load),
     .pop       (ar_valid && ar_ready),
+    .flush     (port_lost),
     .valid     (ar_valid),
     .head      (ar),
     .count     (ar_count),
@@ -374,6 +382,8 @@ module gx_tgt_req
 
   assign rd_alloc_valid = alloc_valid_q;
   assign rd_alloc_crit  = alloc_crit_q;
+  assign ar_loaded      = alloc_valid_q;
+  assign ar_loaded_ax   = gx_tgt_ax(alloc_request_q, alloc_crit_q, Entries, FlitLog, FlitLog);
   assign rd_alloc_entry = entry_t'(alloc_request_q.entry);
   assign rd_alloc_head  = gx_tgt_head(alloc_request_q, MsgReadReq);
 
@@ -387,6 +397,7 @@ module gx_tgt_req
     .clk            (clk),
     .rst_n          (rst_n),
     .ep_in_reset    (ep_in_reset),
+    .port_lost      (port_lost),
     .write_go       (write_go),
     .write_head     (front_head),
     .write_entry    (wr_lookup_entry),
@@ -407,6 +418,9 @@ module gx_tgt_req
     .aw_valid       (aw_valid),
     .aw_ready       (aw_ready),
     .aw_room        (aw_room),
+    .aw_loaded      (aw_loaded),
+    .aw_loaded_ax   (aw_loaded_ax),
+    .w_owed         (w_owed),
     .w_data         (w_data),
     .w_strb         (w_strb),
     .w_last         (w_last),
@@ -538,6 +552,11 @@ module gx_tgt_req
       ar_load |-> ar_candidate == ar_decided && ar_candidate_crit == (crq_go || crit_direct));
   a_candidate_stored :
   assert property (@(posedge clk) disable iff (!rst_n) ar_load |-> ar_take[Crit]);
+  // The read recorded a cycle after its load is the one stored
+  if (PortLog == FlitLog) begin : g_loaded_check
+    a_loaded_is_stored :
+    assert property (@(posedge clk) disable iff (!rst_n) ar_loaded |-> ar_loaded_ax == $past(ar_store_ax));
+  end
   a_owed_buffer_empty :
   assert property (@(posedge clk) disable iff (!rst_n) bulk_owed_q |-> !front_valid[Bulk]);
   a_bulk_head_fits :

@@ -6,6 +6,8 @@
 // may start a W burst, and its W beats are then read out into the W output
 // buffer. A W beat is shown only once its AW has reached the head of the AW
 // buffer. Writes queued when the port goes into reset are dropped instead.
+// When a mesh-clock port is lost, the AW and W buffers are emptied and every
+// count that their pops had moved is rebuilt from the W order queue.
 module gx_tgt_wr
   import gx_pkg::*;
   import gx_conv_pkg::*;
@@ -19,6 +21,7 @@ module gx_tgt_wr
   input  logic                                                         clk,
   input  logic                                                         rst_n,
   input  logic                                                         ep_in_reset,
+  input  logic                                                         port_lost,
   // dispatch from the ejection buffers, [class] with 0 for bulk
   input  logic                   [                1:0]                 write_go,
   input  gx_head_t               [                1:0]                 write_head,
@@ -42,6 +45,10 @@ module gx_tgt_wr
   output logic                                                         aw_valid,
   input  logic                                                         aw_ready,
   input  logic                                                         aw_room,
+  // the AW loaded in this cycle, in network beats, and W bursts still owed
+  output logic                                                         aw_loaded,
+  output gx_axi_pkg::gx_axi_ax_t                                       aw_loaded_ax,
+  output logic                                                         w_owed,
   output logic                   [  Cfg.FlitWidth-1:0]                 w_data,
   output logic                   [Cfg.FlitWidth/8-1:0]                 w_strb,
   output logic                                                         w_last,
@@ -208,6 +215,10 @@ module gx_tgt_wr
       wr_drop_free[Bulk] && !crit_aw_go && !drop_go[Crit];
 
   assign aw_load = crit_aw_go || bulk_aw_go;
+  assign aw_loaded = aw_load;
+  assign aw_loaded_ax = gx_tgt_ax(
+    wr_alloc_crit ? awq_front[Crit] : awq_front[Bulk], wr_alloc_crit, Entries, FlitLog, FlitLog
+  );
   assign awq_pop = {crit_aw_go || drop_go[Crit], bulk_aw_go || drop_go[Bulk]};
   assign wr_alloc_valid = aw_load || |drop_go;
   assign wr_alloc_crit = crit_aw_go || drop_go[Crit];
@@ -234,6 +245,7 @@ module gx_tgt_wr
     )),
     .load(aw_load),
     .pop(aw_pop),
+    .flush(port_lost),
     .valid(aw_valid),
     .head(aw),
     .count(aw_count),
@@ -268,6 +280,19 @@ module gx_tgt_wr
     .full     (worder_full),
     .count    (worder_count)
   );
+
+  // Critical bursts in the W order queue
+  logic [1:0] worder_crit_q;
+  logic [1:0] worder_crit_next;
+  logic [1:0] unread;
+  logic [1:0] crit_unread;
+
+  assign worder_crit_next = worder_crit_q + 2'(crit_aw_go) - 2'(worder_pop && w_read_cls);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) worder_crit_q <= '0;
+    else worder_crit_q <= worder_crit_next;
+  end
 
   // W buffer, read ahead from the staging RAM so that a burst streams while
   // WREADY stays high
@@ -329,6 +354,7 @@ module gx_tgt_wr
     .store_data({w_inflight_crit_q, w_inflight_last_q, stage_rdata}),
     .load      (w_inflight_q),
     .pop       (wbuf_pop),
+    .flush     (port_lost),
     .valid     (wbuf_valid),
     .head      (wbuf_head),
     .count     (wbuf_count),
@@ -339,6 +365,15 @@ module gx_tgt_wr
   // so the subordinate never sees W ahead of its AW. We count the AWs that
   // reached the head and whose W burst is not yet complete, and keep WVALID
   // in a register of its own.
+  //
+  // The port's READYs pop the AW and W buffers, and a port reset can tear a
+  // pop between these registers. When the port is lost, the bursts still in
+  // the W order queue are all that is owed, and with the AW buffer empty each
+  // of them has its AW ahead. A burst whose last beat is read in that cycle
+  // still counts, since the beat lands in the emptied W buffer.
+  assign unread      = worder_count + 2'(aw_load);
+  assign crit_unread = worder_crit_q + 2'(crit_aw_go);
+
   logic       w_done;
   logic       w_done_crit;
   logic       aw_new_head;
@@ -356,6 +391,9 @@ module gx_tgt_wr
     if (!rst_n) begin
       ahead_q   <= '0;
       w_valid_q <= 1'b0;
+    end else if (port_lost) begin
+      ahead_q   <= 3'(unread);
+      w_valid_q <= 1'b0;
     end else begin
       ahead_q   <= ahead_next;
       w_valid_q <= wbuf_count_next != '0 && ahead_next != '0;
@@ -371,11 +409,16 @@ module gx_tgt_wr
     if (!rst_n) begin
       w_pending_q      <= '0;
       crit_w_pending_q <= '0;
+    end else if (port_lost) begin
+      w_pending_q      <= pending_t'(unread);
+      crit_w_pending_q <= pending_t'(crit_unread);
     end else begin
       w_pending_q      <= w_pending_q + pending_t'(aw_load) - pending_t'(w_done);
       crit_w_pending_q <= crit_w_pending_q + pending_t'(crit_aw_go) - pending_t'(w_done_crit);
     end
   end
+
+  assign w_owed = w_pending_q != '0;
 
   // Room for a whole bulk packet after this cycle, with and without a bulk
   // write head taken in it, so that the dispatch only picks between the two
@@ -483,6 +526,41 @@ module gx_tgt_wr
   assert property (@(posedge clk) disable iff (!rst_n) aw_load |-> !ep_in_reset);
   a_ahead_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(ahead_q) <= 32'(w_pending_q));
+
+  // What a lost port rebuilds agrees with the pops at every other time. The
+  // W bursts whose last beat has left the order queue are counted here.
+  logic [1:0] lasts_out_q;
+  logic [1:0] crit_lasts_out_q;
+  logic       last_in;
+
+  assign last_in = w_inflight_q && w_inflight_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lasts_out_q      <= '0;
+      crit_lasts_out_q <= '0;
+    end else if (port_lost) begin
+      lasts_out_q      <= 2'(worder_pop);
+      crit_lasts_out_q <= 2'(worder_pop && w_read_cls);
+    end else begin
+      lasts_out_q      <= lasts_out_q + 2'(worder_pop) - 2'(w_done);
+      crit_lasts_out_q <= crit_lasts_out_q + 2'(worder_pop && w_read_cls) - 2'(w_done_crit);
+    end
+  end
+
+  a_pending_rebuilt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(w_pending_q) == 32'(worder_count) + 32'(lasts_out_q));
+  a_crit_pending_rebuilt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(crit_w_pending_q) == 32'(worder_crit_q) + 32'(crit_lasts_out_q));
+  a_ahead_rebuilt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(ahead_q) + ((aw_count > 1) ? 32'(aw_count) - 1 : 0) == 32'(w_pending_q));
+  a_w_valid_rebuilt :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid_q == (wbuf_count != '0 && ahead_q != '0));
+  a_last_in_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) last_in |-> lasts_out_q != '0);
 `endif
 
 endmodule

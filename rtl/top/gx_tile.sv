@@ -287,6 +287,13 @@ module gx_tile
   logic     tgt_b_made;
   logic     tgt_ar_room;
   logic     tgt_aw_room;
+  logic     tgt_port_lost;
+  logic     tgt_ar_loaded;
+  logic     tgt_aw_loaded;
+  logic     tgt_w_owed;
+
+  gx_axi_pkg::gx_axi_ax_t tgt_ar_loaded_ax;
+  gx_axi_pkg::gx_axi_ax_t tgt_aw_loaded_ax;
 
   gx_conv_tgt #(
     .Cfg       (Cfg),
@@ -312,7 +319,13 @@ module gx_tile
     .aw_room     (tgt_aw_room),
     .ep_in_reset (tgt_in_reset),
     .r_made      (tgt_r_made),
-    .b_made      (tgt_b_made)
+    .b_made      (tgt_b_made),
+    .ar_loaded   (tgt_ar_loaded),
+    .ar_loaded_ax(tgt_ar_loaded_ax),
+    .aw_loaded   (tgt_aw_loaded),
+    .aw_loaded_ax(tgt_aw_loaded_ax),
+    .w_owed      (tgt_w_owed),
+    .port_lost   (tgt_port_lost)
   );
 
   // Target
@@ -331,24 +344,30 @@ module gx_tile
     .axi_req_t(axi_req_t),
     .axi_rsp_t(axi_rsp_t)
   ) u_target (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .ej_ctl     (tgt_ej_ctl),
-    .ej_payload (tgt_ej_payload),
-    .ej_credit  (tgt_ej_credit),
-    .axi_req    (tgt_axi_req),
-    .axi_rsp    (tgt_axi_rsp),
-    .r_made     (tgt_r_made),
-    .b_made     (tgt_b_made),
-    .ep_in_reset(tgt_in_reset),
-    .ar_room    (tgt_ar_room),
-    .aw_room    (tgt_aw_room),
-    .timestamp  (timestamp),
-    .inj_valid  (tgt_inj_valid),
-    .inj_ctl    (tgt_inj_ctl),
-    .inj_payload(tgt_inj_payload),
-    .inj_ready  (tgt_inj_ready),
-    .err        (tgt_err)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ej_ctl      (tgt_ej_ctl),
+    .ej_payload  (tgt_ej_payload),
+    .ej_credit   (tgt_ej_credit),
+    .axi_req     (tgt_axi_req),
+    .axi_rsp     (tgt_axi_rsp),
+    .r_made      (tgt_r_made),
+    .b_made      (tgt_b_made),
+    .ep_in_reset (tgt_in_reset),
+    .port_lost   (tgt_port_lost),
+    .ar_room     (tgt_ar_room),
+    .aw_room     (tgt_aw_room),
+    .ar_loaded   (tgt_ar_loaded),
+    .ar_loaded_ax(tgt_ar_loaded_ax),
+    .aw_loaded   (tgt_aw_loaded),
+    .aw_loaded_ax(tgt_aw_loaded_ax),
+    .w_owed      (tgt_w_owed),
+    .timestamp   (timestamp),
+    .inj_valid   (tgt_inj_valid),
+    .inj_ctl     (tgt_inj_ctl),
+    .inj_payload (tgt_inj_payload),
+    .inj_ready   (tgt_inj_ready),
+    .err         (tgt_err)
   );
 
   // Local link

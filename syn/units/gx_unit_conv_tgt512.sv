@@ -17,7 +17,13 @@ module gx_unit_conv_tgt512
     output logic                 aw_room,
     output logic                 ep_in_reset,
     output logic                 r_made,
-    output logic                 b_made
+    output logic                 b_made,
+    input  logic                 ar_loaded,
+    input  gx_axi_ax_t           ar_loaded_ax,
+    input  logic                 aw_loaded,
+    input  gx_axi_ax_t           aw_loaded_ax,
+    input  logic                 w_owed,
+    output logic                 port_lost
 );
 
   gx_conv_tgt #(
@@ -43,7 +49,13 @@ module gx_unit_conv_tgt512
       .aw_room     (aw_room),
       .ep_in_reset (ep_in_reset),
       .r_made      (r_made),
-      .b_made      (b_made)
+      .b_made      (b_made),
+      .ar_loaded   (ar_loaded),
+      .ar_loaded_ax(ar_loaded_ax),
+      .aw_loaded   (aw_loaded),
+      .aw_loaded_ax(aw_loaded_ax),
+      .w_owed      (w_owed),
+      .port_lost   (port_lost)
   );
 
 endmodule
