@@ -77,10 +77,15 @@ clock. Each endpoint port has its own clock and reset. Asynchronous ports
 are constrained at 384 MHz like the mesh and treated as unrelated to it. On
 a same-clock port the converter has no clock crossing at all.
 
-Resets are active low, asserted asynchronously and released through the
-reset synchronizer wrapper (two stages). What a reset of each domain alone
-does at the ports is specified in the interface document, section "Resets".
-In short, a mesh reset loses everything in the mesh and the endpoint sides
+Resets are active low and released through the reset synchronizer wrapper
+(two stages). Port resets are asserted asynchronously. The mesh reset is
+asserted through the same two stages, so every mesh register that a
+mesh-clock port sees changes just after a clock edge, like the port's own
+registers, and the clock must run during a mesh reset. On a mesh-clock target
+port each side learns of the other's reset only through the reset handshake
+that the asynchronous ports use, with both clocks on the mesh clock. What a
+reset of each domain alone does at the ports is specified in the interface
+document, section "Resets". In short, a mesh reset loses everything in the mesh and the endpoint sides
 finish the transactions they owe with SLVERR or zero-strobe beats, an
 initiator port reset drains its transactions in the network and discards
 their responses, and a target port reset answers everything for that port

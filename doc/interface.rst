@@ -82,7 +82,8 @@ endpoint side of that port.
 port               dir  type or width                      meaning
 =================  ===  =================================  ================================================
 ``clk``            in   1                                  mesh clock, also the APB clock
-``rst_n``          in   1                                  mesh reset, active low, asynchronous assertion
+``rst_n``          in   1                                  mesh reset, active low, takes effect at a rising
+                                                           edge of ``clk``
 ``init_clk``       in   ``[NumNodes]``                     initiator port clock (unused and tied to ``clk``
                                                            on a mesh-clock port)
 ``init_rst_n``     in   ``[NumNodes]``                     initiator port reset, active low
@@ -109,7 +110,14 @@ port               dir  type or width                      meaning
 Every reset input may be asserted at any time, asynchronously. Each is
 released through a two-stage reset synchronizer in its own clock domain, so
 the logic behind it leaves reset on the second rising edge of that clock
-after the input rises.
+after the input rises. A port reset clears its port's logic at once. The
+mesh reset is asserted through its synchronizer as well, so the logic behind
+``rst_n`` is cleared just after the second rising edge of ``clk`` at which
+``rst_n`` is low (the third if the first stage resolves late). ``clk`` must
+therefore run while ``rst_n`` is low, and ``rst_n`` must be low for at least
+two rising edges of ``clk``. A shorter pulse may be missed. Until the second
+edge after power-on the mesh logic and the APB outputs hold no defined
+value.
 
 AXI structs
 ~~~~~~~~~~~
@@ -964,7 +972,8 @@ resets every register), each initiator port (``init_rst_n[n]``) and each
 target port (``tgt_rst_n[n]``). A port never accepts a transfer while the
 logic behind it is in reset, and never in the first two cycles of its clock
 after its reset input rises. Outputs of a port in reset are low: READY and
-VALID of both ports, ``apb_pready`` and ``irq``.
+VALID of both ports, and ``apb_pready`` and ``irq`` once the mesh logic is
+cleared.
 
 Mesh reset alone
 ~~~~~~~~~~~~~~~~
@@ -993,7 +1002,9 @@ reset values, so every region is disabled afterwards.
   handshake and then counts as issued, so an AW presented with no W beats
   sent yet gets all its beats this way. The port keeps RREADY and BREADY
   high and drops the responses still owed by its subordinate, and presents
-  nothing new.
+  nothing new. At a mesh-clock port this holds for whatever is presented
+  before the mesh logic is cleared, and a W burst in progress may pause
+  with WVALID low for up to three cycles before its zero-strobe beats.
 
 A write answered with SLVERR by the reset may or may not have been
 performed, byte by byte. After ``rst_n`` is released, an initiator port
@@ -1072,9 +1083,17 @@ Pieces of one burst can have the same AW. Every beat of a FIXED burst with
 splitting`_), and a reset may drop some of them in front of one that is
 presented later. Such pieces are told apart by their W data, not by the AW.
 
-A request that reaches the target more than 4 mesh cycles plus 3 port
-cycles after ``tgt_rst_n`` is released is presented normally. One that
-arrives earlier gets either outcome. A request issued by a manager in the
+At a mesh-clock port the mesh side sees the reset just after the second or
+third rising edge of ``clk`` after ``tgt_rst_n`` falls. Requests that the
+target takes for the port until then are answered with SLVERR and never
+presented. After the release, a request that the target takes at the
+eighth rising edge of ``clk`` after ``tgt_rst_n`` rises or later is
+presented normally, and one taken earlier is answered with SLVERR. Each
+synchronizer stage that resolves late moves these edges by one.
+
+At an asynchronous port, a request that reaches the target more than 4 mesh
+cycles plus 3 port cycles after ``tgt_rst_n`` is released is presented
+normally. One that arrives earlier gets either outcome. A request issued by a manager in the
 first cycle after the release reaches the target ``2R + 2`` cycles later at
 the earliest.
 

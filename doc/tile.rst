@@ -499,6 +499,15 @@ parameter or port               meaning
 ``ar_room``, ``aw_room``        out, on the mesh clock, ``gx_conv_tgt`` only,
                                 from registers: the target may load one more
                                 AR or AW into its output buffer
+``ar_loaded``, ``ar_loaded_ax`` in, on the mesh clock, ``gx_conv_tgt`` only:
+                                the AR that the target loaded in the last
+                                cycle, in network beats, from a register
+``aw_loaded``, ``aw_loaded_ax`` the same for the AW loaded in this cycle
+``w_owed``                      in, ``gx_conv_tgt`` only: the target has
+                                loaded W bursts whose WLAST it has not yet
+                                handed over
+``port_lost``                   out, ``gx_conv_tgt`` only: the mesh side has
+                                just seen a mesh-clock port go into reset
 ==============================  ==============================================
 
 ``gx_conv_init`` takes every request into a register in its handshake
@@ -590,20 +599,37 @@ At a mesh-clock target port, ARVALID, AWVALID and their payload are the
 target's output registers. The converter adds no register and no arithmetic
 on them. VALID is gated only by the raw port reset and by the port's open
 state (a port that is back from a reset presents nothing new until its
-answers are out), and an AW whose W beats are converted also waits while
-the queue of W walks is full. ARREADY and AWREADY from the subordinate pop
-the target's buffers and push the converter's trackers in the same cycle,
-and they reach nothing but such handshake enables. At an asynchronous port the crossing FIFOs
-take AR, AW and W on the mesh clock, with their write enables alone.
+answers are out). The converter records every AR and AW when the target
+loads it: the answer queues, the read converter's burst queue and the queue
+of W walks take it then, the AR a cycle after its load from the target's
+register, and the target counts the W bursts it owes from the same load.
+ARREADY, AWREADY and WREADY from the subordinate therefore only pop the
+target's buffers and the converter's W register.
+
+Each side of a mesh-clock target port learns of the other's reset only
+through ``gx_conv_gate``, with both of its clocks on ``clk``. The port side
+finishes its bursts when its view of the mesh falls, and the mesh side sees
+a port reset at the second or third edge after ``tgt_rst_n`` falls. Before
+that edge a port reset can tear a pop of the target's buffers, because the
+subordinate's READYs and the port side's registers change as the reset
+asserts. At that edge (``port_lost``) the target empties its AR, AW and W
+output buffers, drops the W beat it is reading into the W buffer, and sets
+its owed W burst counts and its count of AWs ahead of their W from the W
+order queue, and the converter empties its W register and W converter.
+Requests loaded until then are answered with SLVERR like every other
+request outstanding at the reset. At an asynchronous port the crossing
+FIFOs take AR, AW and W on the mesh clock, with their write enables alone,
+so nothing there is rebuilt.
 
 The target loads its AR and AW output buffers only while the converter's
 ``ar_room`` and ``aw_room`` are high. Both are registers. Each is high when
 the converter's trackers (and for AW the queue of W walks) can take one more
-request at the end of the cycle, counting a request taken in that cycle, and
+request at the end of the cycle, counting a request loaded in that cycle, and
 when the port takes requests (it is open, or it is in reset and drops them).
-The converter counts as if a request were taken in every cycle and frees an
-entry only in the cycle after its response, so that neither ARREADY nor a
-response lookup reaches these registers. Because the room is counted this
+The converter counts as if a request were loaded in every cycle and frees an
+entry only in the cycle after its response, so that neither the load nor a
+response lookup reaches these registers. A read is recorded a cycle after
+its load, so the read room also counts the read recorded in that cycle. Because the room is counted this
 way, it falls one entry early. The write answer queue therefore holds one
 entry more than the 32 writes that the target can have out (16 per class),
 so the room for AW falls only once all 32 are out. The read answer queue is
@@ -628,7 +654,10 @@ narrower mesh-clock port the split beats leave from a two-entry register of
 the converter, which is emptied whenever the port is not open, since its
 beats then belong to bursts cut by a port reset. On R and B a same-clock port
 has a two-entry stage of its own, so that the per-ID lookups of the
-converter and the target start from a register. The stage adds a cycle of
+converter and the target start from a register. Each push sets exactly one
+valid bit, chosen from the mesh side's state, and the first free entry
+stores the port's beat in every cycle, so a push cut by a port reset is
+taken whole or not at all. The stage adds a cycle of
 response latency and keeps RREADY and BREADY high while the target takes a
 beat a cycle. In the read converter of a target port, the head burst of
 every ID queue has a beat walker of its own, and the R beat's ID only
