@@ -998,7 +998,8 @@ reset values, so every region is disabled afterwards.
 
 * Each initiator port holds ARREADY and AWREADY low. On a port with its own
   clock, the reset reaches the port side through a synchronizer, so up to
-  three port cycles after ``rst_n`` falls a request can still be accepted.
+  three port cycles after the mesh logic is cleared a request can still be
+  accepted.
   It is then answered with SLVERR like every other outstanding transaction.
   WREADY is high only for
   W beats owed by AWs accepted before the reset, which are taken and
