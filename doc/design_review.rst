@@ -8,12 +8,13 @@ with a failing case. Rows R1 to R11 are the result, and the architecture
 carries every fix. A second review of the network interface plan found S1 to
 S6, and the specification adopts the rule given in each row. A third review
 of the change to the anchor protocol (anchor in force, body flits before
-heads, the kept input) found A1 and A2 before its RTL was written. Two
-later reviews, each by one reviewer before the RTL, found C1 to C14 in the
+heads, the kept input) found A1 and A2 before its RTL was written. Later
+reviews, each by one reviewer before the RTL, found C1 to C14 in the
 registered boundaries of the tiles, K1 to K6 in the critical write
-staging, R2-1 to R2-8 in the second round of the registered boundaries
-and P1 to P6 in the injection order of the local link and the bulk
-response staging. The last column
+staging, R2-1 to R2-8 in the second round of the registered boundaries,
+P1 to P6 in the injection order of the local link and the bulk
+response staging, and RR1 to RR10 in the reset domains of mesh-clock
+ports. The last column
 names the test or run that covers the row, and "not yet covered" where that
 test does not exist yet.
 
@@ -643,3 +644,121 @@ Review of the injection order and staging change
        with two readers fell from 0.864 to 0.839 R beats per port cycle,
        which is listed in the known issues and has not been traced.
      - ``make read_rate``, ``make target_read_rate``.
+
+Review of the reset domains of mesh-clock ports
+-----------------------------------------------
+
+At a mesh-clock port the mesh and the port are two reset domains on one
+clock. The change keeps each register in one domain and lets each domain see
+the other's reset only through the reset gate of the asynchronous ports, and
+it moves the assertion of the mesh reset to a clock edge. One reviewer
+worked the two written plans (initiator side and target side) through resets
+asserted just before a clock edge before any RTL was written. The plans
+differed on the mesh reset's assertion, and the table keeps the outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 32 32 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - RR1
+     - major
+     - A manager that is reset with its initiator port drops WVALID and
+       changes WDATA and WSTRB within the cycle. With the input buffers in
+       the mesh domain, the buffer's occupancy flop can take the beat while
+       its data flops take a mix of old and new lanes, and the initiator
+       writes bytes the manager never sent.
+     - The interface specification assumes that a manager holds its AR, AW
+       and W payload through the first port clock edge after its reset
+       falls, as it assumes of subordinates. Clearing the strobes with the
+       port reset was not taken, because it puts the port reset on mesh
+       registers. A manager that does not hold its payload is listed in the
+       known issues.
+     - Not coverable in RTL simulation, where each register sees the
+       reset at the same time. ``top_reset_edge_init_port_*`` check the
+       port's own outputs through the reset.
+   * - RR2
+     - major
+     - A target port reset lands while the R stage takes a second beat. The
+       two bits of a stage count can tear, losing a beat received before the
+       reset or handing one over twice, and the B stage can hand over a stale
+       BID.
+     - Both response stages take each push with one flop per entry, and the
+       free entry stores the port's beat every cycle.
+     - ``top_reset_edge_tgt_port_*``, the target reset tests and
+       ``target_reset``. A torn push itself cannot be shown in RTL
+       simulation.
+   * - RR3
+     - major
+     - A target port reset lands as the subordinate takes the WLAST of a
+       critical write. Rebuilding only the count of pending W bursts leaves
+       the critical one set, and every later critical write to that target
+       waits forever.
+     - When the mesh side sees the port down, the target rebuilds every
+       register that a port handshake updates (pending W bursts of both
+       classes, the write order and the W valid) from mesh state, and
+       assertions compare them with the W order queue in every cycle.
+     - The assertions, on in every target and top test, and
+       ``top_reset_edge_tgt_port_*``.
+   * - RR4
+     - major
+     - With the mesh reset asserted at a clock edge, static timing does not
+       time a register's clear-to-output arc by default, so a slow reset tree
+       could let ARVALID fall in a subordinate's setup window with timing
+       clean.
+     - The unit layouts time the mesh reset through the clear arcs from the
+       clock tree stage on, into port-side registers and port, APB and irq
+       outputs, and cut the paths that end in the mesh domain. The
+       whole-NoC synthesis does not, because resets are not buffered before
+       placement.
+     - ``make pnr``, whose summary gives the worst clear-arc slack of each
+       unit and fails a unit whose timed ends have no such path.
+   * - RR5
+     - minor
+     - The reset synchronizer is shared by every port and gate, and two of
+       its assertions and the specification's "outputs of a port in reset
+       are low" no longer hold under synchronous assertion.
+     - A parameter selects synchronous assertion for the mesh reset alone.
+       The assertions and the Resets text are rewritten, and the minimum
+       pulse is given.
+     - ``make lint``, the reset and configuration tests.
+   * - RR6
+     - minor
+     - A planned test expected mesh-side signals never to move between
+       clock edges, which under asynchronous assertion they do.
+     - With synchronous assertion the mesh side moves only at edges. The
+       reset-edge tests check every port output.
+     - ``top_reset_edge_*``.
+   * - RR7
+     - minor
+     - The initiator plan's rework of the port side's counters changed READY
+       rules that the specification states without restating them.
+     - The rework was dropped, as it was needed only under asynchronous
+       assertion. The Resets text gives the new windows.
+     - ``top_accept_*``, ``top_reset_held_*``.
+   * - RR8
+     - minor
+     - Under asynchronous assertion an APB read in its access phase can show
+       ``apb_pready`` high with ``apb_prdata`` partly cleared.
+     - Synchronous assertion of the mesh reset, with its clear arcs timed
+       into the APB outputs in the layout of the configuration unit.
+     - ``top_reset_edge_*``, which check the APB outputs between edges.
+   * - RR9
+     - minor
+     - The target plan said a W burst pauses for two cycles at a mesh reset,
+       where it can be zero to three.
+     - The specification says "up to three cycles".
+     - ``top_reset_edge_tgt_w_*``, whose subordinate allows at most three.
+   * - RR10
+     - minor
+     - A planned structural check of synchronizer outputs would have been a
+       home-made CDC check, which the requirements exclude.
+     - Dropped. A lint pass with the assertions left out (``make lint``) and
+       the reset-edge tests stand instead, and the known issues name what
+       that lint does not follow (a reset used through a continuous
+       assignment).
+     - ``make lint``.

@@ -626,6 +626,34 @@ Weaknesses
        to hold its payload through that edge. Clearing the W buffer's
        strobes with the port reset would put the port's reset on mesh-side
        registers, so it was not done.
+   * - reset lint
+     - ``make lint`` runs Verilator once more with the assertions left out,
+       so that a reset synchronizer's output used as data is reported. That
+       check follows only a register that samples the reset net itself, not
+       a reset used through a continuous assignment (such as a port ready
+       ANDed with the mesh reset, which the old RTL had and the lint never
+       reported). No reset-domain crossing tool is used, so the crossing
+       tables of the design review and the reset-edge tests are the main
+       check of the mesh-clock ports.
+   * - a peer that drops its signals in its reset cycle
+     - A subordinate that is reset with its port and drops RVALID or BVALID,
+       or changes RDATA, within the cycle in which ``tgt_rst_n`` falls can
+       hand the target one beat or B of undefined contents, at every target
+       port. The same holds for a manager at an initiator port (above).
+       Simulation cannot show it, because every register there sees the
+       reset at the same time.
+   * - response FIFOs of an asynchronous target port
+     - The write side of the R and B crossing FIFOs of an asynchronous
+       target port is cleared when both the port reset and the mesh reset
+       are asserted, a reset made from two domains whose release is in step
+       with the port clock only when the port reset is released last. It
+       was left as it is.
+   * - torn events at a mesh-clock port
+     - A port handshake in the cycle in which a port reset falls is taken
+       by one flop on the mesh side, and the registers that the target's
+       pops update are rebuilt when the mesh side sees the port down. A
+       single flop that samples the change can still go metastable, with
+       most of a cycle to settle, as a synchronizer's first stage does.
    * - exclusive access
      - An exclusive write is performed as a normal write and answered
        OKAY. A manager that carries on after the OKAY of its exclusive
