@@ -32,56 +32,52 @@ module gx_conv_tgt_stage #(
   output logic [BWidth-1:0] out_b
 );
 
-  // Entry 0 is the front. Every entry left after this cycle's pop moves up, and
-  // the first free place after them takes the port's beat, whether or not the
-  // beat is pushed. The number held after the pop is known from the mesh side
-  // alone, so it picks the one valid bit that the push sets.
-  logic [1:0][RWidth-1:0] r_entry_q;
-  logic [1:0]             r_valid_q;
-  logic [1:0]             r_held;
-  logic                   r_push;
-  logic                   r_pop;
-  logic [1:0][BWidth-1:0] b_entry_q;
-  logic [1:0]             b_valid_q;
-  logic [1:0]             b_held;
-  logic                   b_push;
-  logic                   b_pop;
+  // Each stage takes its push with one valid flop, so a push that a port
+  // reset cuts is taken whole or not at all. The R front is always the same
+  // register, with no read select, because its ID reaches the read
+  // converter's queue state in the same cycle.
+  logic       r_push;
+  logic       r_pop;
+  logic [1:0] r_count;
+  logic       b_push;
+  logic       b_pop;
+  logic [1:0] b_count;
 
-  assign in_r_ready  = !r_valid_q[1];
-  assign r_push      = in_r_valid && in_r_ready;
-  assign r_pop       = out_r_valid && out_r_ready;
-  assign out_r_valid = r_valid_q[0];
-  assign out_r       = r_entry_q[0];
-  assign r_held      = r_pop ? {1'b0, r_valid_q[1]} : r_valid_q;
+  assign r_push = in_r_valid && in_r_ready;
+  assign r_pop  = out_r_valid && out_r_ready;
+  assign b_push = in_b_valid && in_b_ready;
+  assign b_pop  = out_b_valid && out_b_ready;
 
-  assign in_b_ready  = !b_valid_q[1];
-  assign b_push      = in_b_valid && in_b_ready;
-  assign b_pop       = out_b_valid && out_b_ready;
-  assign out_b_valid = b_valid_q[0];
-  assign out_b       = b_entry_q[0];
-  assign b_held      = b_pop ? {1'b0, b_valid_q[1]} : b_valid_q;
+  gx_load_buf #(
+    .Depth(2),
+    .Width(RWidth)
+  ) u_r_stage (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .store_data(in_r),
+    .load      (r_push),
+    .pop       (r_pop),
+    .valid     (out_r_valid),
+    .head      (out_r),
+    .count     (r_count)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r_valid_q <= '0;
-      b_valid_q <= '0;
-    end else begin
-      r_valid_q[0] <= r_held[0] || r_push;
-      r_valid_q[1] <= r_held[1] || (r_held[0] && r_push);
-      b_valid_q[0] <= b_held[0] || b_push;
-      b_valid_q[1] <= b_held[1] || (b_held[0] && b_push);
-    end
-  end
+  gx_load_buf #(
+    .Depth(2),
+    .Width(BWidth)
+  ) u_b_stage (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .store_data(in_b),
+    .load      (b_push),
+    .pop       (b_pop),
+    .valid     (out_b_valid),
+    .head      (out_b),
+    .count     (b_count)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!r_held[0]) r_entry_q[0] <= in_r;
-    else if (r_pop) r_entry_q[0] <= r_entry_q[1];
-    if (!r_held[1]) r_entry_q[1] <= in_r;
-
-    if (!b_held[0]) b_entry_q[0] <= in_b;
-    else if (b_pop) b_entry_q[0] <= b_entry_q[1];
-    if (!b_held[1]) b_entry_q[1] <= in_b;
-  end
+  assign in_r_ready = r_count != 2'd2;
+  assign in_b_ready = b_count != 2'd2;
 
   // Beats staged before a port reset
   logic b_stale_q;
@@ -94,8 +90,8 @@ module gx_conv_tgt_stage #(
       b_stale_q <= 1'b0;
       r_stale_q <= 1'b0;
     end else begin
-      b_stale_q <= (b_held[0] || b_push) && (b_stale_q || !port_up);
-      r_stale_q <= (r_held[0] || r_push) && (r_stale_q || !port_up);
+      b_stale_q <= (b_count > 2'(b_pop) || b_push) && (b_stale_q || !port_up);
+      r_stale_q <= (r_count > 2'(r_pop) || r_push) && (r_stale_q || !port_up);
     end
   end
 
@@ -106,24 +102,16 @@ module gx_conv_tgt_stage #(
 
 `ifndef SYNTHESIS
   // verilog_format: off
-  r_valid_packed : assert property (@(posedge clk) disable iff (!rst_n)
-      r_valid_q[1] |-> r_valid_q[0]);
-
-  b_valid_packed : assert property (@(posedge clk) disable iff (!rst_n)
-      b_valid_q[1] |-> b_valid_q[0]);
-
   out_r_held : assert property (@(posedge clk) disable iff (!rst_n)
       out_r_valid && !out_r_ready |=> out_r_valid && $stable(out_r));
 
   out_b_held : assert property (@(posedge clk) disable iff (!rst_n)
       out_b_valid && !out_b_ready |=> out_b_valid && $stable(out_b));
 
-  // A beat pushed behind one that stays is the second entry next cycle
-  r_push_behind : assert property (@(posedge clk) disable iff (!rst_n)
-      r_push && r_held[0] |=> r_valid_q[1] && r_entry_q[1] == $past(in_r));
-
+  // A beat pushed into an empty R stage, or behind a front that leaves, is
+  // the front next cycle
   r_push_front : assert property (@(posedge clk) disable iff (!rst_n)
-      r_push && !r_held[0] |=> r_entry_q[0] == $past(in_r));
+      r_push && r_count == 2'(r_pop) |=> out_r == $past(in_r));
 
   stale_only_after_reset : assert property (@(posedge clk) disable iff (!rst_n)
       $rose(r_stale_q) || $rose(b_stale_q) |-> $past(!port_up));
