@@ -335,11 +335,21 @@ module gx_conv_init
       .mesh_open (mesh_open)
     );
 
+    // After a mesh reset the port side opens two cycles before the mesh
+    // side, which drops what it takes from the buffers until it is open too.
+    // So the port side waits two more cycles before it takes new requests.
+    logic [1:0] ep_open_q;
+
+    always_ff @(posedge clk or negedge ep_live) begin
+      if (!ep_live) ep_open_q <= '0;
+      else ep_open_q <= {ep_open_q[0], ep_open};
+    end
+
     assign unused_gate   = ^{ep_mesh_up, mesh_up};
     assign unused_ep_clk = ep_clk;
     assign port_clk      = clk;
     assign ep_rst        = ep_live;
-    assign mesh_down     = !ep_open;
+    assign mesh_down     = !(ep_open && &ep_open_q);
     assign port_hold     = ep_hold;
 
     assign ep_ar_ready   = ar_ok;
