@@ -1030,7 +1030,11 @@ performed, byte by byte. After ``rst_n`` is released, an initiator port
 accepts new requests once its owed completions have all been handshaken,
 and a target port presents new requests once every response owed by its
 subordinate has arrived. An access presented in the first cycle after the
-release is accepted later and completes normally. Because the region table
+release is accepted later and completes normally, provided ``rst_n`` was
+low for at least ten cycles of ``clk`` and of the clock of every
+asynchronous initiator port. After a shorter pulse the release can come
+before a port has seen the reset, and such an access can then be taken in
+the window above and answered with SLVERR. Because the region table
 is reset, it returns DECERR unless software has programmed the table first.
 An APB access in the first cycle after the release waits with ``apb_pready``
 low and then completes against the reset values.

@@ -300,6 +300,9 @@ module gx_reset_tb;
     repeat (4) @(posedge clk);
     case (kind)
       ResetMesh: begin
+        // Long enough for every port to close before the release, so that the
+        // first-cycle access completes normally
+        repeat (6) @(posedge clk);
         @(negedge clk);
         rst_n = 1'b1;
         apb_access(0, 'h108, 0, rdata, slverr, waits);
