@@ -854,6 +854,14 @@ share of its own. The shares leave about 50 ps for clock uncertainty.
      - initiator 60%
      - reorder buffer 35%
      - The room must count a grant of the same cycle.
+   * - AW load record from the target to its converter's answer queue
+       (``aw_loaded``, ``aw_loaded_ax``)
+     - target 40%
+     - converter 55%
+     - The converter records a write and the W beats it owes in the cycle
+       the target loads the AW into its output buffer, because the port can
+       present that AW and its first W beat in the next cycle. A register
+       here would hold the W beat back a cycle.
    * - R and B valid and ready between the reorder buffer and the converter
      - reorder buffer register and one gate
      - converter, the rest

@@ -39,6 +39,8 @@ set wr_ready_rob_share 0.20
 set wr_ready_init_share 0.75
 set grant_possible_init_share 0.60
 set grant_possible_rob_share 0.35
+set aw_load_target_share 0.40
+set aw_load_conv_share 0.55
 
 # The design is named by a string in some timers and by an object in others
 set unit [current_design]
@@ -158,7 +160,8 @@ switch $unit {
   }
   gx_unit_target {
     port_delays clk $mesh_period $link_share \
-      {timestamp* ej_credit* axi_* ar_* aw_* r_made b_made ep_in_reset inj_* err*}
+      {timestamp* ej_credit* axi_* ar_* aw_room r_made b_made ep_in_reset inj_* err* port_lost w_owed}
+    port_delays clk $mesh_period [expr {1.0 - $aw_load_target_share}] {aw_loaded*}
     port_delays clk $mesh_period [expr {1.0 - $ejection_taker_share}] {ej_ctl* ej_payload*}
     port_delays clk $mesh_period [expr {1.0 - $inj_ready_taker_share}] {inj_ready*}
   }
@@ -173,6 +176,8 @@ switch $unit {
     port_delays ep_clk $port_period $outside_share {port_*}
     port_delays clk $mesh_period $link_share {axi_* ep_in_reset ep_hold r_made b_made}
     port_delays clk $mesh_period $link_share {ar_beat_size* aw_beat_size* ar_room aw_room}
+    port_delays clk $mesh_period $link_share {ar_loaded* w_owed port_lost}
+    port_delays clk $mesh_period [expr {1.0 - $aw_load_conv_share}] {aw_loaded*}
     if {$unit eq "gx_unit_conv_init64"} {
       port_delays clk $mesh_period [expr {1.0 - $axready_conv_share}] \
         [concat [port_slice axi_rsp $rsp_ar_ready $rsp_ar_ready] \
