@@ -164,13 +164,6 @@ Tests that fail
    * - ``top_bound_short``
      - The required critical load has no bound, above. The run measures
        every critical packet and then fails.
-   * - ``top_reset_edge_init_*``, ``top_reset_edge_tgt_w_*``,
-       ``top_reset_edge_tgt_ar_*`` (eight tests)
-     - When the mesh reset input falls with ``clk`` low, the mesh-clock
-       ports change outputs before the next rising edge: ARREADY, AWREADY
-       and WREADY at the initiators, and ARVALID, WDATA and WSTRB at the
-       targets. Every response is correct in simulation, where each
-       register sees the reset at the same time.
 
 Open faults
 -----------
