@@ -22,7 +22,7 @@ switch $unit {
     set mesh_outputs {rd_* wr_req_* rsp_credit*}
   }
   gx_unit_target {
-    set mesh_outputs {ej_credit* inj_* err*}
+    set mesh_outputs {ej_credit* inj_* err* ar_loaded* aw_loaded* w_owed}
   }
   gx_unit_cfg {
     set mesh_outputs {regions* anchor_* qos_*}
@@ -31,7 +31,7 @@ switch $unit {
     set mesh_outputs {axi_req* ep_in_reset}
   }
   gx_unit_conv_tgt512 {
-    set mesh_outputs {axi_rsp* ar_room aw_room ep_in_reset r_made b_made}
+    set mesh_outputs {axi_rsp* ar_room aw_room ep_in_reset r_made b_made port_lost}
   }
   default {
     error "no mesh outputs listed for unit $unit"
