@@ -470,10 +470,14 @@ Weaknesses
      - 32 of the 128 slots of the large build are the critical share, so
        an initiator holds six 16-beat bulk reads in flight, not eight.
    * - throughput margin
-     - ``test-top_throughput_large`` accepts 0.416 flits per node per
-       cycle against the floor of 0.40. At saturation the bulk request
-       stream of most nodes still waits for VC 1 credits of the router's
-       local input, and a write head waits behind a response in progress.
+     - ``test-top_throughput_large`` accepts 0.409 flits per node per
+       cycle against the floor of 0.40. The figure moves by about 0.01 with
+       the seed and with the cycle at which traffic starts: during this
+       change one intermediate tree, whose only change was the mesh reset's
+       synchronizer (which starts the traffic two cycles later), gave 0.399
+       on the CI seed. At saturation the bulk request stream of most nodes
+       still waits for VC 1 credits of the router's local input, and a write
+       head waits behind a response in progress.
    * - anchoring margin
      - ``test-top_perf_large`` gives 93.3% against 90%, but the longer run
        (``test-top_perf_large_long``) gives 90.1%, so a loss of about 0.2
@@ -602,11 +606,6 @@ Weaknesses
        cycles to build a response packet, two bulk ARs ahead of a critical
        AR and three W output beats from the target's design. These follow
        the specification and were not measured in simulation.
-   * - class taken at the port buffer
-     - The class and the region decode are taken when a request leaves the
-       port's input buffer. No test yet writes ``QOS_THRESH`` while requests
-       wait there, because the reference model takes the class at the
-       handshake.
    * - manager payload at its port reset
      - The input buffers of a mesh-clock initiator port store the manager's
        AR, AW and W payload in every cycle and take the handshake with one
