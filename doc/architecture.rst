@@ -304,7 +304,7 @@ readers   R beats per  R beats out  what held reads back
 ========  ===========  ===========  ========================================
 1         0.613        0.613        the reader's reorder buffer (see the
                                     interface specification)
-2         0.839        0.835        the local link, each reader waiting for
+2         0.831        0.828        the local link, each reader waiting for
                                     reorder buffer room behind it
 4         0.834        0.831        the local link, with the response
                                     staging full

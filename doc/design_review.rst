@@ -148,7 +148,7 @@ First review
      - ``target_read_rate_large`` (0.941, the 16/17 cap, 16 sources at 100
        cycles) and ``top_read_rate_large`` (four readers, at least 16/20
        and no idle response stream), both in CI. ``make read_rate`` gives
-       0.613, 0.839 and 0.834 with one, two and four readers, held by the
+       0.613, 0.831 and 0.834 with one, two and four readers, held by the
        reorder buffer and then by the local link at 16/19. The 0.95 asked
        of a DDR port is not reached (see the known issues).
 
@@ -641,8 +641,8 @@ Review of the injection order and staging change
        read_rate``, ``make target_read_rate``) were moved without being
        measured again.
      - Both were run again and every figure updated. ``make read_rate``
-       with two readers fell from 0.864 to 0.839 R beats per port cycle,
-       which is listed in the known issues and has not been traced.
+       with two readers fell from 0.864 R beats per port cycle, which is
+       listed in the known issues and has not been traced.
      - ``make read_rate``, ``make target_read_rate``.
 
 Review of the reset domains of mesh-clock ports

@@ -134,9 +134,9 @@ Missed targets
        In the mesh the local link takes a bulk response head only when all
        four VC 3 credits are back, because a VC holds one packet at a
        time, so two cycles are lost per packet and a port delivers at most
-       16/19 (0.842). ``make read_rate`` gives 0.613, 0.839 and 0.834 R
+       16/19 (0.842). ``make read_rate`` gives 0.613, 0.831 and 0.834 R
        beats per port cycle arriving at target 5 with one, two and four
-       readers (0.613, 0.835 and 0.831 leaving as response data). The tree
+       readers (0.613, 0.828 and 0.831 leaving as response data). The tree
        before the bulk staging change gave 0.864 and 0.842 with two
        readers, and the drop has not been traced (see the architecture,
        section Target). One
