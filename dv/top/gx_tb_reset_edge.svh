@@ -247,11 +247,20 @@
     bit at_target;
     bit mesh;
     int ports[$];
+    int parts;
+    int part;
+    int kept;
     if (!$value$plusargs("edge_case=%s", kind)) kind = "init_ar";
     at_target = kind == "tgt_w" || kind == "tgt_ar" || kind == "tgt_port";
     mesh = kind != "init_port" && kind != "tgt_port";
+    if (!$value$plusargs("edge_parts=%d", parts)) parts = 1;
+    if (!$value$plusargs("edge_part=%d", part)) part = 0;
     for (int node = 0; node < Nodes; node++) begin
-      if (at_target ? !Cfg.TgtAsync[node] : !Cfg.InitAsync[node]) ports.push_back(node);
+      if (at_target ? !Cfg.TgtAsync[node] : !Cfg.InitAsync[node]) begin
+        // A long case runs as several tests, each with every parts-th port
+        if (kept % parts == part) ports.push_back(node);
+        kept++;
+      end
     end
     if (ports.size() == 0) fail("the build has no mesh-clock port of this kind");
     fill_gap_limit = 3;

@@ -2,7 +2,8 @@
 # armed at every port that stays out of reset
 
 RESET_EDGE_CASES := init_ar init_aw tgt_w tgt_ar init_port tgt_port
-RESET_EDGE_TESTS := $(foreach case,$(RESET_EDGE_CASES),top_reset_edge_$(case)_small top_reset_edge_$(case)_large)
+RESET_EDGE_TESTS := $(foreach case,$(RESET_EDGE_CASES),top_reset_edge_$(case)_small top_reset_edge_$(case)_large) \
+  top_reset_edge_tgt_port_large_b
 
 TESTS += $(RESET_EDGE_TESTS)
 .PHONY: $(addprefix test-,$(RESET_EDGE_TESTS))
@@ -40,5 +41,8 @@ test-top_reset_edge_init_port_large:
 	$(call reset_edge_sim,init_port,large,1210,$(TOP_LARGE),6)
 test-top_reset_edge_tgt_port_small:
 	$(call reset_edge_sim,tgt_port,small,1211,$(TOP_SMALL),16)
+# The large target case takes every other mesh-clock target in each of two tests
 test-top_reset_edge_tgt_port_large:
-	$(call reset_edge_sim,tgt_port,large,1212,$(TOP_LARGE),6)
+	$(call reset_edge_sim,tgt_port,large,1212,$(TOP_LARGE),6 +edge_parts=2 +edge_part=0)
+test-top_reset_edge_tgt_port_large_b:
+	$(call reset_edge_sim,tgt_port,large,1213,$(TOP_LARGE),6 +edge_parts=2 +edge_part=1)
