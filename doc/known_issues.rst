@@ -115,16 +115,35 @@ Missed targets
        read path, a port change of the initiator that was not made. The
        reorder buffer's ``rd_req_ready`` meets its share in the unit layout
        only with a repair margin (see the layout in the README).
-   * - 384 MHz in the reorder buffer's own layout
-     - ``make pnr-rob`` misses setup at the slow corner by 34.1 ps, on the
-       path from the registered grant (``u_room.grant_beats_m1``) to the
-       ``rd_req_ready`` output, which has the reorder buffer's 35% share of
-       the reservation round trip. The ready now adds the registered grant
-       to the counts it checks, so that a request right after a grant is
-       judged with it counted. A second layout with a repair margin of
-       60 ps missed by 36.7 ps, so after two attempts the unit is listed
-       here with its best figure. Every other figure of the unit's layout
-       passes (no DRC or antenna violation, hold met by 5.2 ps).
+   * - 384 MHz in the units' own layouts
+     - Three units miss setup at the slow corner in ``make pnr`` since the
+       unit constraints give both sides of every timing boundary the tile
+       specification's shares. Each miss is a path that crosses a unit from
+       one boundary to another within the cycle, which the shares of the two
+       boundaries leave too little time for. Every other figure of these
+       layouts passes (no DRC or antenna violation, hold met).
+
+       * The initiator (``make pnr-initiator``) misses by 438.2 ps, and by
+         372.3 ps at the fast corner, from ``inj_ready`` to ``rd_req_valid``.
+         The local link's grant arrives at 35% of the period, and the
+         reservation request fields must leave by 25%, because the request
+         stream's state that the grant moves picks the next reservation in
+         the same cycle. Before this constraint change the unit met with
+         62.0 ps to spare.
+       * The reorder buffer (``make pnr-rob``) misses by 23.0 ps from
+         ``wr_req_crit`` to ``wr_req_ready``. The request's class arrives
+         with the link share, and the ready, which picks the free count of
+         that class, must leave within the reorder buffer's 20%. It missed
+         by 34.1 ps on ``rd_req_ready`` before, a path that now meets.
+       * The local link (``make pnr-local_link``) misses by 4.2 ps on the
+         ejection link, from ``link_ej_ctl`` to ``rob_rsp_ctl``. Its 5%
+         of the period leaves 80 ps after the clock uncertainty for an input
+         buffer, one AND gate and an output buffer.
+
+       These are the first layouts with these constraints. Removing the
+       same-cycle round trips between the initiator and the reorder buffer
+       needs a change of structure (a reservation by credits that the
+       initiator holds), which has not been built.
    * - read rate of a DDR port at 100 cycles of subordinate latency
      - The 0.95 R beats per port cycle is not reached. A 16-beat response
        is 17 flits at the flit width, which caps a port at 16/17 (0.941),
@@ -592,15 +611,10 @@ Weaknesses
        beat-size inputs are unused.
    * - timing exceptions
      - The tile's timing boundaries table lists the exceptions with their
-       shares, and the unit constraints give each side its share.
-       ``make synth_small`` shows that the reservation between the
-       initiator and the reorder buffer does not yet meet its shares.
-       ``make pnr-local_link`` misses setup at the slow corner by 4.1 ps
-       (total negative slack 7.0 ps) on the ejection link, at one bit of
-       ``rob_rsp_ctl`` and of ``tgt_ej_ctl``. The local link's 5% of the
-       period leaves 80 ps after the clock uncertainty for an input buffer,
-       one AND gate and an output buffer. The other units were not laid
-       out with these constraints.
+       shares, and the unit constraints give each side its share. Three
+       unit layouts miss on paths that cross two boundaries (see Missed
+       targets), and ``make synth_small`` shows that the reservation between
+       the initiator and the reorder buffer does not yet meet its shares.
    * - target figures of the bound
      - The bound takes 4 cycles from a write tail's ejection to its AW, 4
        cycles to build a response packet, two bulk ARs ahead of a critical
