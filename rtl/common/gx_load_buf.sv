@@ -1,7 +1,7 @@
 // Shift buffer that takes each load with a single flop
 //
 // Entries shift towards the head as in gx_head_buf, so the head and its valid
-// bit are registers. Occupancy is one valid bit per entry, and the first free
+// bit are registers. Occupancy is one valid bit per entry, and every free
 // entry stores the input in every cycle. A load therefore reaches only the
 // valid bit of that entry, and a load that changes late in the cycle (a
 // handshake cut by the other domain's reset) is taken whole or not at all.
@@ -34,15 +34,15 @@ module gx_load_buf #(
     else full_q <= kept | (place & {Depth{load}});
   end
 
-  // Data registers are not reset, the valid bits cover them
+  // Data registers are not reset, the valid bits cover them. Every entry
+  // that is free after this cycle's pop stores the input, so the pop, which
+  // can come late, only picks between two values at each entry.
   always_ff @(posedge clk) begin
-    for (int index = 0; index < Depth; index++) begin
-      if (place[index]) begin
-        data_q[index] <= store_data;
-      end else if (pop && index < Depth - 1) begin
-        data_q[index] <= data_q[index+1];
-      end
+    for (int index = 0; index < Depth - 1; index++) begin
+      if (pop) data_q[index] <= full_q[index+1] ? data_q[index+1] : store_data;
+      else if (!full_q[index]) data_q[index] <= store_data;
     end
+    if (pop || !full_q[Depth-1]) data_q[Depth-1] <= store_data;
   end
 
   always_comb begin
