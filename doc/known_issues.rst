@@ -76,10 +76,11 @@ Missed targets
        both builds, and the router, the configuration unit and the local
        link have no failing path. The target meets in the small build and
        misses by 19.5 ps inside its request side in the large one.
-       ``make synth_small`` misses the mesh clock by 187.2 ps with 182
-       failing end points (412.1 ps and 3,650 before the second round, 464.3
-       ps before the first), and its layout estimate meets with 54 ps to
-       spare. ``make synth`` misses by 366.8 ps with 1,116 failing end
+       ``make synth_small`` misses the mesh clock by 235.2 ps with 416
+       failing end points (187.2 ps and 182 on the tree before the reset
+       domains of the mesh-clock ports were separated, 412.1 ps and 3,650
+       before the second round, 464.3 ps before the first), and its layout
+       estimate meets with 41 ps to spare. ``make synth`` misses by 366.8 ps with 1,116 failing end
        points (450.2 ps and 32,918 before the second round, 701.9 ps before
        the first), and its layout estimate misses by 17 ps. Runs of nearly
        the same RTL moved single groups by up to 200 ps. The failing groups
@@ -102,19 +103,22 @@ Missed targets
        five other groups                           several                     195         -31.7
        ==========================================  ==========================  ==========  ==========
 
-       The small build fails in the same initiator groups only (read path
-       into itself 105 end points at -187.2 ps, the node's regulator rate
-       register into the read path 30 at -132.7 ps, the converter's AR
-       buffer into the reorder buffer's registered grant 5 at -110.9 ps,
-       and smaller ones). The initiator's request fields of the reservation
-       round trip are picked behind the regulator's paid decision for the
-       held piece, which reads the node's rate register in the same cycle,
+       The small build fails in the initiator, its converter and the
+       reorder buffer only: the 512-bit mesh-clock converter's AR buffer
+       head into the reorder buffer's registered grant and the initiator's
+       held and slot registers (node 3, -235.2 ps), the reorder buffer's
+       registered grant into the initiator's held state and injection (node
+       0, -227.0 ps, 74 end points), the asynchronous AR crossing into the
+       read path (node 1, -199.2 ps), the read path's held piece into its
+       held state (node 1, -184.6 ps, 70 end points) and smaller ones.
+       The initiator's request fields of the reservation round trip are
+       picked behind the regulator's paid decision for the held piece, which reads the node's rate register in the same cycle,
        and its held and splitter registers take the first piece that is cut
        from the converter's buffer head in the cycle after the handshake.
        Registering the paid decision needs the next piece's beats from the
        read path, a port change of the initiator that was not made. The
-       reorder buffer's ``rd_req_ready`` meets its share in the unit layout
-       only with a repair margin (see the layout in the README).
+       unit layouts of the initiator and the reorder buffer miss on the
+       boundaries between them (below).
    * - 384 MHz in the units' own layouts
      - Three units miss setup at the slow corner in ``make pnr`` since the
        unit constraints give both sides of every timing boundary the tile

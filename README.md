@@ -38,10 +38,13 @@ reverse anchored round-robin link scheduling.
   shares, critical-first injection, allocation and link scheduling.
 - Width and clock converters for 64- to 512-bit ports on their own clocks,
   packing modifiable bursts of narrow managers into flit-width beats, with
-  the per-domain reset behaviour of the interface specification.
+  the per-domain reset behaviour of the interface specification. At a
+  mesh-clock port each reset stays in its own domain and reaches the other
+  through the same reset handshake as at an asynchronous port, and the mesh
+  reset takes effect at a clock edge.
 - APB4 configuration unit: build identification, region table, QoS
-  settings, error log and interrupt, anchor enables and timeout, latency
-  capture.
+  settings, error log and interrupt that count every event however many
+  arrive in a cycle, anchor enables and timeout, latency capture.
 
 Missed targets and open faults are in the known-issues document
 (`doc/known_issues.rst`).
@@ -57,26 +60,27 @@ in both builds, two cycles per router, saturation throughput of at least
 interfaces of both builds, 90% of 17-flit packets within 19 cycles through
 the network interfaces (short and long run), line and branch coverage of
 90%, the mutant table, and a clean four-state start from reset in RTL and in
-the small build's synthesized netlist. Seven of the eight units meet 384 MHz
+the small build's synthesized netlist. Five of the eight units meet 384 MHz
 at both corners in their own layout.
 
 It misses these, which the known issues give with their best figures:
 
-- 384 MHz for the whole NoC in synthesis: -187.2 ps in the small build
-  (`make synth_small`) and -366.8 ps in the large one (`make synth`), both in
-  the initiator's read path.
-- 384 MHz in the reorder buffer's own layout, by 34.1 ps (`make pnr-rob`).
+- 384 MHz for the whole NoC in synthesis: -235.2 ps in the small build
+  (`make synth_small`) and @SYNTHL@ in the large one (`make synth`), in
+  the initiator's read path and its converter.
+- 384 MHz in the own layouts of the initiator (-438.2 ps), the reorder
+  buffer (-23.0 ps) and the local link (-4.2 ps), with the tile
+  specification's boundary shares on both sides (`make pnr`).
 - A latency bound for the required critical load (`make bound_admit`,
   `test-top_bound_short`).
 - 90% of 17-flit packets within 19 cycles with flit injectors at the mesh
   ports instead of network interfaces, 87.7% (`test-anchor_target_on`).
 - Equivalence of the netlists of the target, the 512-bit target converter
-  and the 64-bit initiator converter with their RTL, which gave no answer in
-  the time allowed (`make equiv`). The other five units are proved.
+  and the 64-bit initiator converter with their RTL, @EQUIV@ (`make equiv`).
+  The other five units are proved.
 
 Not run in full on this tree: the reset sweep (`make reset_sweep`, of
-which the directed part and 14 small-build seeds ran and passed),
-`make bound` at the required load and `make saturation`.
+which @SWEEP@), `make bound` at the required load and `make saturation`.
 
 ## Measured results
 
@@ -90,10 +94,10 @@ row says synthesis. Targets are the customer's requirements.
 | zero-load latency per router, mesh only | 2 cycles | 2.00 for every pair, both builds | `test-mesh_zero_load_small`, `test-mesh_zero_load_large` |
 | uniform-random saturation throughput, 17-flit packets, large mesh | at least 0.40 flits per node per cycle | 0.560 | `test-mesh_saturation_large` |
 | the same on the two bulk VCs only | none | 0.456 | `test-mesh_saturation_bulk_large` |
-| uniform-random saturation throughput through the network interfaces, large build. Every manager offers 1.0 flit per node per cycle of aligned 16-beat INCR reads and writes at its port width (packed into flit-width beats where a narrow manager's burst is modifiable), half of them reads, to random targets of other nodes. Reads and writes queue apart, at most four waiting of each per manager, and the AR and AW channels each drain their own queue, so reads waiting for reorder-buffer room do not hold writes back. Accepted flits are counted over the 2,000 mesh cycles that follow 1,000 of warm-up | at least 0.40 flits per node per cycle | 0.407 accepted | `test-top_throughput_large` |
-| the same, small build | at least 0.40 flits per node per cycle | 0.509 accepted | `test-top_throughput_small` |
-| 17-flit packets within 19 cycles head to tail, anchoring on, 0.40 offered load, AXI traffic through the network interfaces (the figure the target is judged on) | at least 90% | 91.3%, 804 of 881 | `test-top_perf_large` |
-| the same over a longer run | at least 90% | 90.7%, 5,460 of 6,018 | `test-top_perf_large_long` |
+| uniform-random saturation throughput through the network interfaces, large build. Every manager offers 1.0 flit per node per cycle of aligned 16-beat INCR reads and writes at its port width (packed into flit-width beats where a narrow manager's burst is modifiable), half of them reads, to random targets of other nodes. Reads and writes queue apart, at most four waiting of each per manager, and the AR and AW channels each drain their own queue, so reads waiting for reorder-buffer room do not hold writes back. Accepted flits are counted over the 2,000 mesh cycles that follow 1,000 of warm-up | at least 0.40 flits per node per cycle | 0.409 accepted | `test-top_throughput_large` |
+| the same, small build | at least 0.40 flits per node per cycle | 0.461 accepted | `test-top_throughput_small` |
+| 17-flit packets within 19 cycles head to tail, anchoring on, 0.40 offered load, AXI traffic through the network interfaces (the figure the target is judged on) | at least 90% | 91.2%, 789 of 865 | `test-top_perf_large` |
+| the same over a longer run | at least 90% | 90.2%, 5,435 of 6,025 | `test-top_perf_large_long` |
 | the same with flit injectors at the mesh ports | at least 90% | 87.7% (missed, see the known issues) | `test-anchor_target_on` |
 | the same at mesh level, anchoring off | none | 80.8% | `test-anchor_target_off` |
 | critical packets within their flow's computed bound, four critical initiators at 1/64 flit a cycle with 1- to 4-beat reads and writes to all four DDR ports, every bulk initiator saturating a DDR port | none over the bound | no bound for this load (missed, see the known issues); 100,498 packets, 7,564 critical in 64 flows, worst 29 cycles, on the tree before the target's critical write staging and output buffers, not run since | `make bound` |
@@ -103,13 +107,14 @@ row says synthesis. Targets are the customer's requirements.
 | 512-bit target port bandwidth at saturation, writes / reads | none | 28.5 / 29.6 bytes per port cycle (10.9 / 11.4 GB/s at 384 MHz), on the tree before the registered boundaries, not run since | `make saturation` |
 | R beats per port cycle at a target at the flit width, 16 sources, 100 cycles of subordinate read latency, 256 staging slots | 0.95, design review R11, not a requirement | 0.941, the 16/17 cap of 17-flit responses (missed, see the known issues) | `make target_read_rate` |
 | R beats per port cycle at DDR-port target 5, same-clock large build, 16-beat reads at 100 cycles of subordinate read latency, one / two / four 256-bit readers | 0.95, design review R11, not a requirement | 0.613 / 0.831 / 0.834 arriving, 0.613 / 0.828 / 0.831 leaving (missed: one reader is held by its reorder buffer, more by the local link at 16/19, see the known issues) | `make read_rate` |
+| error events counted, a stray R and a stray B at every target in every port cycle for 1,000 cycles, large build | every event | 32,000 of 32,000 | `test-top_stray_flood_large` |
 | reset of one domain alone in mid-traffic (mesh, initiator port, target port), seeds passing in each build and in the directed reset testbench | 20 of 20 per domain | the directed reset testbench 60 of 60 (20 per domain) and 14 small-build seeds of 60, all passing, on this tree; the rest of the small-build seeds and the 60 large-build seeds were not run on this tree (180 of 180 on the tree before the registered boundaries) | `make reset_sweep` |
 | RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 97.4% of lines, 90.1% of branches, in the CI run of this tree | `make coverage` |
 | mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 71 rows: 65 killed, 5 proved equivalent by their proofs (m011, m032, m045, m065, m070), 1 waived (m082, the converter's unused port form) | `make mutants` |
 | worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -366.8 ps, 1,116 failing end points, inside the initiator's read path at node 15; every port clock meets; layout estimate 17 ps short (missed, see the known issues) | `make synth` |
-| the same, small build (synthesis) | at least 0 ps | -187.2 ps, 182 failing end points, inside the initiator's read path at node 0; every port clock meets; layout estimate met by 54 ps (missed, see the known issues) | `make synth_small` |
+| the same, small build (synthesis) | at least 0 ps | -235.2 ps, 416 failing end points, from the 512-bit converter's AR buffer into the reorder buffer's registered grant at node 3, and between the reorder buffer's room and the initiator's read path; every port clock meets; layout estimate met by 41 ps (missed, see the known issues) | `make synth_small` |
 | cells, registers, area with macros, macros, large build (synthesis) | none | 6,587,306 cells, 1,564,006 registers, 1,101,995 um2, 640 register file macros | `make synth` |
-| the same, small build (synthesis) | none | 967,679 cells, 241,913 registers, 149,789 um2, 52 register file macros | `make synth_small` |
+| the same, small build (synthesis) | none | 957,168 cells, 238,476 registers, 148,158 um2, 52 register file macros | `make synth_small` |
 
 The 512-bit target port is limited by its 256-bit local link. Synthesis
 times setup before placement only.
@@ -119,16 +124,19 @@ times setup before placement only.
 `make pnr` lays out each unit of the large build as its own top from one
 flow configuration (`syn/config.mk`) and one set of constraints
 (`syn/gx_units.sdc`), with the mesh clock and every port clock at 384 MHz.
-Setup is timed at the slow corner (WC) and hold at the fast corner (BC).
-Every unit of the table was laid out on this tree. No unit has an unplaced
-or unrouted net, a router DRC violation or an antenna violation, and every
-unit but the reorder buffer meets setup and hold at both corners. The
-reorder buffer misses setup by 34.1 ps on its `rd_req_ready` output, which
-now counts the registered grant and has 35% of the period. A second run
-with a repair margin of 60 ps missed by 36.7 ps, so the margin was taken out
-again and the miss is listed in the known issues. The 64-bit initiator
-converter missed by 0.2 ps at its AR and AW pop input and meets with a
-repair margin of 20 ps (`syn/config.mk`).
+The constraints give both sides of every boundary of the tile
+specification's timing boundaries table its own share. Setup is timed at
+the slow corner (WC) and hold at the fast corner (BC), and from the clock
+tree on also the mesh reset's assertion through the registers' clear arcs
+into port outputs and port-side registers. Every unit of the table was laid
+out on this tree. No unit has an unplaced or unrouted net, a router DRC
+violation or an antenna violation, and every unit meets hold. Three units
+miss setup on paths that cross a unit from one boundary to another within
+the cycle: the initiator by 438.2 ps from `inj_ready` to `rd_req_valid`
+(and by 372.3 ps at the fast corner), the reorder buffer by 23.0 ps from
+`wr_req_crit` to `wr_req_ready` and the local link by 4.2 ps on the
+ejection link (see the known issues). The 64-bit initiator converter keeps
+its repair margin of 20 ps (`syn/config.mk`).
 
 The register files of the reorder buffer and the target are placed by
 `syn/gx_units_macros.tcl` in rows along the top and bottom edges of the
@@ -139,14 +147,14 @@ initiator's macros are placed by the flow's macro placer.
 
 | unit (`make pnr-UNIT`) | setup WNS ps | hold WNS ps | cells | registers | area um2 | util | macros | power mW |
 |---|---|---|---|---|---|---|---|---|
-| router (node 5) | 556.8 | 29.2 | 112,199 | 25,445 | 15,432 | 0.50 | 0 | 17.4 |
-| configuration unit (`cfg`) | 1294.0 | 31.6 | 21,938 | 4,399 | 3,283 | 0.59 | 0 | 3.6 |
-| local link | 41.8 | 40.0 | 2,232 | 24 | 208 | 0.15 | 0 | 0.2 |
-| target (node 3) | 328.9 | 14.4 | 160,390 | 29,215 | 28,712 | 0.48 | 28 | 85.5 |
-| initiator converter, 64-bit (`conv_init64`) | 59.1 | 24.1 | 54,908 | 11,449 | 7,668 | 0.48 | 0 | 7.6 |
-| target converter, 512-bit (`conv_tgt512`) | 425.0 | 17.9 | 175,512 | 40,407 | 24,595 | 0.49 | 0 | 24.9 |
-| reorder buffer (`rob`) | -34.1 (missed) | 5.2 | 43,329 | 8,639 | 7,756 | 0.32 | 5 | 17.8 |
-| initiator (node 0) | 62.0 | 23.9 | 29,685 | 4,702 | 4,499 | 0.50 | 7 | 20.5 |
+| router (node 5) | 547.9 | 26.0 | 113,464 | 25,445 | 15,564 | 0.50 | 0 | 17.9 |
+| configuration unit (`cfg`) | 925.8 | 33.2 | 22,255 | 4,431 | 3,341 | 0.59 | 0 | 3.7 |
+| local link | -4.2 (missed) | 39.1 | 2,240 | 24 | 207 | 0.15 | 0 | 0.2 |
+| target (node 3) | 3.6 | 11.9 | 162,135 | 29,178 | 28,796 | 0.48 | 28 | 85.9 |
+| initiator converter, 64-bit (`conv_init64`) | 34.2 | 17.1 | 55,646 | 11,449 | 7,707 | 0.48 | 0 | 7.3 |
+| target converter, 512-bit (`conv_tgt512`) | 244.4 | 19.5 | 178,309 | 40,398 | 24,831 | 0.49 | 0 | 26.8 |
+| reorder buffer (`rob`) | -23.0 (missed) | 11.9 | 44,090 | 8,639 | 7,749 | 0.32 | 5 | 17.0 |
+| initiator (node 0) | -438.2 (missed) | 23.4 | 29,812 | 4,702 | 4,496 | 0.50 | 7 | 21.0 |
 
 `make equiv` proves each unit's synthesized and routed netlist equal to
 its RTL from the end of a reset, with the macros compared at their pins.
@@ -164,8 +172,8 @@ see the known issues.
 their routed netlists from unknown values, and a short random test of the
 small build's synthesized netlist against the model from unknown values,
 which checks every control output of the top for X after reset. All five
-runs passed on this tree; the netlist run had 115 reads, 127 writes and
-99,595 port samples free of X (`make gate-noc_small_four_state`). The large
+runs passed on this tree; the netlist run had 134 reads, 116 writes and
+89,187 port samples free of X (`make gate-noc_small_four_state`). The large
 build's netlist was not run, because the simulator would need about 13 GB
 for it.
 
