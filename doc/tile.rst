@@ -875,15 +875,15 @@ share and set the port's delay to the rest of the period, so the two sides
 never add up to more than the table. A unit that a path crosses takes its
 input at the driver's share. For example, the local link passes the
 ejection link from 55% to 60% of the period, and the reorder buffer forms
-``rd_req_ready`` between 25% and 60%. ``make synth_small`` shows that the
-initiator's side of two boundaries does not yet meet its share (see the
-known issues). The request fields of the reservation round trip are picked
-behind the regulator's paid decision for the held piece, which reads the
-node's rate register in the same cycle, so the paths from that register and
-from the initiator's held register into its splitter and stream registers
-miss by up to 187 ps. The first piece that the initiator cuts from the
-converter's buffer head misses by up to 111 ps into the reorder buffer's
-registered grant.
+``rd_req_ready`` between 25% and 60%. ``make synth_small`` and the unit
+layouts show that the initiator's and the reorder buffer's sides of these
+boundaries do not yet meet their shares (see the known issues). The request
+fields of the reservation round trip are picked behind the regulator's paid
+decision for the held piece and behind the local link's injection grant, and
+the first piece that the initiator cuts from the converter's buffer head
+goes into the reorder buffer's registered grant in the same cycle, so these
+paths miss by up to 235 ps in the small build's synthesis and by 438 ps in
+the initiator's own layout.
 
 The router's link boundaries keep the link share on both sides, except its
 local input and output above. The target's AR, AW and W at a mesh-clock
