@@ -66,8 +66,9 @@ at both corners in their own layout.
 It misses these, which the known issues give with their best figures:
 
 - 384 MHz for the whole NoC in synthesis: -235.2 ps in the small build
-  (`make synth_small`) and @SYNTHL@ in the large one (`make synth`), in
-  the initiator's read path and its converter.
+  (`make synth_small`), in the initiator's read path, its converter and the
+  reorder buffer's room, and -366.8 ps in the large one (`make synth`) on
+  the tree before the reset domains of the mesh-clock ports were separated.
 - 384 MHz in the own layouts of the initiator (-438.2 ps), the reorder
   buffer (-23.0 ps) and the local link (-4.2 ps), with the tile
   specification's boundary shares on both sides (`make pnr`).
@@ -76,11 +77,14 @@ It misses these, which the known issues give with their best figures:
 - 90% of 17-flit packets within 19 cycles with flit injectors at the mesh
   ports instead of network interfaces, 87.7% (`test-anchor_target_on`).
 - Equivalence of the netlists of the target, the 512-bit target converter
-  and the 64-bit initiator converter with their RTL, @EQUIV@ (`make equiv`).
+  and the 64-bit initiator converter with their RTL, which gave no answer
+  within the time allowed (`make equiv`).
   The other five units are proved.
 
 Not run in full on this tree: the reset sweep (`make reset_sweep`, of
-which @SWEEP@), `make bound` at the required load and `make saturation`.
+which the directed part, 60 of 60, the small build's 20 mesh-reset seeds
+and 10 of its 20 initiator-reset seeds ran and passed), `make synth` of the
+large build, `make bound` at the required load and `make saturation`.
 
 ## Measured results
 
@@ -108,12 +112,12 @@ row says synthesis. Targets are the customer's requirements.
 | R beats per port cycle at a target at the flit width, 16 sources, 100 cycles of subordinate read latency, 256 staging slots | 0.95, design review R11, not a requirement | 0.941, the 16/17 cap of 17-flit responses (missed, see the known issues) | `make target_read_rate` |
 | R beats per port cycle at DDR-port target 5, same-clock large build, 16-beat reads at 100 cycles of subordinate read latency, one / two / four 256-bit readers | 0.95, design review R11, not a requirement | 0.613 / 0.831 / 0.834 arriving, 0.613 / 0.828 / 0.831 leaving (missed: one reader is held by its reorder buffer, more by the local link at 16/19, see the known issues) | `make read_rate` |
 | error events counted, a stray R and a stray B at every target in every port cycle for 1,000 cycles, large build | every event | 32,000 of 32,000 | `test-top_stray_flood_large` |
-| reset of one domain alone in mid-traffic (mesh, initiator port, target port), seeds passing in each build and in the directed reset testbench | 20 of 20 per domain | the directed reset testbench 60 of 60 (20 per domain) and 14 small-build seeds of 60, all passing, on this tree; the rest of the small-build seeds and the 60 large-build seeds were not run on this tree (180 of 180 on the tree before the registered boundaries) | `make reset_sweep` |
+| reset of one domain alone in mid-traffic (mesh, initiator port, target port), seeds passing in each build and in the directed reset testbench | 20 of 20 per domain | the directed reset testbench 60 of 60 (20 per domain), the small build's mesh-reset seeds 20 of 20 and 10 of its initiator-reset seeds, all passing, on this tree; the other small-build seeds and the 60 large-build seeds were not run on this tree | `make reset_sweep` |
 | RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 97.4% of lines, 90.1% of branches, in the CI run of this tree | `make coverage` |
 | mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 71 rows: 65 killed, 5 proved equivalent by their proofs (m011, m032, m045, m065, m070), 1 waived (m082, the converter's unused port form) | `make mutants` |
-| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -366.8 ps, 1,116 failing end points, inside the initiator's read path at node 15; every port clock meets; layout estimate 17 ps short (missed, see the known issues) | `make synth` |
+| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -366.8 ps, 1,116 failing end points, inside the initiator's read path at node 15; every port clock meets; layout estimate 17 ps short (missed, see the known issues); on the tree before the reset domains of the mesh-clock ports were separated, not run since (it ran out of memory beside the layout and equivalence runs) | `make synth` |
 | the same, small build (synthesis) | at least 0 ps | -235.2 ps, 416 failing end points, from the 512-bit converter's AR buffer into the reorder buffer's registered grant at node 3, and between the reorder buffer's room and the initiator's read path; every port clock meets; layout estimate met by 41 ps (missed, see the known issues) | `make synth_small` |
-| cells, registers, area with macros, macros, large build (synthesis) | none | 6,587,306 cells, 1,564,006 registers, 1,101,995 um2, 640 register file macros | `make synth` |
+| cells, registers, area with macros, macros, large build (synthesis) | none | 6,587,306 cells, 1,564,006 registers, 1,101,995 um2, 640 register file macros, on the same earlier tree | `make synth` |
 | the same, small build (synthesis) | none | 957,168 cells, 238,476 registers, 148,158 um2, 52 register file macros | `make synth_small` |
 
 The 512-bit target port is limited by its 256-bit local link. Synthesis
@@ -159,13 +163,11 @@ initiator's macros are placed by the flow's macro placer.
 `make equiv` proves each unit's synthesized and routed netlist equal to
 its RTL from the end of a reset, with the macros compared at their pins.
 On this tree both netlists of the router, the configuration unit, the
-local link, the reorder buffer and the initiator were proved. The 64-bit
-initiator converter's synthesized netlist gave no answer within 3,600 s (709
-registers without a partner), where the tree before its free-entry FIFO and
-registered lookups was proved, and its routed run did not finish.
-The target's synthesized netlist gave no answer within 4,500 s (2,148
-registers without a partner), and the 512-bit target converter's within
-3,000 s (1,638). The routed netlists of those three units were not checked,
+local link, the reorder buffer and the initiator were proved. The
+synthesized and the routed netlists of the target and of the 512-bit target
+converter, and the synthesized netlist of the 64-bit initiator converter,
+gave no answer within the 3,600 s budget of each run. The routed run of the
+64-bit initiator converter was stopped unfinished to free memory for CI,
 see the known issues.
 
 `make gate` runs the router's mesh tests and the local link's unit tests on
