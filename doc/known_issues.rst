@@ -17,23 +17,21 @@ Features not built
    * - issue
      - reason
    * - equivalence of the target and the 512-bit target converter
-     - ``make equiv`` gives no answer on the synthesized netlists of these
-       two units. The target's run used its 4,500 s budget and left 2,148
-       registers without a partner, 124 of them found constant. The 512-bit
-       target converter's run used its 3,000 s budget with 1,638 registers
-       without a partner, and the checker notes that the reset leaves some
-       registers unset, so the proof might hold with those registers left
-       free after reset, which was not tried.
-       Both runs compare from the end of a reset. The read converter's
-       pool no longer holds the alike and constant bits that synthesis
-       merged before. The routed netlists of the two units were not
-       checked.
+     - ``make equiv`` gives no answer on these two units. On this tree the
+       synthesized and the routed netlists of each ran out of their 3,600 s
+       budget with no relation found between the registers (the tree before
+       gave no answer on the synthesized netlists within 4,500 s and
+       3,000 s, with 2,148 and 1,638 registers without a partner). The
+       checker notes that the reset leaves some registers unset, so the
+       proof might hold with those registers left free after reset, which
+       was not tried. Both runs compare from the end of a reset.
    * - equivalence of the 64-bit initiator converter
      - ``make equiv-synth-conv_init64`` gives no answer within its 3,600 s
-       budget on this tree, with 709 registers without a partner, where
-       the tree before the converters' free-entry FIFOs and registered
-       lookups was proved in about 5 minutes. The routed run did not
-       finish. Which registers lack a partner has not been looked at.
+       budget on this tree, where the tree before the converters'
+       free-entry FIFOs and registered lookups was proved in about 5
+       minutes. The routed run was stopped after about 25 minutes to free
+       memory for CI, and has not finished on any tree. Which registers lack
+       a partner has not been looked at.
 
 Missed targets
 --------------
@@ -80,7 +78,8 @@ Missed targets
        failing end points (187.2 ps and 182 on the tree before the reset
        domains of the mesh-clock ports were separated, 412.1 ps and 3,650
        before the second round, 464.3 ps before the first), and its layout
-       estimate meets with 41 ps to spare. ``make synth`` misses by 366.8 ps with 1,116 failing end
+       estimate meets with 41 ps to spare. ``make synth``, on the tree before that change and not repeated
+       on this one, misses by 366.8 ps with 1,116 failing end
        points (450.2 ps and 32,918 before the second round, 701.9 ps before
        the first), and its layout estimate misses by 17 ps. Runs of nearly
        the same RTL moved single groups by up to 200 ps. The failing groups
@@ -229,6 +228,14 @@ Checks not run
 
    * - check
      - reason
+   * - runs not repeated on this tree
+     - ``make synth`` of the large build ran out of memory beside the layout
+       and equivalence runs of this tree, so its figures are those of the
+       tree before the reset domains of the mesh-clock ports were separated.
+       Of ``make reset_sweep`` the directed part (60 of 60), the small
+       build's 20 mesh-reset seeds and 10 of its 20 initiator-reset seeds
+       ran and passed; the small build's other seeds and the 60 large-build
+       seeds were not run.
    * - equivalence of the large build as a whole
      - ``make equiv`` checks each unit of the layout table on its own. The
        tile and the mesh are not checked as a whole, and the gate-level run
