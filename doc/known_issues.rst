@@ -78,8 +78,10 @@ Missed targets
        failing end points (187.2 ps and 182 on the tree before the reset
        domains of the mesh-clock ports were separated, 412.1 ps and 3,650
        before the second round, 464.3 ps before the first), and its layout
-       estimate meets with 41 ps to spare. ``make synth``, on the tree before that change and not repeated
-       on this one, misses by 366.8 ps with 1,116 failing end
+       estimate meets with 41 ps to spare. ``make synth`` misses by 366.4 ps with 1,325 failing end points
+       on this tree, worst from the initiator's read path into the reorder
+       buffer's room at node 6. The table below is of the tree before, which
+       missed by 366.8 ps with 1,116 failing end
        points (450.2 ps and 32,918 before the second round, 701.9 ps before
        the first), and its layout estimate misses by 17 ps. Runs of nearly
        the same RTL moved single groups by up to 200 ps. The failing groups
@@ -229,10 +231,7 @@ Checks not run
    * - check
      - reason
    * - runs not repeated on this tree
-     - ``make synth`` of the large build ran out of memory beside the layout
-       and equivalence runs of this tree, so its figures are those of the
-       tree before the reset domains of the mesh-clock ports were separated.
-       Of ``make reset_sweep`` the directed part (60 of 60), the small
+     - Of ``make reset_sweep`` the directed part (60 of 60), the small
        build's 20 mesh-reset seeds and 10 of its 20 initiator-reset seeds
        ran and passed; the small build's other seeds and the 60 large-build
        seeds were not run.

@@ -66,9 +66,8 @@ at both corners in their own layout.
 It misses these, which the known issues give with their best figures:
 
 - 384 MHz for the whole NoC in synthesis: -235.2 ps in the small build
-  (`make synth_small`), in the initiator's read path, its converter and the
-  reorder buffer's room, and -366.8 ps in the large one (`make synth`) on
-  the tree before the reset domains of the mesh-clock ports were separated.
+  (`make synth_small`) and -366.4 ps in the large one (`make synth`), in
+  the initiator's read path, its converter and the reorder buffer's room.
 - 384 MHz in the own layouts of the initiator (-438.2 ps), the reorder
   buffer (-23.0 ps) and the local link (-4.2 ps), with the tile
   specification's boundary shares on both sides (`make pnr`).
@@ -83,8 +82,8 @@ It misses these, which the known issues give with their best figures:
 
 Not run in full on this tree: the reset sweep (`make reset_sweep`, of
 which the directed part, 60 of 60, the small build's 20 mesh-reset seeds
-and 10 of its 20 initiator-reset seeds ran and passed), `make synth` of the
-large build, `make bound` at the required load and `make saturation`.
+and 10 of its 20 initiator-reset seeds ran and passed), `make bound` at the
+required load and `make saturation`.
 
 ## Measured results
 
@@ -115,9 +114,9 @@ row says synthesis. Targets are the customer's requirements.
 | reset of one domain alone in mid-traffic (mesh, initiator port, target port), seeds passing in each build and in the directed reset testbench | 20 of 20 per domain | the directed reset testbench 60 of 60 (20 per domain), the small build's mesh-reset seeds 20 of 20 and 10 of its initiator-reset seeds, all passing, on this tree; the other small-build seeds and the 60 large-build seeds were not run on this tree | `make reset_sweep` |
 | RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 97.4% of lines, 90.1% of branches, in the CI run of this tree | `make coverage` |
 | mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 72 rows: 66 killed, 5 proved equivalent by their proofs (m011, m032, m045, m065, m070), 1 waived (m082, the converter's unused port form) | `make mutants` |
-| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -366.8 ps, 1,116 failing end points, inside the initiator's read path at node 15; every port clock meets; layout estimate 17 ps short (missed, see the known issues); on the tree before the reset domains of the mesh-clock ports were separated, not run since (it ran out of memory beside the layout and equivalence runs) | `make synth` |
+| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -366.4 ps, 1,325 failing end points, from the initiator's read path into the reorder buffer's room at node 6; every port clock meets; layout estimate 17 ps short (missed, see the known issues) | `make synth` |
 | the same, small build (synthesis) | at least 0 ps | -235.2 ps, 416 failing end points, from the 512-bit converter's AR buffer into the reorder buffer's registered grant at node 3, and between the reorder buffer's room and the initiator's read path; every port clock meets; layout estimate met by 41 ps (missed, see the known issues) | `make synth_small` |
-| cells, registers, area with macros, macros, large build (synthesis) | none | 6,587,306 cells, 1,564,006 registers, 1,101,995 um2, 640 register file macros, on the same earlier tree | `make synth` |
+| cells, registers, area with macros, macros, large build (synthesis) | none | 6,573,588 cells, 1,560,664 registers, 1,100,334 um2, 640 register file macros | `make synth` |
 | the same, small build (synthesis) | none | 957,168 cells, 238,476 registers, 148,158 um2, 52 register file macros | `make synth_small` |
 
 The 512-bit target port is limited by its 256-bit local link. Synthesis
