@@ -78,14 +78,14 @@ Missed targets
        failing end points (187.2 ps and 182 on the tree before the reset
        domains of the mesh-clock ports were separated, 412.1 ps and 3,650
        before the second round, 464.3 ps before the first), and its layout
-       estimate meets with 41 ps to spare. ``make synth`` misses by 366.4 ps with 1,325 failing end points
-       on this tree, worst from the initiator's read path into the reorder
-       buffer's room at node 6. The table below is of the tree before, which
-       missed by 366.8 ps with 1,116 failing end
-       points (450.2 ps and 32,918 before the second round, 701.9 ps before
-       the first), and its layout estimate misses by 17 ps. Runs of nearly
-       the same RTL moved single groups by up to 200 ps. The failing groups
-       of the large build, by start and end unit (``make synth``):
+       estimate meets with 41 ps to spare. ``make synth`` misses by 366.4
+       ps with 1,325 failing end points on this tree, worst from the
+       initiator's read path into the reorder buffer's room at node 6, and
+       its layout estimate misses by 17 ps. The tree before missed by 366.8
+       ps with 1,116 failing end points (450.2 ps and 32,918 before the
+       second round, 701.9 ps before the first). Runs of nearly the same RTL
+       moved single groups by up to 200 ps. The failing groups of the large
+       build on the tree before, by start and end unit (``make synth``):
 
        ==========================================  ==========================  ==========  ==========
        start                                       end                         end points  worst ps
