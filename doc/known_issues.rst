@@ -261,17 +261,17 @@ Checks not run
        They stay in ``make formal_open``, outside CI, and
        ``dv/formal/README.rst`` gives each one's strongest result.
    * - coverage
-     - ``make coverage`` runs in CI and gives 97.4% of lines and 90.1% of
-       branches over 82 Verilator runs on this tree, against 90% of each,
-       so the branch figure has almost no margin: a change that adds
-       untested branches fails CI. Branches of the configuration unit
-       (77.0%), the converters (87.5%), the target (87.6%) and the
-       initiator (89.4%) are below 90% on their own, and the configuration
-       unit's lines (88.7%) too. Only 19 of the top
+     - ``make coverage`` runs in CI. Its last run on this tree gave 97.4% of
+       lines and 92.2% of branches against 90% of each, without the ten
+       runs of the reorder buffer's testbench, whose build failed in a race
+       that made the testbench objects compile while their precompiled
+       header was still being written. The race is fixed in the coverage
+       build and that CI run was not repeated in full. Only 19 of the top
        tests run under Verilator, and the newer top tests (full tables,
-       read rate, the kept seeds, four-state) do not. Nothing of the RTL is
-       excluded. Verilator cannot call the testbench tasks that hold a fork
-       as functions, so those stay inlined into the top testbench.
+       read rate, the kept seeds, four-state, the stray, QoS-write and
+       reset-edge tests) do not. Nothing of the RTL is excluded. Verilator
+       cannot call the testbench tasks that hold a fork as functions, so
+       those stay inlined into the top testbench.
    * - timing beyond setup
      - ``make synth`` times setup at the slow corner before placement only.
        Layout times setup and hold at both corners, and from the clock tree
