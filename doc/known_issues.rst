@@ -184,7 +184,7 @@ Tests that fail
        packets at 0.40 uniform load take at most 19 cycles from head
        arrival to tail arrival, against the required 90%. The target is
        met through the network interfaces, where it is judged
-       (``test-top_perf_large``, 93.3%).
+       (``test-top_perf_large``, 91.2%).
    * - ``top_bound_short``
      - The required critical load has no bound, above. The run measures
        every critical packet and then fails.
@@ -508,8 +508,8 @@ Weaknesses
        still waits for VC 1 credits of the router's local input, and a write
        head waits behind a response in progress.
    * - anchoring margin
-     - ``test-top_perf_large`` gives 93.3% against 90%, but the longer run
-       (``test-top_perf_large_long``) gives 90.1%, so a loss of about 0.2
+     - ``test-top_perf_large`` gives 91.2% against 90%, and the longer run
+       (``test-top_perf_large_long``) gives 90.2%, so a loss of about 0.3
        points on the longer window fails it. The short window of CI moves by
        several points when the injection order changes by one cycle.
    * - layout tops
