@@ -261,12 +261,13 @@ Checks not run
        They stay in ``make formal_open``, outside CI, and
        ``dv/formal/README.rst`` gives each one's strongest result.
    * - coverage
-     - ``make coverage`` runs in CI. Its last run on this tree gave 97.4% of
-       lines and 92.2% of branches against 90% of each, without the ten
-       runs of the reorder buffer's testbench, whose build failed in a race
-       that made the testbench objects compile while their precompiled
-       header was still being written. The race is fixed in the coverage
-       build and that CI run was not repeated in full. Only 19 of the top
+     - ``make coverage`` runs in CI and gives 97.4% of lines and 92.3% of
+       branches over 82 Verilator runs on this tree, against 90% of each.
+       A CI run on this tree before the coverage build's race was fixed lost
+       the ten runs of the reorder buffer's testbench to it (the testbench
+       objects could compile while their precompiled header was still being
+       written); the coverage target was run again after the fix, and a full
+       CI run was not repeated. Only 19 of the top
        tests run under Verilator, and the newer top tests (full tables,
        read rate, the kept seeds, four-state, the stray, QoS-write and
        reset-edge tests) do not. Nothing of the RTL is excluded. Verilator
