@@ -582,8 +582,12 @@ where it first passes the R crossing). A request is bound to its entry
 before the port presents it. A response whose entry has no request bound at
 that check is unknown, and it is dropped and logged (kind 4). A response
 that comes early for a bound entry, even before the port has presented the
-AR or AW it answers, is taken as that request's response and is not logged.
-AXI forbids such a response, so this only matters for a faulty subordinate.
+AR or AW it answers, is taken as that request's response. It is not logged
+as unknown (kind 4). Like every other response of that request, it is logged
+by its RRESP or BRESP (kind 2, 3 or 5), so an early SLVERR beat adds one to
+ERR_COUNT_SUB. The subordinate's own response to that request then finds
+nothing bound and is logged as kind 4. AXI forbids such a response, so this
+only matters for a faulty subordinate.
 
 When a request finds no entry for its pair and no free entry in its table,
 it waits inside the network on its VC until one is freed. This stalls the
