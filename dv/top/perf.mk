@@ -33,3 +33,21 @@ test-throughput_small_%:
 
 test-throughput_large_%:
 	$(call top_sim,throughput_large_$*,224,$(TOP_LARGE),+test=throughput +load=$* +window=4000)
+
+# The saturation figure over several seeds and a longer window in both builds, outside CI. Two
+# runs at a time, because a large-build run takes about 3 GB.
+THROUGHPUT_TARGET := 0.40
+THROUGHPUT_SEEDS := $(shell seq 6101 6116)
+THROUGHPUT_SEED_ARGS := +test=throughput +load=1000 +warmup=1000 +window=8000
+THROUGHPUT_SEED_RUNS := $(foreach build,small large,$(addprefix throughput_seed_$(build)_,$(THROUGHPUT_SEEDS)))
+
+.PHONY: throughput_seeds
+throughput_seeds:
+	@$(MAKE) --no-print-directory -j2 $(addprefix check-test-,$(THROUGHPUT_SEED_RUNS))
+	@dv/top/throughput_seeds.sh $(THROUGHPUT_TARGET) $(THROUGHPUT_SEED_RUNS)
+
+test-throughput_seed_small_%:
+	GX_SIM_TIMEOUT=3600 $(call top_sim,throughput_seed_small_$*,$*,$(TOP_SMALL),$(THROUGHPUT_SEED_ARGS))
+
+test-throughput_seed_large_%:
+	GX_SIM_TIMEOUT=3600 $(call top_sim,throughput_seed_large_$*,$*,$(TOP_LARGE),$(THROUGHPUT_SEED_ARGS))

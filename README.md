@@ -195,7 +195,7 @@ README says which tool runs each step.
 | `make synth`, `make synth_small` | synthesis and slow-corner setup timing of each build for ASAP7, failing on negative slack (outside CI) |
 | `make pnr`, `make equiv`, `make gate` | layout of each unit of the large build, equivalence of its netlists with the RTL, and gate-level runs of two routed units and of the small build's synthesized netlist from unknown values (outside CI) |
 | `make verilate`, `make coverage` | the unit and top tests under Verilator, and line and branch coverage of the RTL from those runs, failing below 90% of lines or branches (coverage is in CI) |
-| `make bound`, `make bound_admit`, `make throughput`, `make saturation`, `make read_latency`, `make target_read_rate`, `make read_rate`, `make seed_sweep`, `make clock_sweep`, `make reset_sweep` | the long runs behind the figures above (outside CI) |
+| `make bound`, `make bound_admit`, `make throughput`, `make throughput_seeds`, `make saturation`, `make read_latency`, `make target_read_rate`, `make read_rate`, `make seed_sweep`, `make clock_sweep`, `make reset_sweep` | the long runs behind the figures above (outside CI) |
 | `bash .ci/run` | what CI runs: lint, elab, test, mutants, formal and coverage, ending in `N passed, N failed` |
 
 Tests that fail today are listed with their reason in
