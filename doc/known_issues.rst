@@ -169,6 +169,18 @@ Missed targets
        the per-initiator read bandwidth. Passing 16/19 would take a second
        bulk response VC or a change to the one-packet-per-VC rule of the
        requirements.
+   * - 0.40 flits per node per cycle at saturation through the network
+       interfaces, large build
+     - Not met on every seed. ``make throughput_seeds`` offers the traffic
+       of ``test-top_throughput_large`` on 16 seeds and counts the 8,000
+       mesh cycles after 1,000 of warm-up. Two seeds accept 0.394 and the
+       other 14 accept 0.406 to 0.433, with a median of 0.414. The CI test
+       counts 2,000 cycles at one seed and accepts 0.409, so it passes
+       although the build falls short on some seeds. The small build
+       accepts 0.491 to 0.538 on the same seeds. The two low seeds were
+       not traced. At saturation the bulk request stream of most nodes
+       waits for VC 1 credits of the router's local input, and a write head
+       waits behind a response in progress.
 
 Tests that fail
 ---------------
@@ -499,15 +511,6 @@ Weaknesses
    * - reorder buffer bulk share
      - 32 of the 128 slots of the large build are the critical share, so
        an initiator holds six 16-beat bulk reads in flight, not eight.
-   * - throughput margin
-     - ``test-top_throughput_large`` accepts 0.409 flits per node per
-       cycle against the floor of 0.40. The figure moves by about 0.01 with
-       the seed and with the cycle at which traffic starts: during this
-       change one intermediate tree, whose only change was the mesh reset's
-       synchronizer (which starts the traffic two cycles later), gave 0.399
-       on the CI seed. At saturation the bulk request stream of most nodes
-       still waits for VC 1 credits of the router's local input, and a write
-       head waits behind a response in progress.
    * - anchoring margin
      - ``test-top_perf_large`` gives 91.2% against 90%, and the longer run
        (``test-top_perf_large_long``) gives 90.2%, so a loss of about 0.3

@@ -57,11 +57,11 @@ meets these targets of the requirements, each measured on this tree by the
 make target named in the table below: zero-load AR latency of exactly 2H + 5
 in both builds, two cycles per router, saturation throughput of at least
 0.40 flits per node per cycle in the mesh and through the network
-interfaces of both builds, 90% of 17-flit packets within 19 cycles through
-the network interfaces (short and long run), line and branch coverage of
-90%, the mutant table, and a clean four-state start from reset in RTL and in
-the small build's synthesized netlist. Five of the eight units meet 384 MHz
-at both corners in their own layout.
+interfaces of the small build, 90% of 17-flit packets within 19 cycles
+through the network interfaces (short and long run), line and branch
+coverage of 90%, the mutant table, and a clean four-state start from reset
+in RTL and in the small build's synthesized netlist. Five of the eight units
+meet 384 MHz at both corners in their own layout.
 
 It misses these, which the known issues give with their best figures:
 
@@ -73,6 +73,9 @@ It misses these, which the known issues give with their best figures:
   specification's boundary shares on both sides (`make pnr`).
 - A latency bound for the required critical load (`make bound_admit`,
   `test-top_bound_short`).
+- 0.40 flits per node per cycle at saturation through the network
+  interfaces of the large build. Over 8,000 cycles, 2 of 16 seeds accept
+  0.394, and the median is 0.414 (`make throughput_seeds`).
 - 90% of 17-flit packets within 19 cycles with flit injectors at the mesh
   ports instead of network interfaces, 87.7% (`test-anchor_target_on`).
 - Equivalence of the netlists of the target, the 512-bit target converter
@@ -97,8 +100,10 @@ row says synthesis. Targets are the customer's requirements.
 | zero-load latency per router, mesh only | 2 cycles | 2.00 for every pair, both builds | `test-mesh_zero_load_small`, `test-mesh_zero_load_large` |
 | uniform-random saturation throughput, 17-flit packets, large mesh | at least 0.40 flits per node per cycle | 0.560 | `test-mesh_saturation_large` |
 | the same on the two bulk VCs only | none | 0.456 | `test-mesh_saturation_bulk_large` |
-| uniform-random saturation throughput through the network interfaces, large build. Every manager offers 1.0 flit per node per cycle of aligned 16-beat INCR reads and writes at its port width (packed into flit-width beats where a narrow manager's burst is modifiable), half of them reads, to random targets of other nodes. Reads and writes queue apart, at most four waiting of each per manager, and the AR and AW channels each drain their own queue, so reads waiting for reorder-buffer room do not hold writes back. Accepted flits are counted over the 2,000 mesh cycles that follow 1,000 of warm-up | at least 0.40 flits per node per cycle | 0.409 accepted | `test-top_throughput_large` |
-| the same, small build | at least 0.40 flits per node per cycle | 0.461 accepted | `test-top_throughput_small` |
+| uniform-random saturation throughput through the network interfaces, large build. Every manager offers 1.0 flit per node per cycle of aligned 16-beat INCR reads and writes at its port width (packed into flit-width beats where a narrow manager's burst is modifiable), half of them reads, to random targets of other nodes. Reads and writes queue apart, at most four waiting of each per manager, and the AR and AW channels each drain their own queue, so reads waiting for reorder-buffer room do not hold writes back. Accepted flits are counted over the 2,000 mesh cycles that follow 1,000 of warm-up | at least 0.40 flits per node per cycle | 0.409 accepted at the test's one seed | `test-top_throughput_large` |
+| the same, small build | at least 0.40 flits per node per cycle | 0.461 accepted at the test's one seed | `test-top_throughput_small` |
+| the same traffic over 16 seeds, counted over the 8,000 mesh cycles that follow 1,000 of warm-up, large build | at least 0.40 flits per node per cycle | 0.394 to 0.433, median 0.414, with 2 of 16 seeds at 0.394 (missed, see the known issues) | `make throughput_seeds` |
+| the same, small build | at least 0.40 flits per node per cycle | 0.491 to 0.538, median 0.506 | `make throughput_seeds` |
 | 17-flit packets within 19 cycles head to tail, anchoring on, 0.40 offered load, AXI traffic through the network interfaces (the figure the target is judged on) | at least 90% | 91.2%, 789 of 865 | `test-top_perf_large` |
 | the same over a longer run | at least 90% | 90.2%, 5,435 of 6,025 | `test-top_perf_large_long` |
 | the same with flit injectors at the mesh ports | at least 90% | 87.7% (missed, see the known issues) | `test-anchor_target_on` |
