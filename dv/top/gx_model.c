@@ -1645,14 +1645,14 @@ static void release_id(piece_t *piece) {
   }
 }
 
-// Does the first W beat of a piece carry these bytes and strobes?
-static int first_beat_matches(const piece_t *piece, const uint8_t *bytes, const uint8_t *strobes) {
+// Does W beat t of a piece carry these bytes and strobes?
+static int beat_matches(const piece_t *piece, int t, const uint8_t *bytes, const uint8_t *strobes) {
   const txn_t *txn = &txns[piece->txn];
   int lenient = txn->orphan || txn->mesh_hit;
   int64_t start;
   int64_t end;
   int64_t window;
-  target_beat(piece, 0, &start, &end);
+  target_beat(piece, t, &start, &end);
   window = align_down(start, tgt_bytes[piece->target]);
   for (int lane = 0; lane < tgt_bytes[piece->target]; lane++) {
     int64_t x = window + lane;
@@ -1660,7 +1660,7 @@ static int first_beat_matches(const piece_t *piece, const uint8_t *bytes, const 
     int mlane;
     int want_strb;
     if (x < start || x >= end) continue;
-    j = manager_beat_for(piece, 0, x);
+    j = manager_beat_for(piece, t, x);
     mlane = (int)(x % txn->port_bytes);
     want_strb = j < txn->beats_in ? txn->wstrb[j * MAX_LANES + mlane] : 0;
     if (strobes[lane] != want_strb && !(lenient && !strobes[lane])) return 0;
@@ -1669,11 +1669,21 @@ static int first_beat_matches(const piece_t *piece, const uint8_t *bytes, const 
   return 1;
 }
 
-// Pieces of one burst with the same AW are told apart by their first W beat. When the beat is
-// not the oldest candidate's, the handle moves to the oldest waiting piece that it matches, the
-// pieces passed over count as answered by a reset, and any later presentation of the same AW
-// still waiting for its W data moves along in order.
-static void choose_by_data(int handle, const uint8_t *bytes, const uint8_t *strobes) {
+// Do the W beats before beat t, as the bound piece took them, and this beat fit the piece?
+static int beats_match(const piece_t *piece, const piece_t *bound, int t, const uint8_t *bytes,
+                       const uint8_t *strobes) {
+  for (int u = 0; u < t; u++) {
+    if (!beat_matches(piece, u, &bound->data[u * MAX_LANES], &bound->strb[u * MAX_LANES])) return 0;
+  }
+  return beat_matches(piece, t, bytes, strobes);
+}
+
+// Pieces of one burst with the same AW are told apart by their W data. A beat with sparse strobes
+// can fit several of them, so every beat is checked: when beat t does not fit the bound piece, the
+// handle moves to the oldest waiting piece that the beats so far and this one fit, the pieces passed
+// over count as answered by a reset, and any later presentation of the same AW still waiting for
+// its W data moves along in order.
+static void choose_by_data(int handle, int t, const uint8_t *bytes, const uint8_t *strobes) {
   int first = pieces[handle].alias;
   piece_t *head = &pieces[first];
   int node = head->target;
@@ -1687,8 +1697,8 @@ static void choose_by_data(int handle, const uint8_t *bytes, const uint8_t *stro
   int saved_id[64];
   int saved_orphan[64];
   int saved_mesh[64];
-  if (first_beat_matches(head, bytes, strobes) || !(txns[head->txn].orphan || txns[head->txn].mesh_hit ||
-                                                   reset_window(head))) {
+  if (beat_matches(head, t, bytes, strobes) || !(txns[head->txn].orphan || txns[head->txn].mesh_hit ||
+                                                 reset_window(head))) {
     return;
   }
 
@@ -1700,7 +1710,7 @@ static void choose_by_data(int handle, const uint8_t *bytes, const uint8_t *stro
       if (piece->state == PIECE_PRESENTED) break;
       continue;
     }
-    if (same_aw(piece, head) && first_beat_matches(piece, bytes, strobes)) {
+    if (same_aw(piece, head) && beats_match(piece, head, t, bytes, strobes)) {
       chosen = p;
       break;
     }
@@ -1711,7 +1721,8 @@ static void choose_by_data(int handle, const uint8_t *bytes, const uint8_t *stro
   // Presentations of this AW still waiting for W data, oldest first, and the pieces they move to
   for (int p = first; p >= 0 && bound_count < 64; p = pieces[p].next) {
     piece_t *piece = &pieces[p];
-    if (piece->state == PIECE_PRESENTED && piece->beats_seen == 0 && piece->handle >= 0 && same_aw(piece, head)) {
+    if (piece->state == PIECE_PRESENTED && (piece->beats_seen == 0 || p == first) && piece->handle >= 0 &&
+        same_aw(piece, head)) {
       bound[bound_count] = piece->handle;
       saved_id[bound_count] = piece->target_id;
       saved_orphan[bound_count] = piece->orphan_owed;
@@ -1728,6 +1739,12 @@ static void choose_by_data(int handle, const uint8_t *bytes, const uint8_t *stro
   }
   if (pool_count < bound_count) return;
 
+  // The beats taken so far go with the first presentation
+  if (t > 0) {
+    memcpy(pieces[pool[0]].data, head->data, (size_t)t * MAX_LANES);
+    memcpy(pieces[pool[0]].strb, head->strb, (size_t)t * MAX_LANES);
+  }
+
   // Rebind, then retire the pieces passed over
   for (int k = 0; k < bound_count; k++) {
     piece_t *piece = &pieces[pieces[bound[k]].alias];
@@ -1736,6 +1753,7 @@ static void choose_by_data(int handle, const uint8_t *bytes, const uint8_t *stro
     piece->target_id = -1;
     piece->orphan_owed = 0;
     piece->mesh_owed = 0;
+    piece->beats_seen = 0;
   }
   for (int k = 0; k < bound_count; k++) {
     piece_t *piece = &pieces[pool[k]];
@@ -1744,6 +1762,7 @@ static void choose_by_data(int handle, const uint8_t *bytes, const uint8_t *stro
     piece->target_id = saved_id[k];
     piece->orphan_owed = saved_orphan[k];
     piece->mesh_owed = saved_mesh[k];
+    piece->beats_seen = k == 0 ? t : 0;
     pieces[bound[k]].alias = pool[k];
   }
   for (int p = first; p >= 0 && p != chosen; p = pieces[p].next) {
@@ -1808,7 +1827,9 @@ int gx_model_tgt_wbeat(int handle, const uint32_t *data, const uint32_t *strb, i
   lanes_from_words(data, bytes);
   strobes_from_words(strb, strobes);
   piece = &pieces[pieces[handle].alias];
-  if (piece->state == PIECE_PRESENTED && piece->beats_seen == 0) choose_by_data(handle, bytes, strobes);
+  if (piece->state == PIECE_PRESENTED && piece->beats_seen < piece->beats) {
+    choose_by_data(handle, piece->beats_seen, bytes, strobes);
+  }
 
   piece = &pieces[pieces[handle].alias];
   txn = &txns[piece->txn];
