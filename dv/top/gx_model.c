@@ -1169,61 +1169,92 @@ static int same_aw(const piece_t *a, const piece_t *b) {
   return a->txn == b->txn && a->addr == b->addr && a->len == b->len && a->size == b->size && a->burst == b->burst;
 }
 
+// Moves the presentation bound to piece from onto piece to, which holds none
+static void move_binding(int from_index, int to_index) {
+  piece_t *from = &pieces[from_index];
+  piece_t *to = &pieces[to_index];
+  piece_t moved = *to;
+  to->state = from->state;
+  to->target_id = from->target_id;
+  to->data = from->data;
+  to->strb = from->strb;
+  to->beat_resp = from->beat_resp;
+  to->beat_seen = from->beat_seen;
+  to->beats_seen = from->beats_seen;
+  to->served = from->served;
+  to->version = from->version;
+  to->error_logged = from->error_logged;
+  to->exokay_logged = from->exokay_logged;
+  to->mesh_owed = from->mesh_owed;
+  to->orphan_owed = from->orphan_owed;
+  to->handle = from->handle;
+  pieces[to->handle].alias = to_index;
+  from->data = moved.data;
+  from->strb = moved.strb;
+  from->beat_resp = moved.beat_resp;
+  from->beat_seen = moved.beat_seen;
+  memset(from->beat_seen, 0, (size_t)from->beats);
+  from->beats_seen = 0;
+  from->served = 0;
+  from->version = moved.version;
+  from->error_logged = 0;
+  from->exokay_logged = 0;
+  from->mesh_owed = 0;
+  from->orphan_owed = 0;
+  from->target_id = -1;
+  from->handle = -1;
+  from->state = PIECE_WAITING;
+}
+
+static int bound_shared(const piece_t *piece) {
+  return (piece->state == PIECE_PRESENTED || piece->state == PIECE_DONE) && piece->handle >= 0;
+}
+
 // Pieces of one FIXED burst can share an AR, and a target reset may answer an earlier one while a
-// later one is presented. The AR went to the oldest waiting piece, so a made-up beat on a piece
-// bound to that AR moves the presentation on to the next waiting piece with the same AR.
+// later one is presented. Each AR went to the oldest waiting piece, so a made-up beat on a piece
+// bound to an AR moves that presentation on to the next piece with the same AR. A presentation
+// already bound there moves on too, and so on to the first waiting piece.
 static void move_shared_ar(txn_t *txn, int j, const uint8_t *seen, int resp) {
   int64_t start;
   int64_t end;
   int beat;
   int p;
+  int chain[64];
+  int length;
   if (txn->burst != BURST_FIXED || resp != RESP_SLVERR) return;
   manager_beat(txn, j, &start, &end);
   for (int64_t x = start; x < end; x++)
     if (seen[x % txn->port_bytes] != 0) return;
   p = locate(txn, j, start, &beat);
-  if (p < 0 || pieces[p].burst == BURST_FIXED || pieces[p].state != PIECE_PRESENTED || pieces[p].handle < 0 ||
-      !reset_window(&pieces[p])) {
-    return;
+  if (p < 0 || pieces[p].burst == BURST_FIXED || !bound_shared(&pieces[p]) || !reset_window(&pieces[p])) return;
+
+  // A beat that the subordinate itself returned with zero data and SLVERR stays where it is
+  {
+    int own = 1;
+    for (int64_t x = start; x < end && own; x++) {
+      int t;
+      int q = locate(txn, j, x, &t);
+      own = q == p && pieces[p].beat_seen[t] && pieces[p].beat_resp[t] == RESP_SLVERR &&
+            pieces[p].data[t * MAX_LANES + x % tgt_bytes[pieces[p].target]] == 0;
+    }
+    if (own) return;
   }
-  for (int q = p + 1; q < txn->first_piece + txn->pieces; q++) {
-    piece_t *from = &pieces[p];
-    piece_t *to = &pieces[q];
-    piece_t moved;
-    if (to->state != PIECE_WAITING || !same_aw(from, to)) continue;
-    moved = *to;
-    to->state = from->state;
-    to->target_id = from->target_id;
-    to->data = from->data;
-    to->strb = from->strb;
-    to->beat_resp = from->beat_resp;
-    to->beat_seen = from->beat_seen;
-    to->beats_seen = from->beats_seen;
-    to->served = from->served;
-    to->version = from->version;
-    to->error_logged = from->error_logged;
-    to->exokay_logged = from->exokay_logged;
-    to->mesh_owed = from->mesh_owed;
-    to->orphan_owed = from->orphan_owed;
-    to->handle = from->handle;
-    pieces[to->handle].alias = q;
-    from->data = moved.data;
-    from->strb = moved.strb;
-    from->beat_resp = moved.beat_resp;
-    from->beat_seen = moved.beat_seen;
-    from->beats_seen = 0;
-    from->served = 0;
-    from->version = moved.version;
-    from->error_logged = 0;
-    from->exokay_logged = 0;
-    from->mesh_owed = 0;
-    from->orphan_owed = 0;
-    from->target_id = -1;
-    from->handle = -1;
-    from->state = PIECE_MADE_UP;
-    stats[GX_STAT_MADE_UP]++;
-    return;
+
+  chain[0] = p;
+  length = 1;
+  for (int q = p + 1; q < txn->first_piece + txn->pieces && length < 64; q++) {
+    if (!same_aw(&pieces[p], &pieces[q])) continue;
+    if (pieces[q].state == PIECE_WAITING) {
+      chain[length++] = q;
+      break;
+    }
+    if (!bound_shared(&pieces[q])) continue;
+    chain[length++] = q;
   }
+  if (length < 2 || pieces[chain[length - 1]].state != PIECE_WAITING) return;
+  for (int k = length - 2; k >= 0; k--) move_binding(chain[k], chain[k + 1]);
+  pieces[p].state = PIECE_MADE_UP;
+  stats[GX_STAT_MADE_UP]++;
 }
 
 int gx_model_rbeat(int node, int id, const uint32_t *data, int resp, int last) {
