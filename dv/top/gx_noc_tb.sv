@@ -1198,8 +1198,38 @@ module gx_noc_tb;
     end
   endtask
 
+  // Waits into a port cycle that ends in a B handshake at the target, or +reset_b_shift port
+  // cycles after it, and then up to 0.2 ns short of the cycle's end
+  task automatic wait_b_handshake(int target, int shift);
+    /*verilator no_inline_task*/
+    int searched;
+    searched = 0;
+    do begin
+      @(posedge tgt_clk[target]);
+      #0.1;
+      searched++;
+      if (searched > 20000) begin
+        fail($sformatf("target reset: no B handshake at target %0d in 20000 port cycles", target));
+      end
+    end while (!(tgt_rsp[target].b_valid && tgt_req[target].b_ready && tgt_rst_n[target]));
+    repeat (shift) @(posedge tgt_clk[target]);
+    if (shift != 0) #0.1;
+    #($urandom_range(tgt_period_ps(target) - 300) / 1000.0);
+  endtask
+
   task automatic run_target_resets();
     /*verilator no_inline_task*/
+    int reset_node;
+    int reset_shift;
+    bit reset_on_b;
+
+    // Reset moment and target, and a traffic mix with more FIXED bursts and sparse strobes
+    reset_on_b = $test$plusargs("reset_on_b");
+    if (!$value$plusargs("reset_node=%d", reset_node)) reset_node = -1;
+    if (!$value$plusargs("reset_b_shift=%d", reset_shift)) reset_shift = 0;
+    void'($value$plusargs("fixed_pct=%d", fixed_pct));
+    void'($value$plusargs("strobe_sparse_pct=%d", strobe_sparse_pct));
+
     program_random_map();
     for (int round = 0; round < rounds; round++) begin
       int target;
@@ -1209,6 +1239,8 @@ module gx_noc_tb;
       repeat ($urandom_range(1500, 400)) @(posedge clk);
       target = $urandom_range(Nodes - 1);
       while (mapped_pages[target].size() == 0) target = $urandom_range(Nodes - 1);
+      if (reset_node >= 0) target = reset_node;
+      if (mapped_pages[target].size() == 0) fail($sformatf("target reset: no page mapped at target %0d", target));
 
       // Responses held at the initiators while the target goes down
       for (int node = 0; node < Nodes; node++) begin
@@ -1216,9 +1248,11 @@ module gx_noc_tb;
         bready_hold[node] = percent(50);
       end
       repeat (20) @(posedge clk);
-      #($urandom_range(2599) / 1000.0);
-      $display("target reset: node %0d at mesh cycle %0d, %0d requests owed there", target, mesh_cycle,
-               gx_model_owed(target));
+      if (reset_on_b) wait_b_handshake(target, reset_shift);
+      else #($urandom_range(2599) / 1000.0);
+      $display("target reset: node %0d at mesh cycle %0d, %0d requests owed there%s", target, mesh_cycle,
+               gx_model_owed(target), reset_on_b ? $sformatf(", %0d port cycles after a B handshake cycle began",
+                                                             reset_shift) : "");
       tgt_rst_n[target] = 1'b0;
       gx_model_tgt_reset(target, now_ps());
       repeat ($urandom_range(30, 3)) @(posedge tgt_clk[target]);

@@ -30,6 +30,8 @@ TOP_TESTS := \
   top_reset_init_s302 \
   top_reset_tgt_s301 \
   top_reset_tgt_s304 \
+  top_reset_tgt_b_s1041 \
+  top_reset_tgt_b_fixed_s2004 \
   top_settings_small \
   top_settings_large \
   top_four_state_small \
@@ -98,6 +100,16 @@ test-top_reset_tgt_s301:
 	$(call top_sim,top_reset_tgt_s301,301,$(TOP_SMALL),+test=reset_target +txns=40 +rounds=3)
 test-top_reset_tgt_s304:
 	$(call top_sim,top_reset_tgt_s304,304,$(TOP_SMALL),+test=reset_target +txns=40 +rounds=3)
+
+# A reset of the 64-bit asynchronous target inside the port cycle of a B handshake, then
+# pieces of FIXED bursts with the same AR or AW on both sides of the reset, the second test
+# with more FIXED bursts and sparse strobes
+test-top_reset_tgt_b_s1041:
+	$(call top_sim,top_reset_tgt_b_s1041,1041,$(TOP_SMALL),+test=reset_target +txns=40 +rounds=3 \
+	  +reset_on_b +reset_node=3)
+test-top_reset_tgt_b_fixed_s2004:
+	$(call top_sim,top_reset_tgt_b_fixed_s2004,2004,$(TOP_SMALL),+test=reset_target +txns=40 +rounds=3 \
+	  +reset_on_b +reset_node=3 +fixed_pct=60 +strobe_sparse_pct=50)
 
 # Anchoring writes at the mesh ports in mid-traffic, then region rewrites with probes
 test-top_settings_small:
