@@ -192,18 +192,15 @@ Tests that fail
 Open faults
 -----------
 
-One data fault is open and has not been traced. A temporary probe of the
-top testbench's ``reset_target`` test asserted ``tgt_rst_n`` of the 64-bit
-asynchronous target of the small build in the port cycle of a B handshake
-(seed 1041). A write presented at that target after the release then
-carried a wrong byte in its second W beat (0xc2 where the model expected
-0x06). Whether the target, its converter or the testbench is at fault is
-not known. The same probe, with the reset two port cycles after an RLAST
-there (seed 1031), gave an R beat that the subordinate had returned before
-the reset to its manager with SLVERR. The interface specification allows
-this (see Target port reset alone), but the reference model expects the
-beat's data, so the reset tests can fail on such a timing. Neither probe is
-in the suite. No hang is open. ``target_reset`` passes at its CI
+No data corruption or hang is open. The reference model expects the data of
+an R beat that the subordinate returned shortly before its port reset,
+which the interface specification lets the target answer with SLVERR (see
+Target port reset alone), so the reset tests can fail on such a timing. A
+probe with the reset two port cycles after an RLAST at the small build's
+64-bit asynchronous target (seed 1031) showed one such beat. It was not
+kept and not rerun on this tree, so whether that beat was of this kind or a
+beat of a FIXED read with a shared AR, which the model now follows through
+a reset, is not known. ``target_reset`` passes at its CI
 seed. Of the 12 seeds 20 to 31 run on this tree, seed 25 fails the unit
 testbench's rule that a new return-ID binding takes the lowest free entry
 (entry 1 of a table taken while entry 0 was free, right after a target port
