@@ -1169,61 +1169,92 @@ static int same_aw(const piece_t *a, const piece_t *b) {
   return a->txn == b->txn && a->addr == b->addr && a->len == b->len && a->size == b->size && a->burst == b->burst;
 }
 
+// Moves the presentation bound to piece from onto piece to, which holds none
+static void move_binding(int from_index, int to_index) {
+  piece_t *from = &pieces[from_index];
+  piece_t *to = &pieces[to_index];
+  piece_t moved = *to;
+  to->state = from->state;
+  to->target_id = from->target_id;
+  to->data = from->data;
+  to->strb = from->strb;
+  to->beat_resp = from->beat_resp;
+  to->beat_seen = from->beat_seen;
+  to->beats_seen = from->beats_seen;
+  to->served = from->served;
+  to->version = from->version;
+  to->error_logged = from->error_logged;
+  to->exokay_logged = from->exokay_logged;
+  to->mesh_owed = from->mesh_owed;
+  to->orphan_owed = from->orphan_owed;
+  to->handle = from->handle;
+  pieces[to->handle].alias = to_index;
+  from->data = moved.data;
+  from->strb = moved.strb;
+  from->beat_resp = moved.beat_resp;
+  from->beat_seen = moved.beat_seen;
+  memset(from->beat_seen, 0, (size_t)from->beats);
+  from->beats_seen = 0;
+  from->served = 0;
+  from->version = moved.version;
+  from->error_logged = 0;
+  from->exokay_logged = 0;
+  from->mesh_owed = 0;
+  from->orphan_owed = 0;
+  from->target_id = -1;
+  from->handle = -1;
+  from->state = PIECE_WAITING;
+}
+
+static int bound_shared(const piece_t *piece) {
+  return (piece->state == PIECE_PRESENTED || piece->state == PIECE_DONE) && piece->handle >= 0;
+}
+
 // Pieces of one FIXED burst can share an AR, and a target reset may answer an earlier one while a
-// later one is presented. The AR went to the oldest waiting piece, so a made-up beat on a piece
-// bound to that AR moves the presentation on to the next waiting piece with the same AR.
+// later one is presented. Each AR went to the oldest waiting piece, so a made-up beat on a piece
+// bound to an AR moves that presentation on to the next piece with the same AR. A presentation
+// already bound there moves on too, and so on to the first waiting piece.
 static void move_shared_ar(txn_t *txn, int j, const uint8_t *seen, int resp) {
   int64_t start;
   int64_t end;
   int beat;
   int p;
+  int chain[64];
+  int length;
   if (txn->burst != BURST_FIXED || resp != RESP_SLVERR) return;
   manager_beat(txn, j, &start, &end);
   for (int64_t x = start; x < end; x++)
     if (seen[x % txn->port_bytes] != 0) return;
   p = locate(txn, j, start, &beat);
-  if (p < 0 || pieces[p].burst == BURST_FIXED || pieces[p].state != PIECE_PRESENTED || pieces[p].handle < 0 ||
-      !reset_window(&pieces[p])) {
-    return;
+  if (p < 0 || pieces[p].burst == BURST_FIXED || !bound_shared(&pieces[p]) || !reset_window(&pieces[p])) return;
+
+  // A beat that the subordinate itself returned with zero data and SLVERR stays where it is
+  {
+    int own = 1;
+    for (int64_t x = start; x < end && own; x++) {
+      int t;
+      int q = locate(txn, j, x, &t);
+      own = q == p && pieces[p].beat_seen[t] && pieces[p].beat_resp[t] == RESP_SLVERR &&
+            pieces[p].data[t * MAX_LANES + x % tgt_bytes[pieces[p].target]] == 0;
+    }
+    if (own) return;
   }
-  for (int q = p + 1; q < txn->first_piece + txn->pieces; q++) {
-    piece_t *from = &pieces[p];
-    piece_t *to = &pieces[q];
-    piece_t moved;
-    if (to->state != PIECE_WAITING || !same_aw(from, to)) continue;
-    moved = *to;
-    to->state = from->state;
-    to->target_id = from->target_id;
-    to->data = from->data;
-    to->strb = from->strb;
-    to->beat_resp = from->beat_resp;
-    to->beat_seen = from->beat_seen;
-    to->beats_seen = from->beats_seen;
-    to->served = from->served;
-    to->version = from->version;
-    to->error_logged = from->error_logged;
-    to->exokay_logged = from->exokay_logged;
-    to->mesh_owed = from->mesh_owed;
-    to->orphan_owed = from->orphan_owed;
-    to->handle = from->handle;
-    pieces[to->handle].alias = q;
-    from->data = moved.data;
-    from->strb = moved.strb;
-    from->beat_resp = moved.beat_resp;
-    from->beat_seen = moved.beat_seen;
-    from->beats_seen = 0;
-    from->served = 0;
-    from->version = moved.version;
-    from->error_logged = 0;
-    from->exokay_logged = 0;
-    from->mesh_owed = 0;
-    from->orphan_owed = 0;
-    from->target_id = -1;
-    from->handle = -1;
-    from->state = PIECE_MADE_UP;
-    stats[GX_STAT_MADE_UP]++;
-    return;
+
+  chain[0] = p;
+  length = 1;
+  for (int q = p + 1; q < txn->first_piece + txn->pieces && length < 64; q++) {
+    if (!same_aw(&pieces[p], &pieces[q])) continue;
+    if (pieces[q].state == PIECE_WAITING) {
+      chain[length++] = q;
+      break;
+    }
+    if (!bound_shared(&pieces[q])) continue;
+    chain[length++] = q;
   }
+  if (length < 2 || pieces[chain[length - 1]].state != PIECE_WAITING) return;
+  for (int k = length - 2; k >= 0; k--) move_binding(chain[k], chain[k + 1]);
+  pieces[p].state = PIECE_MADE_UP;
+  stats[GX_STAT_MADE_UP]++;
 }
 
 int gx_model_rbeat(int node, int id, const uint32_t *data, int resp, int last) {
@@ -1645,14 +1676,14 @@ static void release_id(piece_t *piece) {
   }
 }
 
-// Does the first W beat of a piece carry these bytes and strobes?
-static int first_beat_matches(const piece_t *piece, const uint8_t *bytes, const uint8_t *strobes) {
+// Does W beat t of a piece carry these bytes and strobes?
+static int beat_matches(const piece_t *piece, int t, const uint8_t *bytes, const uint8_t *strobes) {
   const txn_t *txn = &txns[piece->txn];
   int lenient = txn->orphan || txn->mesh_hit;
   int64_t start;
   int64_t end;
   int64_t window;
-  target_beat(piece, 0, &start, &end);
+  target_beat(piece, t, &start, &end);
   window = align_down(start, tgt_bytes[piece->target]);
   for (int lane = 0; lane < tgt_bytes[piece->target]; lane++) {
     int64_t x = window + lane;
@@ -1660,7 +1691,7 @@ static int first_beat_matches(const piece_t *piece, const uint8_t *bytes, const 
     int mlane;
     int want_strb;
     if (x < start || x >= end) continue;
-    j = manager_beat_for(piece, 0, x);
+    j = manager_beat_for(piece, t, x);
     mlane = (int)(x % txn->port_bytes);
     want_strb = j < txn->beats_in ? txn->wstrb[j * MAX_LANES + mlane] : 0;
     if (strobes[lane] != want_strb && !(lenient && !strobes[lane])) return 0;
@@ -1669,11 +1700,21 @@ static int first_beat_matches(const piece_t *piece, const uint8_t *bytes, const 
   return 1;
 }
 
-// Pieces of one burst with the same AW are told apart by their first W beat. When the beat is
-// not the oldest candidate's, the handle moves to the oldest waiting piece that it matches, the
-// pieces passed over count as answered by a reset, and any later presentation of the same AW
-// still waiting for its W data moves along in order.
-static void choose_by_data(int handle, const uint8_t *bytes, const uint8_t *strobes) {
+// Do the W beats before beat t, as the bound piece took them, and this beat fit the piece?
+static int beats_match(const piece_t *piece, const piece_t *bound, int t, const uint8_t *bytes,
+                       const uint8_t *strobes) {
+  for (int u = 0; u < t; u++) {
+    if (!beat_matches(piece, u, &bound->data[u * MAX_LANES], &bound->strb[u * MAX_LANES])) return 0;
+  }
+  return beat_matches(piece, t, bytes, strobes);
+}
+
+// Pieces of one burst with the same AW are told apart by their W data. A beat with sparse strobes
+// can fit several of them, so every beat is checked: when beat t does not fit the bound piece, the
+// handle moves to the oldest waiting piece that the beats so far and this one fit, the pieces passed
+// over count as answered by a reset, and any later presentation of the same AW still waiting for
+// its W data moves along in order.
+static void choose_by_data(int handle, int t, const uint8_t *bytes, const uint8_t *strobes) {
   int first = pieces[handle].alias;
   piece_t *head = &pieces[first];
   int node = head->target;
@@ -1687,8 +1728,8 @@ static void choose_by_data(int handle, const uint8_t *bytes, const uint8_t *stro
   int saved_id[64];
   int saved_orphan[64];
   int saved_mesh[64];
-  if (first_beat_matches(head, bytes, strobes) || !(txns[head->txn].orphan || txns[head->txn].mesh_hit ||
-                                                   reset_window(head))) {
+  if (beat_matches(head, t, bytes, strobes) || !(txns[head->txn].orphan || txns[head->txn].mesh_hit ||
+                                                 reset_window(head))) {
     return;
   }
 
@@ -1700,7 +1741,7 @@ static void choose_by_data(int handle, const uint8_t *bytes, const uint8_t *stro
       if (piece->state == PIECE_PRESENTED) break;
       continue;
     }
-    if (same_aw(piece, head) && first_beat_matches(piece, bytes, strobes)) {
+    if (same_aw(piece, head) && beats_match(piece, head, t, bytes, strobes)) {
       chosen = p;
       break;
     }
@@ -1711,7 +1752,8 @@ static void choose_by_data(int handle, const uint8_t *bytes, const uint8_t *stro
   // Presentations of this AW still waiting for W data, oldest first, and the pieces they move to
   for (int p = first; p >= 0 && bound_count < 64; p = pieces[p].next) {
     piece_t *piece = &pieces[p];
-    if (piece->state == PIECE_PRESENTED && piece->beats_seen == 0 && piece->handle >= 0 && same_aw(piece, head)) {
+    if (piece->state == PIECE_PRESENTED && (piece->beats_seen == 0 || p == first) && piece->handle >= 0 &&
+        same_aw(piece, head)) {
       bound[bound_count] = piece->handle;
       saved_id[bound_count] = piece->target_id;
       saved_orphan[bound_count] = piece->orphan_owed;
@@ -1728,6 +1770,12 @@ static void choose_by_data(int handle, const uint8_t *bytes, const uint8_t *stro
   }
   if (pool_count < bound_count) return;
 
+  // The beats taken so far go with the first presentation
+  if (t > 0) {
+    memcpy(pieces[pool[0]].data, head->data, (size_t)t * MAX_LANES);
+    memcpy(pieces[pool[0]].strb, head->strb, (size_t)t * MAX_LANES);
+  }
+
   // Rebind, then retire the pieces passed over
   for (int k = 0; k < bound_count; k++) {
     piece_t *piece = &pieces[pieces[bound[k]].alias];
@@ -1736,6 +1784,7 @@ static void choose_by_data(int handle, const uint8_t *bytes, const uint8_t *stro
     piece->target_id = -1;
     piece->orphan_owed = 0;
     piece->mesh_owed = 0;
+    piece->beats_seen = 0;
   }
   for (int k = 0; k < bound_count; k++) {
     piece_t *piece = &pieces[pool[k]];
@@ -1744,6 +1793,7 @@ static void choose_by_data(int handle, const uint8_t *bytes, const uint8_t *stro
     piece->target_id = saved_id[k];
     piece->orphan_owed = saved_orphan[k];
     piece->mesh_owed = saved_mesh[k];
+    piece->beats_seen = k == 0 ? t : 0;
     pieces[bound[k]].alias = pool[k];
   }
   for (int p = first; p >= 0 && p != chosen; p = pieces[p].next) {
@@ -1808,7 +1858,9 @@ int gx_model_tgt_wbeat(int handle, const uint32_t *data, const uint32_t *strb, i
   lanes_from_words(data, bytes);
   strobes_from_words(strb, strobes);
   piece = &pieces[pieces[handle].alias];
-  if (piece->state == PIECE_PRESENTED && piece->beats_seen == 0) choose_by_data(handle, bytes, strobes);
+  if (piece->state == PIECE_PRESENTED && piece->beats_seen < piece->beats) {
+    choose_by_data(handle, piece->beats_seen, bytes, strobes);
+  }
 
   piece = &pieces[pieces[handle].alias];
   txn = &txns[piece->txn];
