@@ -204,7 +204,7 @@ Tests that fail
 Open faults
 -----------
 
-No data corruption or hang is open. The reference model expects the data of
+No known data corruption or hang is open. The reference model expects the data of
 an R beat that the subordinate returned shortly before its port reset,
 which the interface specification lets the target answer with SLVERR (see
 Target port reset alone), so the reset tests can fail on such a timing. A
