@@ -1276,8 +1276,8 @@ int gx_model_rbeat(int node, int id, const uint32_t *data, int resp, int last) {
     }
     for (int lane = 0; lane < txn->port_bytes; lane++) {
       if (valid[lane] && seen[lane] != expected[lane]) {
-        return fail("node %d: RDATA lane %d of beat %d of [%s] is 0x%02x, expected 0x%02x", node, lane, beat, text,
-                    seen[lane], expected[lane]);
+        return fail("node %d: RDATA lane %d of beat %d of [%s] is 0x%02x, expected 0x%02x (RRESP %d)", node, lane, beat,
+                    text, seen[lane], expected[lane], resp);
       }
     }
     if (txn->must_match >= 0) {
@@ -2114,6 +2114,18 @@ int gx_model_presented(int handle) {
        p++)
     if (pieces[p].state != PIECE_WAITING) count++;
   return count;
+}
+
+// W beats of a write seen at its target ports, and the beats of its pieces in all
+int gx_model_tgt_wbeats_seen(int handle, int *total) {
+  int seen = 0;
+  *total = 0;
+  for (int p = txns[handle].first_piece; txns[handle].target >= 0 && p < txns[handle].first_piece + txns[handle].pieces;
+       p++) {
+    seen += pieces[p].beats_seen;
+    *total += pieces[p].beats;
+  }
+  return seen;
 }
 
 // IDs of one direction in flight at an initiator port

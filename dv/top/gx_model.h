@@ -71,6 +71,7 @@ void gx_model_mesh_reset(int asserted, int64_t time);
 // Full tables
 void gx_model_check_id_limit(int on);
 int gx_model_presented(int handle);
+int gx_model_tgt_wbeats_seen(int handle, int *total);
 int gx_model_ids_out(int node, int write);
 int gx_model_tgt_ids(int node, int write, int crit);
 

@@ -1581,6 +1581,7 @@ module gx_noc_tb;
 `include "gx_tb_stray.svh"
 `include "gx_tb_waiting.svh"
 `include "gx_tb_reset_edge.svh"
+`include "gx_tb_reset_cut.svh"
 
   // The mesh reset clears its registers only at the second clock edge after
   // power-on, and they hold the seed's values until then, so the assertions
@@ -1690,6 +1691,7 @@ module gx_noc_tb;
       "qos_waiting": run_qos_waiting();
       "narrow_hold": run_narrow_hold();
       "reset_edge": run_reset_edge();
+      "reset_cut": run_reset_cut();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 

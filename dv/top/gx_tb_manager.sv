@@ -267,6 +267,43 @@ module gx_tb_manager
     end
   endfunction
 
+  // The reset falls at this edge, so its handshakes are counted and never reach the model
+  function automatic void take_cut();
+    cut_text = "";
+    if (req.ar_valid && rsp.ar_ready) begin
+      cut_requests.push_back(ar_txn);
+      cut_sources.push_back(Node);
+      cut_ar++;
+      cut_text = {cut_text, $sformatf(" AR addr 0x%010h len %0d", ar_txn.addr, ar_txn.len)};
+    end
+    if (req.aw_valid && rsp.aw_ready) begin
+      cut_requests.push_back(aw_txn);
+      cut_sources.push_back(Node);
+      cut_aw++;
+      cut_text = {cut_text, $sformatf(" AW addr 0x%010h len %0d", aw_txn.addr, aw_txn.len)};
+    end
+    if (req.w_valid && rsp.w_ready) begin
+      cut_w++;
+      cut_w_tag = w_queue[0].txn.tag;
+      cut_text = {cut_text, $sformatf(" W beat %0d of %0d of the write at 0x%010h", w_queue[0].beat,
+                                      w_queue[0].txn.len + 1, w_queue[0].txn.addr)};
+    end
+  endfunction
+
+  // AXI lets every payload take any value in reset. With reset_noise each one is inverted, so
+  // that a register that samples it late sees every bit change.
+  function automatic void enter_reset();
+    gx_axi_req512_t held;
+    held = '0;
+    if (reset_noise) begin
+      held.ar = ~req.ar;
+      held.aw = ~req.aw;
+      held.w = ~req.w;
+    end
+    clear_state();
+    req <= held;
+  endfunction
+
   initial begin
     cycle = 0;
     edges_since_reset = 0;
@@ -274,7 +311,7 @@ module gx_tb_manager
     req = '0;
   end
 
-  always @(negedge rst_n) clear_state();
+  always @(negedge rst_n) enter_reset();
 
   // An access waiting at the release is presented in the first cycle after it
   always @(posedge rst_n) begin
@@ -290,6 +327,9 @@ module gx_tb_manager
     cycle++;
     if (!rst_n) begin
       check_quiet();
+    end else if (cut_init[Node]) begin
+      cut_init[Node] = 0;
+      take_cut();
     end else begin
       edges_since_reset++;
       aw_taken_now = 0;

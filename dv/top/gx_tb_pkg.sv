@@ -61,6 +61,7 @@ package gx_tb_pkg;
   import "DPI-C" function void gx_model_mesh_reset(input int asserted, input longint at_ps);
   import "DPI-C" function void gx_model_check_id_limit(input int on);
   import "DPI-C" function int gx_model_presented(input int handle);
+  import "DPI-C" function int gx_model_tgt_wbeats_seen(input int handle, output int total);
   import "DPI-C" function int gx_model_ids_out(input int node, input int write);
   import "DPI-C" function int gx_model_tgt_ids(input int node, input int write, input int crit);
   import "DPI-C" function int gx_model_outstanding(input int node);
@@ -221,6 +222,22 @@ package gx_tb_pkg;
   bit crit_first;
   longint crit_wlast_cycle[MaxNodes][$];  // mesh cycle of each critical WLAST handshake
 
+  // Port resets that fall at a rising edge of the port clock. A test arms a port before the edge
+  // at which its reset falls, and the BFM there reports no handshake of that edge to the model
+  // and counts it instead.
+  bit      cut_init[MaxNodes];
+  bit      cut_tgt[MaxNodes];
+  bit      reset_noise;          // a BFM inverts its payload as it enters reset
+  gx_txn_t cut_requests[$];      // ARs and AWs of cut handshakes, with their sources
+  int      cut_sources[$];
+  int      cut_ar;
+  int      cut_aw;
+  int      cut_w;
+  int      cut_r;
+  int      cut_b;
+  int      cut_w_tag;            // tag of the write whose W beat was cut
+  string   cut_text;             // what the BFM cut last
+
   // Address pages: every page the region table names, and a few that it leaves unmapped
   longint mapped_pages[MaxNodes][$];
   longint unmapped_pages[$];
@@ -313,6 +330,20 @@ package gx_tb_pkg;
     end
     unmapped_pages.delete();
     handle_of_tag.delete();
+    reset_noise = 0;
+    cut_requests.delete();
+    cut_sources.delete();
+    cut_ar = 0;
+    cut_aw = 0;
+    cut_w = 0;
+    cut_r = 0;
+    cut_b = 0;
+    cut_w_tag = -1;
+    cut_text = "";
+    for (int node = 0; node < MaxNodes; node++) begin
+      cut_init[node] = 0;
+      cut_tgt[node] = 0;
+    end
   endfunction
 
   function automatic bit percent(int pct);

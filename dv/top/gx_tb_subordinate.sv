@@ -118,6 +118,13 @@ module gx_tb_subordinate
     int piece;
     int open_bursts;
     ax = write ? req.aw : req.ar;
+    foreach (cut_requests[i]) begin
+      if (cut_requests[i].write == write && ax.addr == cut_requests[i].addr[39:0]
+          && ax.cache == cut_requests[i].cache && ax.prot == cut_requests[i].prot) begin
+        fail($sformatf("target %0d: %s addr 0x%010h len %0d presented, whose handshake the reset of initiator %0d cut",
+                       Node, write ? "AW" : "AR", ax.addr, ax.len, cut_sources[i]));
+      end
+    end
     piece = gx_model_tgt_req(Node, write, int'(ax.id), longint'(ax.addr), int'(ax.len),
                              int'(ax.size), int'(ax.burst), int'(ax.lock), int'(ax.cache),
                              int'(ax.prot), int'(ax.qos), now_ps());
@@ -448,6 +455,31 @@ module gx_tb_subordinate
     end
   endfunction
 
+  // The reset falls at this edge, so its R beat and B are counted and never reach the model
+  function automatic void take_cut();
+    cut_text = "";
+    if (rsp.r_valid && req.r_ready && stray_r_busy == 0) begin
+      cut_r++;
+      cut_text = $sformatf(" R beat %0d of %0d (RID %0d)", reads[r_slot].beat, reads[r_slot].len + 1,
+                           reads[r_slot].id);
+    end
+    if (rsp.b_valid && req.b_ready && stray_b_busy == 0) begin
+      cut_b++;
+      cut_text = {cut_text, $sformatf(" B (BID %0d)", writes[b_slot].id)};
+    end
+  endfunction
+
+  function automatic void enter_reset();
+    gx_axi_rsp512_t held;
+    held = '0;
+    if (reset_noise) begin
+      held.r = ~rsp.r;
+      held.b = ~rsp.b;
+    end
+    clear_state();
+    rsp <= held;
+  endfunction
+
   initial begin
     cycle = 0;
     edges_since_reset = 0;
@@ -456,7 +488,7 @@ module gx_tb_subordinate
     rsp = '0;
   end
 
-  always @(negedge rst_n) clear_state();
+  always @(negedge rst_n) enter_reset();
 
   always @(posedge rst_n) edges_since_reset = 0;
 
@@ -464,6 +496,9 @@ module gx_tb_subordinate
     cycle++;
     if (!rst_n) begin
       check_quiet();
+    end else if (cut_tgt[Node]) begin
+      cut_tgt[Node] = 0;
+      take_cut();
     end else begin
       edges_since_reset++;
       sample();
