@@ -96,6 +96,8 @@ module gx_rob_room
   logic                                          grant_takes_tag;
   logic                                          takes_tag_next;
   logic   [MaxPacketBeats:0]                     grant_beats_is;
+  logic   [  NumClasses-1:0][PacketBeatsWidth-1:0] pool_beats_m1_q;
+  logic   [  NumClasses-1:0][PacketBeatsWidth-1:0] grow_beats_m1_q;
 
   // Checks
   logic   [  NumClasses-1:0][  MaxPacketBeats:0] pool_at_least;
@@ -204,7 +206,8 @@ module gx_rob_room
   // fast fields out of that adder, and a first packet leaves the choice
   // between a lone one and the first of several to grant_last, so the fast
   // port's last flag reaches only the registers it did before. Each class has
-  // its own copy to halve the fanout.
+  // its own copy of these, and of the grant's beat count for each of its two
+  // shifts, to keep their fanout off the ready.
   localparam logic [2:0] KindNone = 3'b001;
   localparam logic [2:0] KindFirst = 3'b010;
   localparam logic [2:0] KindLater = 3'b100;
@@ -234,18 +237,24 @@ module gx_rob_room
       later_shift_q   <= {NumClasses{CostWidth'(MaxPacketBeats)}};
       grant_open_q    <= '0;
       grant_takes_tag <= 1'b0;
+      pool_beats_m1_q <= '0;
+      grow_beats_m1_q <= '0;
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
-        kind_q[c]        <= kind_taken;
-        later_shift_q[c] <= later_shift_next;
-        grant_open_q[c]  <= take_valid && !take_decerr && take_crit == c[0];
+        kind_q[c]          <= kind_taken;
+        later_shift_q[c]   <= later_shift_next;
+        grant_open_q[c]    <= take_valid && !take_decerr && take_crit == c[0];
+        pool_beats_m1_q[c] <= take_beats_m1[PacketBeatsWidth-1:0];
+        grow_beats_m1_q[c] <= take_beats_m1[PacketBeatsWidth-1:0];
       end
       grant_takes_tag <= takes_tag_next;
     end
   end
 
-  for (genvar a = 0; a <= MaxPacketBeats; a++) begin : g_grant_beats
-    assign grant_beats_is[a] = grant_beats == acc_t'(a);
+  // One-hot beats of the grant, decoded from the register without the adder
+  assign grant_beats_is[0] = 1'b0;
+  for (genvar a = 1; a <= MaxPacketBeats; a++) begin : g_grant_beats
+    assign grant_beats_is[a] = grant_beats_m1[PacketBeatsWidth-1:0] == PacketBeatsWidth'(a - 1);
   end
 
   // Answers of every check at a count of free slots or open beats
@@ -308,7 +317,7 @@ module gx_rob_room
 
     // Pool after the grant, for each kind of cost
     assign pool_single = (MaxPacketBeats + 1)'(slots_at_least_q[CostRange+MaxPacketBeats:MaxPacketBeats+1] >>
-        grant_beats_m1[PacketBeatsWidth-1:0]);
+        pool_beats_m1_q[c]);
     assign pool_later = (MaxPacketBeats + 1)'(slots_at_least_q >> later_shift_q[c]);
     assign pool_at_least[c] =
         ({(MaxPacketBeats + 1){kind_q[c][0]}} & slots_at_least_q[MaxPacketBeats+:MaxPacketBeats+1]) |
@@ -319,7 +328,7 @@ module gx_rob_room
 
     // Open beats after the grant
     assign grown = beats_one_hot(
-        (MaxPacketBeats + 1)'(beats_at_least_q >> ~grant_beats_m1[PacketBeatsWidth-1:0])
+        (MaxPacketBeats + 1)'(beats_at_least_q >> ~grow_beats_m1_q[c])
     );
     assign grant_here = grant_open_q[c] && !(grant_first && grant_last);
 
@@ -482,6 +491,11 @@ module gx_rob_room
   class_copies_agree :
   assert property (@(posedge clk) disable iff (!rst_n)
       kind_q[1] == kind_q[0] && (kind_q[0] != KindLater || later_shift_q[1] == later_shift_q[0]));
+
+  beats_copies_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid |-> pool_beats_m1_q == {NumClasses{grant_beats_m1[PacketBeatsWidth-1:0]}} &&
+      grow_beats_m1_q == {NumClasses{grant_beats_m1[PacketBeatsWidth-1:0]}});
 
   open_grant_follows_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
