@@ -183,6 +183,21 @@ module gx_init_read
   gx_head_t                   cont_head;
   gx_head_t                   held_head;
 
+  // Fields that a splitter step can move, in the state (page offset, both beat
+  // counts and the first flag) and in a piece (page offset, beats and flags).
+  // The others, the page and the size among them, stay for the whole burst.
+  localparam logic [StateWidth-1:0] StateStepped = {
+    (AddrWidth - 12)'(0), 12'hfff, 11'h7ff, 11'h7ff, 12'h000, 1'b0, 1'b0, 5'h00, 3'h0, 1'b1
+  };
+  localparam piece_t PieceStepped = '{
+      addr: AddrWidth'(12'hfff),
+      beats_m1: '1,
+      size: '0,
+      burst: '0,
+      first: 1'b1,
+      last: 1'b1
+  };
+
   // Next values of the held and splitter registers, with and without a grant
   piece_t                     held_piece_kept;
   piece_t                     held_piece_granted;
@@ -501,10 +516,14 @@ module gx_init_read
     end
   end
 
+  // rd_req_ready picks only the fields that a step moves, which keeps its
+  // fanout down. The others of a grant are those kept.
   always_ff @(posedge clk) begin
     if (!held_q) held_burst_q <= new_burst;
-    held_piece_q <= rd_req_ready ? held_piece_granted : held_piece_kept;
-    held_state_q <= rd_req_ready ? held_state_granted : held_state_kept;
+    held_piece_q <= held_piece_kept & ~PieceStepped |
+        (rd_req_ready ? held_piece_granted : held_piece_kept) & PieceStepped;
+    held_state_q <= held_state_kept & ~StateStepped |
+        (rd_req_ready ? held_state_granted : held_state_kept) & StateStepped;
   end
 
   // Later pieces. The first piece was cut from the AR, so the splitter
@@ -539,7 +558,8 @@ module gx_init_read
 
   always_ff @(posedge clk) begin
     if (!cont_q) cont_burst_q <= new_burst;
-    cont_state_q <= rd_req_ready ? cont_state_granted : cont_state_kept;
+    cont_state_q <= cont_state_kept & ~StateStepped |
+        (rd_req_ready ? cont_state_granted : cont_state_kept) & StateStepped;
   end
 
   // Unmapped burst event
@@ -563,6 +583,19 @@ module gx_init_read
       ar_valid && !ar_ready |=> $stable(
       {ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_cache, ar_prot, ar_qos}
   ));
+
+  // A step keeps every field outside the stepped masks
+  held_step_keeps_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_q |-> ((held_next_state ^ held_state_q) & ~StateStepped) == '0);
+
+  cont_step_keeps_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cont_q |-> ((cont_next_state ^ cont_state_q) & ~StateStepped) == '0);
+
+  step_keeps_piece :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_q && !held_skip_q |-> ((held_next_piece ^ held_piece_q) & ~PieceStepped) == '0);
 
   slot_entry_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
