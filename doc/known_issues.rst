@@ -74,9 +74,12 @@ Missed targets
        both builds, and the router, the configuration unit and the local
        link have no failing path. The target meets in the small build and
        misses by 19.5 ps inside its request side in the large one.
-       ``make synth_small`` misses the mesh clock by 235.2 ps with 416
-       failing end points (187.2 ps and 182 on the tree before the reset
-       domains of the mesh-clock ports were separated, 412.1 ps and 3,650
+       ``make synth_small`` misses the mesh clock by 125.2 ps with 70
+       failing end points, and by 174.6 to 387.3 ps over four other
+       synthesis seeds of the same RTL (235.2 ps and 416 before the fanout
+       changes in the reorder buffer's room and the initiator's read path,
+       187.2 ps and 182 before the reset domains of the mesh-clock ports
+       were separated, 412.1 ps and 3,650
        before the second round, 464.3 ps before the first), and its layout
        estimate meets with 41 ps to spare. ``make synth`` misses by 366.4
        ps with 1,325 failing end points on this tree, worst from the
@@ -105,13 +108,11 @@ Missed targets
        ==========================================  ==========================  ==========  ==========
 
        The small build fails in the initiator, its converter and the
-       reorder buffer only: the 512-bit mesh-clock converter's AR buffer
-       head into the reorder buffer's registered grant and the initiator's
-       held and slot registers (node 3, -235.2 ps), the reorder buffer's
-       registered grant into the initiator's held state and injection (node
-       0, -227.0 ps, 74 end points), the asynchronous AR crossing into the
-       read path (node 1, -199.2 ps), the read path's held piece into its
-       held state (node 1, -184.6 ps, 70 end points) and smaller ones.
+       reorder buffer only: the reorder buffer's room into the initiator's
+       held register (node 1, -125.2 ps), the read path's slot entry into
+       the reorder buffer's grant registers and the initiator into its
+       injection stage (nodes 0 and 3), and at other seeds the asynchronous
+       AR crossing's head into the first piece's split (up to -387.3 ps).
        The initiator's request fields of the reservation round trip are
        picked behind the regulator's paid decision for the held piece, which reads the node's rate register in the same cycle,
        and its held and splitter registers take the first piece that is cut

@@ -120,9 +120,9 @@ row says synthesis. Targets are the customer's requirements.
 | RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 97.4% of lines (3,325 of 3,412), 92.3% of branches (28,092 of 30,441), all 82 runs passing, on this tree | `make coverage` |
 | mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 72 rows: 66 killed, 5 proved equivalent by their proofs (m011, m032, m045, m065, m070), 1 waived (m082, the converter's unused port form) | `make mutants` |
 | worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -366.4 ps, 1,325 failing end points, from the initiator's read path into the reorder buffer's room at node 6; every port clock meets; layout estimate 17 ps short, on the tree before the fanout changes in the reorder buffer's room and the initiator's read path, not run since (missed, see the known issues) | `make synth` |
-| the same, small build (synthesis) | at least 0 ps | -125.2 ps, 70 failing end points, from the reorder buffer's room into the initiator's held register at node 1; the figure moves by about 100 ps with the synthesis seed; layout estimate met by 87 ps (missed, see the known issues) | `make synth_small` |
+| the same, small build (synthesis) | at least 0 ps | -125.2 ps, 70 failing end points, from the reorder buffer's room into the initiator's held register at node 1; -174.6 to -387.3 ps over four other synthesis seeds of the same RTL; layout estimate met by 87 ps (missed, see the known issues) | `make synth_small` |
 | cells, registers, area with macros, macros, large build (synthesis) | none | 6,573,588 cells, 1,560,664 registers, 1,100,334 um2, 640 register file macros | `make synth` |
-| the same, small build (synthesis) | none | 957,168 cells, 238,476 registers, 148,158 um2, 52 register file macros | `make synth_small` |
+| the same, small build (synthesis) | none | 955,793 cells, 238,428 registers, 52 register file macros (area not read from that run) | `make synth_small` |
 
 The 512-bit target port is limited by its 256-bit local link. Synthesis
 times setup before placement only.
