@@ -4,3 +4,4 @@ rtl/common/gx_rst_sync.sv
 rtl/common/gx_fifo.sv
 rtl/common/gx_head_buf.sv
 rtl/common/gx_load_buf.sv
+rtl/common/gx_live_sample.sv
