@@ -13,8 +13,10 @@ reviews, each by one reviewer before the RTL, found C1 to C14 in the
 registered boundaries of the tiles, K1 to K6 in the critical write
 staging, R2-1 to R2-8 in the second round of the registered boundaries,
 P1 to P6 in the injection order of the local link and the bulk
-response staging, and RR1 to RR10 in the reset domains of mesh-clock
-ports. The last column
+response staging, RR1 to RR10 in the reset domains of mesh-clock
+ports, and RR11 to RR20 in the dropping of handshakes that a port reset
+cuts. R12 to R14 were found in the plan for a reservation by credits and a
+bounded critical population, whose RTL is not built yet. The last column
 names the test or run that covers the row, and "not yet covered" where that
 test does not exist yet.
 
@@ -762,3 +764,150 @@ differed on the mesh reset's assertion, and the table keeps the outcome.
        that lint does not follow (a reset used through a continuous
        assignment).
      - ``make lint``.
+
+Review of dropping handshakes cut by a port reset
+-------------------------------------------------
+
+A port reset that falls just before a rising edge can cut a handshake at
+that edge, so that the capturing flops on the other side take a mix of old
+and new bits. The change samples each port reset on the falling edge and
+drops what was taken at the rising edge before it if the reset had fallen
+by then. One reviewer read the plan against the RTL before any of it was
+written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 32 32 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - RR11
+     - major
+     - At an asynchronous target port the plan published a kept R beat or
+       B at the rising edge after its push. With the port at half the mesh
+       clock that is up to one mesh cycle after ``tgt_rst_n`` falls, which
+       can come after the mesh side has decided that the response FIFOs are
+       empty. The beat is then answered with SLVERR and also delivered.
+     - The write pointer is published by a falling-edge register, so the
+       last kept entry is published before the reset falls. A cut entry is
+       rolled back at the next rising edge.
+     - ``common_cross`` and its variants at half and twice the mesh clock,
+       ``top_reset_cut_async_*``.
+   * - RR12
+     - major
+     - The constraints bounded the pointer crossing from the write pointer,
+       which is no longer the synchronizer's source at those FIFOs.
+     - Both constraint files bound the published pointer as well.
+     - ``make synth``, ``make pnr-conv_tgt512`` (crossings report).
+   * - RR13
+     - major
+     - The port READYs were cut by the reset tree and the drop was decided
+       by another branch of it. With enough skew the reset cuts a handshake
+       at one edge and reaches the deciding flop only after the falling
+       edge, so the torn entry is kept.
+     - The READYs that the change covers are gated by the deciding flop's
+       own output, so the cut and the decision come from one node.
+     - ``top_reset_cut_*`` (behaviour). The skew itself is not simulated.
+   * - RR14
+     - major
+     - Half-cycle paths from the falling-edge register reached the port
+       READYs, the room into the port side's registers and the read
+       converter's lookup.
+     - READY and room are taken from the full count, which differs from
+       the shown count only while the port side is held in reset. Valid,
+       pops and the flush logic use the shown entries.
+     - ``make synth``, ``make synth_small``, ``make pnr``.
+   * - RR15
+     - minor
+     - The R crossing of an asynchronous target gets later with no reset at
+       all, which moves the crossing delay and the RREADY figures of the
+       specification and the testbench's RREADY allowance.
+     - The specification gives the new delay and figures.
+     - ``top_rready_*``.
+   * - RR16
+     - minor
+     - ``common_cross`` drops the port reset 0.9 ns after its last push,
+       inside the new window, and would then fail for a correct design.
+     - Its scoreboard drops a beat taken less than half a port cycle before
+       the reset, and variants at other clock ratios reset in the second
+       half of the cycle.
+     - ``common_cross`` and its variants.
+   * - RR17
+     - minor
+     - At an asynchronous initiator port a request taken within half a cycle
+       before the reset can still reach the initiator, so the rule cannot
+       be stated for every port.
+     - The rule covers mesh-clock initiator ports and every target port.
+       Asynchronous initiator ports keep their own rule.
+     - ``top_reset_init_*``.
+   * - RR18
+     - minor
+     - Reset values of the falling-edge register and the published pointer
+       were not given.
+     - Both are cleared, the published pointer also when its side closes,
+       and it keeps the one-bit gray check.
+     - ``common_cross``, assertions in every test.
+   * - RR19
+     - minor
+     - The falling-edge register samples a flop of the port's reset domain
+       and can go metastable.
+     - It has half a cycle to settle before it is used, and the known
+       issues list it.
+     - Not testable in RTL simulation.
+   * - RR20
+     - minor
+     - In RTL simulation the window is exact, so a model that accepted
+       either outcome throughout it would let a missing drop pass.
+     - The reference model requires the drop for a reset a quarter cycle
+       after the edge and the keep for one three quarters after it.
+     - ``top_reset_cut_*``, the reset tests of every build.
+
+Review of the reservation by credits and the critical population
+----------------------------------------------------------------
+
+The architecture plans a reservation in the reorder buffer by credits
+that the initiator holds, a regulator that decides from registers, an
+outstanding limit per initiator and a bulk backlog limit per target. One
+reviewer read that plan. Its RTL is not built yet, so no row is covered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 32 32 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - R12
+     - critical
+     - A decision made a cycle ahead spends the same tokens and room twice.
+       With a bucket of 18 flits, an outstanding limit of 2 and one
+       critical read out, two 16-beat pieces of one split burst each see
+       room for 18 flits and one read below the limit, and both issue.
+     - The early decision counts what issued in the cycle in which it is
+       made.
+     - Not yet covered. The planned test sends split critical bursts and
+       back-to-back critical ARs at a small bucket and limits of 1 and 2,
+       with assertions on the outstanding count and the bucket.
+   * - R13
+     - major
+     - A register of its own for the width arithmetic of a request at a
+       port of another width adds a cycle to every read of that port.
+     - The width arithmetic is done as the request enters the port buffer
+       or in the decode cycle. The RTL packs narrow AR and AW as they enter
+       the buffer. A critical read still takes ``2H + 6`` (known issues).
+     - ``top_zero_load_small`` and ``top_zero_load_large`` cover bulk reads
+       of every port width. Critical reads are not yet covered.
+   * - R14
+     - critical
+     - A critical write whose target staging is full holds VC 0 on every
+       link behind it, so a critical read to another target waits for the
+       first target's subordinate, which the bound leaves out.
+     - The bound counts, for every packet that can share a VC with the
+       flow, its wait at its own destination, made finite by the population
+       and the bulk backlog limits.
+     - Not yet covered. The bound is missed today (known issues).

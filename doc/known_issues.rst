@@ -65,6 +65,15 @@ Missed targets
        7,564 critical packets among 100,498), a run made on the tree before
        the target's critical write staging and output buffers, and not
        repeated on this tree.
+   * - zero-load latency of a critical read
+     - Not met. A critical read whose charge is in the bucket spends one
+       more cycle in the initiator's held register, so its ARVALID rises at
+       ``2H + 6`` against the required ``2H + 5`` (the interface
+       specification, "Latency"). This follows from the RTL and is not
+       measured by a test. ``top_zero_load_small`` and
+       ``top_zero_load_large`` send bulk reads only, which meet
+       ``2H + 5``. The reservation by credits that the architecture plans
+       for this is not built (the design review, R12 and R13).
    * - 384 MHz at the ASAP7 slow corner
      - Not met, after two rounds of the registered unit boundaries. Every
        AXI and APB input goes into a register, every output comes from one,
