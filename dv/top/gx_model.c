@@ -15,6 +15,8 @@
 #define PAGE_BYTES 4096
 #define PAGE_BUCKETS 4096
 #define MAX_EPISODES 64
+#define MAX_RECENT 64
+#define KEEP_LATE MAX_RECENT
 
 enum { RESP_OKAY = 0, RESP_EXOKAY = 1, RESP_SLVERR = 2, RESP_DECERR = 3 };
 enum { BURST_FIXED = 0, BURST_INCR = 1, BURST_WRAP = 2 };
@@ -69,6 +71,9 @@ typedef struct {
   int filled;  // a mesh reset has started filling its W beats
   int alias;   // as a handle: the piece its presentation stands for
   int handle;  // the handle whose presentation this piece is, or -1
+  int late;    // has a response a target reset may have overtaken
+  int64_t cut_time;   // handshake of a response the target reset dropped
+  int64_t cut_reset;
 } piece_t;
 
 typedef struct {
@@ -103,7 +108,16 @@ typedef struct {
   uint32_t *floor;  // versions this read must see, per burst byte
   int64_t floor_base;
   int floor_bytes;
+  int64_t cut_time;  // handshake of the request or a W beat the initiator reset dropped
+  int64_t cut_reset;
 } txn_t;
+
+// R beat (beat >= 0) or B taken at a target port
+typedef struct {
+  int handle;
+  int beat;
+  int64_t time;
+} handshake_t;
 
 typedef struct {
   int64_t assert_time;
@@ -180,6 +194,8 @@ static int read_in_progress[MAX_NODES];
 static int made_up_seen[MAX_NODES];
 static int orphans_owed[MAX_NODES];
 static int64_t reaccept_time[MAX_NODES];
+static int last_wbeat_txn[MAX_NODES];
+static int64_t last_wbeat_time[MAX_NODES];
 
 // Per target: presentation queues per source, class and direction
 static int flow_head[MAX_NODES][MAX_NODES][2][2];
@@ -202,6 +218,10 @@ static int check_id_limit;
 // Target reset episodes
 static episode_t episodes[MAX_NODES][MAX_EPISODES];
 static int episode_count[MAX_NODES];
+
+// Latest responses at each target port, as a ring
+static handshake_t recent[MAX_NODES][MAX_RECENT];
+static int recent_count[MAX_NODES];
 
 // Memory of the subordinates
 static page_t *page_table[PAGE_BUCKETS];
@@ -370,8 +390,10 @@ void gx_model_init(int x, int y, int flit_bits, int regions, int share, int same
     made_up_seen[n] = 0;
     orphans_owed[n] = 0;
     reaccept_time[n] = -1;
+    last_wbeat_txn[n] = -1;
     mesh_hit_owed[n] = 0;
     episode_count[n] = 0;
+    recent_count[n] = 0;
     init_period[n] = mesh_period;
     tgt_period[n] = mesh_period;
     for (int d = 0; d < 2; d++) {
@@ -1023,7 +1045,7 @@ static void strobes_from_words(const uint32_t *words, uint8_t *strobes) {
   for (int lane = 0; lane < MAX_LANES; lane++) strobes[lane] = (uint8_t)((words[lane / 32] >> (lane % 32)) & 1);
 }
 
-int gx_model_wbeat(int node, const uint32_t *data, const uint32_t *strb, int last) {
+int gx_model_wbeat(int node, const uint32_t *data, const uint32_t *strb, int last, int64_t time) {
   txn_t *txn;
   int handle;
   int beat;
@@ -1049,6 +1071,8 @@ int gx_model_wbeat(int node, const uint32_t *data, const uint32_t *strb, int las
     txn->wstrb[beat * MAX_LANES + lane] = strobes[lane];
   }
   txn->beats_in++;
+  last_wbeat_txn[node] = handle;
+  last_wbeat_time[node] = time;
   stats[GX_STAT_WBEATS]++;
   if (txn->beats_in == txn->len + 1) w_order_head[node]++;
   return 0;
@@ -1076,16 +1100,25 @@ static int reset_window(const piece_t *piece) {
 
 static int reset_eligible(const piece_t *piece) { return piece->state == PIECE_WAITING && reset_window(piece); }
 
+// A port beat taken shortly before a target reset carries its rank among the responses taken
+// then, from 2 up, and counts as received only below the cut-off rank keep
+static int beat_kept(const piece_t *piece, int beat, int keep) {
+  int seen = piece->beat_seen[beat];
+  return seen == 1 || (seen >= 2 && seen - 2 < keep);
+}
+
 // RRESP of the network beat that holds byte x: the worst of the port beats of the piece that
 // fall in it, including port beats past the burst's last byte. A beat cut by a target reset
 // adds SLVERR for its missing port beats. Returns -1 while a port beat is still owed.
-static int network_beat_resp(const piece_t *piece, int beat, int64_t x) {
+static int network_beat_resp(const piece_t *piece, int beat, int64_t x, int keep) {
   int64_t low;
   int64_t high;
   int64_t aligned;
   int resp = RESP_OKAY;
-  int cut = piece->state == PIECE_RESET_HIT || piece->state == PIECE_MADE_UP;
-  if (piece->burst == BURST_FIXED) return piece->beat_seen[beat] ? piece->beat_resp[beat] : cut ? RESP_SLVERR : -1;
+  int cut = piece->state == PIECE_RESET_HIT || piece->state == PIECE_MADE_UP || piece->late;
+  if (piece->burst == BURST_FIXED) {
+    return beat_kept(piece, beat, keep) ? piece->beat_resp[beat] : cut ? RESP_SLVERR : -1;
+  }
   low = align_down(x, piece->zn);
   high = low + piece->zn;
   aligned = align_down(piece->addr, piece->zt);
@@ -1093,7 +1126,7 @@ static int network_beat_resp(const piece_t *piece, int beat, int64_t x) {
     int64_t start = t == 0 ? piece->addr : aligned + (int64_t)t * piece->zt;
     int64_t end = aligned + (int64_t)(t + 1) * piece->zt;
     if (end <= low || start >= high) continue;
-    if (piece->beat_seen[t]) {
+    if (beat_kept(piece, t, keep)) {
       resp = worse(resp, piece->beat_resp[t]);
     } else if (cut) {
       resp = worse(resp, RESP_SLVERR);
@@ -1105,7 +1138,7 @@ static int network_beat_resp(const piece_t *piece, int beat, int64_t x) {
 }
 
 // Expected bytes and RRESP of manager beat j; returns -1 when the data is not there yet
-static int expected_read_beat(txn_t *txn, int j, uint8_t *bytes, uint8_t *valid, int *resp, char *why,
+static int expected_read_beat(txn_t *txn, int j, int keep, uint8_t *bytes, uint8_t *valid, int *resp, char *why,
                               size_t why_size) {
   int64_t start;
   int64_t end;
@@ -1132,8 +1165,8 @@ static int expected_read_beat(txn_t *txn, int j, uint8_t *bytes, uint8_t *valid,
     }
     piece = &pieces[handle];
     valid[lane] = 1;
-    if (piece->beat_seen[beat]) {
-      int beat_resp = network_beat_resp(piece, beat, x);
+    if (beat_kept(piece, beat, keep)) {
+      int beat_resp = network_beat_resp(piece, beat, x, keep);
       if (beat_resp < 0) {
         snprintf(why, why_size, "piece %d (addr 0x%llx) has a port beat of the network beat of byte 0x%llx owed",
                  piece->index, (long long)piece->addr, (long long)x);
@@ -1141,9 +1174,9 @@ static int expected_read_beat(txn_t *txn, int j, uint8_t *bytes, uint8_t *valid,
       }
       bytes[lane] = piece->data[beat * MAX_LANES + x % tgt_bytes[piece->target]];
       *resp = worse(*resp, beat_resp);
-    } else if (piece->state == PIECE_RESET_HIT || piece->state == PIECE_MADE_UP) {
+    } else if (piece->state == PIECE_RESET_HIT || piece->state == PIECE_MADE_UP || piece->beat_seen[beat]) {
       bytes[lane] = 0;
-      *resp = worse(*resp, network_beat_resp(piece, beat, x));
+      *resp = worse(*resp, network_beat_resp(piece, beat, x, keep));
     } else if (piece->state == PIECE_WAITING && reset_eligible(piece)) {
       piece->state = PIECE_MADE_UP;
       stats[GX_STAT_MADE_UP]++;
@@ -1187,6 +1220,7 @@ static void move_binding(int from_index, int to_index) {
   to->exokay_logged = from->exokay_logged;
   to->mesh_owed = from->mesh_owed;
   to->orphan_owed = from->orphan_owed;
+  to->late = from->late;
   to->handle = from->handle;
   pieces[to->handle].alias = to_index;
   from->data = moved.data;
@@ -1201,6 +1235,7 @@ static void move_binding(int from_index, int to_index) {
   from->exokay_logged = 0;
   from->mesh_owed = 0;
   from->orphan_owed = 0;
+  from->late = 0;
   from->target_id = -1;
   from->handle = -1;
   from->state = PIECE_WAITING;
@@ -1240,6 +1275,13 @@ static void move_shared_ar(txn_t *txn, int j, const uint8_t *seen, int resp) {
     if (own) return;
   }
 
+  // A port beat that a target reset may have overtaken explains the made-up beat as well, and
+  // then the presentation stays where it is
+  for (int64_t x = start; x < end; x++) {
+    int t;
+    if (locate(txn, j, x, &t) == p && pieces[p].beat_seen[t] >= 2) return;
+  }
+
   chain[0] = p;
   length = 1;
   for (int q = p + 1; q < txn->first_piece + txn->pieces && length < 64; q++) {
@@ -1255,6 +1297,47 @@ static void move_shared_ar(txn_t *txn, int j, const uint8_t *seen, int resp) {
   for (int k = length - 2; k >= 0; k--) move_binding(chain[k], chain[k + 1]);
   pieces[p].state = PIECE_MADE_UP;
   stats[GX_STAT_MADE_UP]++;
+}
+
+static int txn_late(const txn_t *txn) {
+  for (int p = txn->first_piece; txn->target >= 0 && p < txn->first_piece + txn->pieces; p++)
+    if (pieces[p].late) return 1;
+  return 0;
+}
+
+// Where a target reset dropped a response of the transaction, when and how long before the reset
+static void reset_note(const txn_t *txn, char *text, size_t size) {
+  text[0] = 0;
+  for (int p = txn->first_piece; txn->target >= 0 && p < txn->first_piece + txn->pieces; p++) {
+    const piece_t *piece = &pieces[p];
+    if (piece->cut_reset == 0) continue;
+    snprintf(text, size, "; target %d took %s of piece %d at %lld ps, %lld ps before its reset at %lld ps",
+             piece->target, piece->write ? "the B" : "an R beat", piece->index, (long long)piece->cut_time,
+             (long long)(piece->cut_reset - piece->cut_time), (long long)piece->cut_reset);
+    return;
+  }
+}
+
+static int read_beat_differs(const txn_t *txn, const uint8_t *seen, int resp, const uint8_t *expected,
+                             const uint8_t *valid, int expected_resp) {
+  if (resp != expected_resp) return 1;
+  for (int lane = 0; lane < txn->port_bytes; lane++)
+    if (valid[lane] && seen[lane] != expected[lane]) return 1;
+  return 0;
+}
+
+// Does the beat fit once the responses taken last before a target reset are counted as lost?
+static int late_read_fits(txn_t *txn, int j, const uint8_t *seen, int resp) {
+  uint8_t expected[MAX_LANES];
+  uint8_t valid[MAX_LANES];
+  int expected_resp;
+  char why[256];
+  if (!txn_late(txn)) return 0;
+  for (int keep = 0; keep < KEEP_LATE; keep++) {
+    if (expected_read_beat(txn, j, keep, expected, valid, &expected_resp, why, sizeof(why)) < 0) continue;
+    if (!read_beat_differs(txn, seen, resp, expected, valid, expected_resp)) return 1;
+  }
+  return 0;
 }
 
 int gx_model_rbeat(int node, int id, const uint32_t *data, int resp, int last) {
@@ -1299,16 +1382,21 @@ int gx_model_rbeat(int node, int id, const uint32_t *data, int resp, int last) {
   if (!(txn->mesh_hit && made_up_ok)) {
     if (!normal_ok) return fail("node %d: normal R beat %d of [%s] after a made-up one", node, beat, text);
     move_shared_ar(txn, beat, seen, resp);
-    if (expected_read_beat(txn, beat, expected, valid, &expected_resp, why, sizeof(why)) < 0) {
+    if (expected_read_beat(txn, beat, KEEP_LATE, expected, valid, &expected_resp, why, sizeof(why)) < 0) {
       return fail("node %d: R beat %d of [%s] too early: %s", node, beat, text, why);
     }
-    if (resp != expected_resp) {
-      return fail("node %d: RRESP %d on beat %d of [%s], expected %d", node, resp, beat, text, expected_resp);
-    }
-    for (int lane = 0; lane < txn->port_bytes; lane++) {
-      if (valid[lane] && seen[lane] != expected[lane]) {
-        return fail("node %d: RDATA lane %d of beat %d of [%s] is 0x%02x, expected 0x%02x (RRESP %d)", node, lane, beat,
-                    text, seen[lane], expected[lane], resp);
+    if (read_beat_differs(txn, seen, resp, expected, valid, expected_resp) && !late_read_fits(txn, beat, seen, resp)) {
+      char note[256];
+      reset_note(txn, note, sizeof(note));
+      if (resp != expected_resp) {
+        return fail("node %d: RRESP %d on beat %d of [%s], expected %d%s", node, resp, beat, text, expected_resp,
+                    note);
+      }
+      for (int lane = 0; lane < txn->port_bytes; lane++) {
+        if (valid[lane] && seen[lane] != expected[lane]) {
+          return fail("node %d: RDATA lane %d of beat %d of [%s] is 0x%02x, expected 0x%02x (RRESP %d)%s", node, lane,
+                      beat, text, seen[lane], expected[lane], resp, note);
+        }
       }
     }
     if (txn->must_match >= 0) {
@@ -1349,7 +1437,7 @@ int gx_model_rbeat(int node, int id, const uint32_t *data, int resp, int last) {
   return 0;
 }
 
-static int expected_bresp(txn_t *txn, int *resp, char *why, size_t why_size) {
+static int expected_bresp(txn_t *txn, int keep, int *resp, char *why, size_t why_size) {
   *resp = RESP_OKAY;
   if (txn->target < 0) {
     *resp = RESP_DECERR;
@@ -1357,9 +1445,9 @@ static int expected_bresp(txn_t *txn, int *resp, char *why, size_t why_size) {
   }
   for (int p = txn->first_piece; p < txn->first_piece + txn->pieces; p++) {
     piece_t *piece = &pieces[p];
-    if (piece->bresp_seen) {
+    if (piece->bresp_seen == 1 || (piece->bresp_seen >= 2 && piece->bresp_seen - 2 < keep)) {
       *resp = worse(*resp, piece->bresp);
-    } else if (piece->state == PIECE_RESET_HIT || piece->state == PIECE_MADE_UP) {
+    } else if (piece->state == PIECE_RESET_HIT || piece->state == PIECE_MADE_UP || piece->bresp_seen) {
       *resp = worse(*resp, RESP_SLVERR);
     } else if (piece->state == PIECE_WAITING && reset_eligible(piece)) {
       piece->state = PIECE_MADE_UP;
@@ -1393,6 +1481,15 @@ static void raise_floors(txn_t *txn) {
   }
 }
 
+static int late_bresp_fits(txn_t *txn, int resp) {
+  int expected;
+  char why[256];
+  if (!txn_late(txn)) return 0;
+  for (int keep = 0; keep < KEEP_LATE; keep++)
+    if (expected_bresp(txn, keep, &expected, why, sizeof(why)) == 0 && expected == resp) return 1;
+  return 0;
+}
+
 int gx_model_bresp(int node, int id, int resp) {
   int handle;
   txn_t *txn;
@@ -1410,10 +1507,14 @@ int gx_model_bresp(int node, int id, int resp) {
   }
   if (resp == RESP_EXOKAY) return fail("node %d: EXOKAY on [%s]", node, text);
   if (!(txn->mesh_hit && resp == RESP_SLVERR)) {
-    if (expected_bresp(txn, &expected, why, sizeof(why)) < 0) {
+    if (expected_bresp(txn, KEEP_LATE, &expected, why, sizeof(why)) < 0) {
       return fail("node %d: B of [%s] too early: %s", node, text, why);
     }
-    if (resp != expected) return fail("node %d: BRESP %d for [%s], expected %d", node, resp, text, expected);
+    if (resp != expected && !late_bresp_fits(txn, resp)) {
+      char note[256];
+      reset_note(txn, note, sizeof(note));
+      return fail("node %d: BRESP %d for [%s], expected %d%s", node, resp, text, expected, note);
+    }
   }
   raise_floors(txn);
   txn->done = 1;
@@ -1564,6 +1665,19 @@ int gx_model_tgt_req(int node, int write, int id, int64_t addr, int len, int siz
           return fail("target %d: %s presented with ID %d, which is in the %s half", node, text, id,
                       crit ? "critical" : "bulk");
         }
+      }
+    }
+    for (int p = 0; p < piece_count; p++) {
+      piece_t *piece = &pieces[p];
+      txn_t *txn = &txns[piece->txn];
+      if (piece->target == node && piece->write == write && piece->state == PIECE_DROPPED && txn->cut_reset &&
+          txn->cut_time == txn->accept_time && piece->addr == addr && piece->len == len && piece->size == size &&
+          piece->burst == burst && txn->cache == cache && txn->prot == prot && txn->qos == qos) {
+        piece_text(piece, text, sizeof(text));
+        return fail("target %d: %s presented, though initiator %d took it at %lld ps, %lld ps before its reset at "
+                    "%lld ps",
+                    node, text, txn->node, (long long)txn->accept_time, (long long)(txn->cut_reset - txn->accept_time),
+                    (long long)txn->cut_reset);
       }
     }
     size_t used = 0;
@@ -1896,10 +2010,16 @@ int gx_model_tgt_wbeat(int handle, const uint32_t *data, const uint32_t *strb, i
                     text, (long long)x);
       }
       if (strobes[lane] != want_strb && !(lenient && !strobes[lane])) {
+        char note[160] = "";
+        if (txn->cut_reset && txn->cut_time != txn->accept_time && j == txn->beats_in) {
+          snprintf(note, sizeof(note), ", that beat taken at %lld ps, %lld ps before the reset at %lld ps",
+                   (long long)txn->cut_time, (long long)(txn->cut_reset - txn->cut_time), (long long)txn->cut_reset);
+        }
         return fail("target %d: WSTRB lane %d of beat %d of %s is %d, expected %d (byte 0x%llx of manager beat %d, "
-                    "%d of %d beats taken at the initiator%s)",
+                    "%d of %d beats taken at the initiator%s%s)",
                     piece->target, lane, t, text, strobes[lane], want_strb, (long long)x, j, txn->beats_in,
-                    txn->len + 1, txn->orphan ? ", initiator reset since" : txn->mesh_hit ? ", mesh reset since" : "");
+                    txn->len + 1, txn->orphan ? ", initiator reset since" : txn->mesh_hit ? ", mesh reset since" : "",
+                    note);
       }
       if (strobes[lane] && bytes[lane] != txn->wdata[j * MAX_LANES + mlane]) {
         return fail("target %d: WDATA lane %d of beat %d of %s is 0x%02x, expected 0x%02x", piece->target, lane, t,
@@ -1954,13 +2074,22 @@ int gx_model_tgt_commit(int handle, int resp) {
   return 0;
 }
 
-int gx_model_tgt_bresp(int handle, int resp) {
+static void note_response(int node, int handle, int beat, int64_t time) {
+  handshake_t *entry = &recent[node][recent_count[node] % MAX_RECENT];
+  entry->handle = handle;
+  entry->beat = beat;
+  entry->time = time;
+  recent_count[node]++;
+}
+
+int gx_model_tgt_bresp(int handle, int resp, int64_t time) {
   piece_t *piece = &pieces[pieces[handle].alias];
   char text[256];
   piece_text(piece, text, sizeof(text));
   if (piece->state != PIECE_PRESENTED) {
     return fail("target %d: B accepted for %s in state %s", piece->target, text, piece_state_name(piece->state));
   }
+  note_response(piece->target, handle, -1, time);
   piece->bresp = resp;
   piece->bresp_seen = 1;
   piece->state = PIECE_DONE;
@@ -2023,7 +2152,7 @@ int64_t gx_model_tgt_beat_addr(int handle, int beat) {
   return start;
 }
 
-int gx_model_tgt_rbeat(int handle, int beat, int resp, int last) {
+int gx_model_tgt_rbeat(int handle, int beat, int resp, int last, int64_t time) {
   piece_t *piece = &pieces[pieces[handle].alias];
   char text[256];
   piece_text(piece, text, sizeof(text));
@@ -2036,6 +2165,7 @@ int gx_model_tgt_rbeat(int handle, int beat, int resp, int last) {
   if (last != (beat == piece->len)) {
     return fail("target %d: testbench RLAST %d on beat %d of %s", piece->target, last, beat, text);
   }
+  note_response(piece->target, handle, beat, time);
   piece->beat_resp[beat] = (uint8_t)resp;
   piece->beat_seen[beat] = 1;
   piece->beats_seen++;
@@ -2059,6 +2189,47 @@ int gx_model_tgt_rbeat(int handle, int beat, int resp, int last) {
 
 // Resets
 
+// A handshake is dropped when its port reset falls before the next falling edge of the port
+// clock. We leave a picosecond open either side of that edge, for the rounding of odd periods.
+static int handshake_cut(int64_t lead, int64_t period) { return lead >= 0 && 2 * lead < period - 1; }
+
+// R beats and B taken up to two port cycles and six mesh cycles before a target reset may reach
+// the target after it and be answered like ones not yet received. Those taken before the next
+// falling edge of the port clock surely are.
+static void overtake_responses(int node, int64_t time) {
+  int64_t window = 2 * tgt_period[node] + 6 * mesh_period;
+  int first = recent_count[node];
+  while (first > 0 && recent_count[node] - first < MAX_RECENT &&
+         time - recent[node][(first - 1) % MAX_RECENT].time <= window)
+    first--;
+  for (int k = first; k < recent_count[node]; k++) {
+    const handshake_t *entry = &recent[node][k % MAX_RECENT];
+    piece_t *piece = &pieces[pieces[entry->handle].alias];
+    if (txns[piece->txn].done || !piece->beat_seen) continue;
+    if (handshake_cut(time - entry->time, tgt_period[node])) {
+      if (entry->beat >= 0) {
+        piece->beat_seen[entry->beat] = 0;
+        piece->beats_seen--;
+      } else {
+        piece->bresp_seen = 0;
+      }
+      if (piece->state == PIECE_DONE) {
+        piece->state = PIECE_RESET_HIT;
+        stats[GX_STAT_RESET_HIT]++;
+      }
+      piece->cut_time = entry->time;
+      piece->cut_reset = time;
+    } else if (entry->beat >= 0) {
+      piece->beat_seen[entry->beat] = (uint8_t)(2 + k - first);
+      piece->late = 1;
+    } else {
+      piece->bresp_seen = 2 + k - first;
+      piece->late = 1;
+    }
+  }
+  recent_count[node] = 0;
+}
+
 void gx_model_tgt_reset(int node, int64_t time) {
   if (episode_count[node] < MAX_EPISODES) {
     episodes[node][episode_count[node]].assert_time = time;
@@ -2072,6 +2243,7 @@ void gx_model_tgt_reset(int node, int64_t time) {
     piece->state = PIECE_RESET_HIT;
     stats[GX_STAT_RESET_HIT]++;
   }
+  overtake_responses(node, time);
   for (int d = 0; d < 2; d++)
     for (int id = 0; id < MAX_IDS; id++) {
       id_owed[node][d][id] = 0;
@@ -2087,7 +2259,35 @@ void gx_model_tgt_release(int node, int64_t time) {
   if (episode_count[node] > 0) episodes[node][episode_count[node] - 1].release_time = time;
 }
 
-void gx_model_init_reset(int node) {
+// Requests and the W beat taken at the last rising edge of the port clock are dropped when the
+// reset falls before the next falling edge
+static void drop_cut_requests(int node, int64_t time) {
+  for (int d = 0; d < 2; d++)
+    for (int id = 0; id < MAX_IDS; id++)
+      for (int h = queue_head[node][d][id]; h >= 0; h = txns[h].next) {
+        txn_t *txn = &txns[h];
+        if (!handshake_cut(time - txn->accept_time, init_period[node])) continue;
+        txn->cut_time = txn->accept_time;
+        txn->cut_reset = time;
+        for (int p = txn->first_piece; txn->target >= 0 && p < txn->first_piece + txn->pieces; p++) {
+          if (pieces[p].state != PIECE_WAITING) continue;
+          pieces[p].state = PIECE_DROPPED;
+          stats[GX_STAT_DROPPED]++;
+        }
+      }
+  if (last_wbeat_txn[node] >= 0 && handshake_cut(time - last_wbeat_time[node], init_period[node])) {
+    txn_t *txn = &txns[last_wbeat_txn[node]];
+    if (!txn->cut_reset) {
+      txn->beats_in--;
+      txn->cut_time = last_wbeat_time[node];
+      txn->cut_reset = time;
+    }
+  }
+  last_wbeat_txn[node] = -1;
+}
+
+void gx_model_init_reset(int node, int64_t time) {
+  if (time >= 0) drop_cut_requests(node, time);
   reaccept_time[node] = -1;
   for (int p = 0; p < piece_count; p++) {
     piece_t *piece = &pieces[p];

@@ -47,7 +47,7 @@ int gx_model_req(int node, int write, int id, int64_t addr, int len, int size, i
                  int prot, int qos, int64_t time);
 int gx_model_txn_done(int handle);
 void gx_model_must_match(int read, int write);
-int gx_model_wbeat(int node, const uint32_t *data, const uint32_t *strb, int last);
+int gx_model_wbeat(int node, const uint32_t *data, const uint32_t *strb, int last, int64_t time);
 int gx_model_rbeat(int node, int id, const uint32_t *data, int resp, int last);
 int gx_model_bresp(int node, int id, int resp);
 
@@ -56,16 +56,16 @@ int gx_model_tgt_req(int node, int write, int id, int64_t addr, int len, int siz
                      int prot, int qos, int64_t time);
 int gx_model_tgt_wbeat(int handle, const uint32_t *data, const uint32_t *strb, int last);
 int gx_model_tgt_commit(int handle, int resp);
-int gx_model_tgt_bresp(int handle, int resp);
+int gx_model_tgt_bresp(int handle, int resp, int64_t time);
 int gx_model_tgt_serve(int handle);
 void gx_model_tgt_rdata(int handle, int beat, uint32_t *data);
 int64_t gx_model_tgt_beat_addr(int handle, int beat);
-int gx_model_tgt_rbeat(int handle, int beat, int resp, int last);
+int gx_model_tgt_rbeat(int handle, int beat, int resp, int last, int64_t time);
 
 // Resets
 void gx_model_tgt_reset(int node, int64_t time);
 void gx_model_tgt_release(int node, int64_t time);
-void gx_model_init_reset(int node);
+void gx_model_init_reset(int node, int64_t time);
 void gx_model_mesh_reset(int asserted, int64_t time);
 
 // Full tables

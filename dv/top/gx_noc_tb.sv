@@ -1291,7 +1291,7 @@ module gx_noc_tb;
                mesh_cycle, gx_model_outstanding(node));
       gx_model_dump(node, 4);
       init_rst_n[node] = 1'b0;
-      gx_model_init_reset(node);
+      gx_model_init_reset(node, now_ps());
       random_reads[node] = 0;
       random_writes[node] = 0;
       read_queue[node].delete();

@@ -205,7 +205,7 @@ module gx_tb_manager
         fail($sformatf("initiator %0d: W beat %0d of burst %0d taken before its AW", Node,
                        w_queue[0].beat, w_bursts_taken));
       end
-      result = gx_model_wbeat(Node, req.w.data, req.w.strb, int'(req.w.last));
+      result = gx_model_wbeat(Node, req.w.data, req.w.strb, int'(req.w.last), now_ps());
       model_check(result, $sformatf("initiator %0d W", Node));
       w_queue[0].beat++;
       if (req.w.last) begin

@@ -36,7 +36,8 @@ package gx_tb_pkg;
   import "DPI-C" function int gx_model_txn_done(input int handle);
   import "DPI-C" function void gx_model_must_match(input int read, input int write);
   import "DPI-C" function int gx_model_wbeat(input int node, input bit [511:0] data,
-                                             input bit [63:0] strb, input int last);
+                                             input bit [63:0] strb, input int last,
+                                             input longint at_ps);
   import "DPI-C" function int gx_model_rbeat(input int node, input int id,
                                              input bit [511:0] data, input int resp,
                                              input int last);
@@ -48,16 +49,18 @@ package gx_tb_pkg;
   import "DPI-C" function int gx_model_tgt_wbeat(input int handle, input bit [511:0] data,
                                                  input bit [63:0] strb, input int last);
   import "DPI-C" function int gx_model_tgt_commit(input int handle, input int resp);
-  import "DPI-C" function int gx_model_tgt_bresp(input int handle, input int resp);
+  import "DPI-C" function int gx_model_tgt_bresp(input int handle, input int resp,
+                                                 input longint at_ps);
   import "DPI-C" function int gx_model_tgt_serve(input int handle);
   import "DPI-C" function void gx_model_tgt_rdata(input int handle, input int beat,
                                                   output bit [511:0] data);
   import "DPI-C" function longint gx_model_tgt_beat_addr(input int handle, input int beat);
   import "DPI-C" function int gx_model_tgt_rbeat(input int handle, input int beat, input int resp,
-                                                 input int last);
+                                                 input int last, input longint at_ps);
   import "DPI-C" function void gx_model_tgt_reset(input int node, input longint at_ps);
   import "DPI-C" function void gx_model_tgt_release(input int node, input longint at_ps);
-  import "DPI-C" function void gx_model_init_reset(input int node);
+  // Without a reset time the model drops no request or W beat for being taken just before it
+  import "DPI-C" function void gx_model_init_reset(input int node, input longint at_ps = -1);
   import "DPI-C" function void gx_model_mesh_reset(input int asserted, input longint at_ps);
   import "DPI-C" function void gx_model_check_id_limit(input int on);
   import "DPI-C" function int gx_model_presented(input int handle);

@@ -603,7 +603,7 @@
     if (!ar_held) reg_miss($sformatf("initiator %0d: no AR held against ARREADY low before the reset", node));
     #0.3;
     init_rst_n[node] = 1'b0;
-    gx_model_init_reset(node);
+    gx_model_init_reset(node, now_ps());
     read_queue[node].delete();
     write_queue[node].delete();
     repeat (6) @(posedge clk);

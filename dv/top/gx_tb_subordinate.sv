@@ -224,7 +224,7 @@ module gx_tb_subordinate
         stray_r_busy = 0;
       end else begin
         result = gx_model_tgt_rbeat(reads[r_slot].piece, reads[r_slot].beat, r_resp,
-                                    int'(rsp.r.last));
+                                    int'(rsp.r.last), now_ps());
         model_check(result, $sformatf("target %0d R", Node));
         reads[r_slot].beat++;
         if (rsp.r.last) begin
@@ -242,7 +242,7 @@ module gx_tb_subordinate
         if (stray_b_busy == 2) gx_model_stray(Node, 1);
         stray_b_busy = 0;
       end else begin
-        result = gx_model_tgt_bresp(writes[b_slot].piece, b_resp);
+        result = gx_model_tgt_bresp(writes[b_slot].piece, b_resp, now_ps());
         model_check(result, $sformatf("target %0d B", Node));
         void'(write_order[writes[b_slot].id].pop_front());
         writes.delete(b_slot);
