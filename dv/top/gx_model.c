@@ -2287,7 +2287,9 @@ static void drop_cut_requests(int node, int64_t time) {
 }
 
 void gx_model_init_reset(int node, int64_t time) {
-  if (time >= 0) drop_cut_requests(node, time);
+  // An asynchronous port loses a cut handshake with its crossing, or the initiator may still take it
+  if (time >= 0 && !init_async[node]) drop_cut_requests(node, time);
+  last_wbeat_txn[node] = -1;
   reaccept_time[node] = -1;
   for (int p = 0; p < piece_count; p++) {
     piece_t *piece = &pieces[p];
