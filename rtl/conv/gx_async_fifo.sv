@@ -7,11 +7,14 @@
 // its own pointer at zero, which is how both sides are flushed when either one
 // is in reset. The pointer synchronizers have no reset, so a side that leaves
 // reset sees the other side's true pointer, and it must stay closed until the
-// other side has seen it in reset.
+// other side has seen it in reset. With DropCut the write side publishes its
+// pointer on the falling edge of its clock, and steps back to what it has
+// published when wr_live shows that the writer's reset cut the last push.
 module gx_async_fifo #(
   parameter int unsigned Width = 8,
   parameter int unsigned Depth = 4,
   parameter int unsigned SyncStages = 3,
+  parameter bit DropCut = 1'b0,
   localparam int unsigned AddrWidth = $clog2(Depth),
   localparam int unsigned PtrWidth = AddrWidth + 1
 ) (
@@ -19,6 +22,8 @@ module gx_async_fifo #(
   input  logic                 wr_clk,
   input  logic                 wr_rst_n,
   input  logic                 wr_open,
+  input  logic                 wr_up,
+  input  logic                 wr_live,
   input  logic                 wr_valid,
   output logic                 wr_ready,
   input  logic [    Width-1:0] wr_data,
@@ -77,6 +82,34 @@ module gx_async_fifo #(
   assign push        = wr_valid && wr_ready;
   assign wr_bin_next = wr_bin_q + 1'b1;
 
+  // Pointer shown to the read side
+  ptr_t wr_shown;
+  logic wr_undo;
+
+  if (DropCut) begin : g_drop_cut
+    ptr_t wr_shown_q;
+
+    // A push is shown at the falling edge after it only while the writer is
+    // up. If its reset fell before that edge, live is low at the next rising
+    // edge and the pointer goes back to the shown one, so a push that the
+    // reset may have torn is never read. Only the one bit in which the two
+    // pointers differ can go metastable here, and it has half a cycle to settle.
+    always_ff @(negedge wr_clk or negedge wr_rst_n) begin
+      if (!wr_rst_n) wr_shown_q <= '0;
+      else if (!wr_open) wr_shown_q <= '0;
+      else if (wr_up) wr_shown_q <= wr_gray_q;
+    end
+
+    assign wr_shown = wr_shown_q;
+    assign wr_undo  = !wr_live;
+  end else begin : g_show_at_once
+    logic unused_live;
+
+    assign unused_live = ^{wr_up, wr_live};
+    assign wr_shown    = wr_gray_q;
+    assign wr_undo     = 1'b0;
+  end
+
   always_ff @(posedge wr_clk or negedge wr_rst_n) begin
     if (!wr_rst_n) begin
       wr_bin_q  <= '0;
@@ -84,6 +117,9 @@ module gx_async_fifo #(
     end else if (!wr_open) begin
       wr_bin_q  <= '0;
       wr_gray_q <= '0;
+    end else if (wr_undo) begin
+      wr_bin_q  <= gray_to_bin(wr_shown);
+      wr_gray_q <= wr_shown;
     end else if (push) begin
       wr_bin_q  <= wr_bin_next;
       wr_gray_q <= wr_bin_next ^ (wr_bin_next >> 1);
@@ -108,7 +144,7 @@ module gx_async_fifo #(
   ) u_wr_ptr_sync (
     .clk  (rd_clk),
     .rst_n(1'b1),
-    .d    (wr_gray_q),
+    .d    (wr_shown),
     .q    (wr_gray_sync)
   );
 
@@ -158,6 +194,13 @@ module gx_async_fifo #(
 
   rd_gray_one_bit : assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
       rd_open && $past(rd_open) |-> $countones(rd_gray_q ^ $past(rd_gray_q)) <= 1);
+
+  wr_shown_one_bit : assert property (@(negedge wr_clk) disable iff (!wr_rst_n)
+      wr_open && $past(wr_open) |-> $countones(wr_shown ^ $past(wr_shown)) <= 1);
+
+  // The writer pushes only from a cycle after its reset, when live is back
+  no_push_while_down : assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+      push |-> !wr_undo);
 
   never_written_full : assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
       wr_open |-> wr_level <= ptr_t'(Depth));

@@ -84,9 +84,10 @@ module gx_conv_cross #(
   );
 
   // The port counts as in reset until the responses it received before the
-  // reset are out. The gate falls two cycles after the port stops pushing, and
-  // the write pointer takes up to four to cross, so the FIFOs are read as
-  // empty only from the third cycle after the gate fell.
+  // reset are out. The gate falls two cycles after the port reset, the last
+  // pointer that the port side publishes goes out before the reset falls, and
+  // it takes up to four cycles to cross, so the FIFOs are read as empty only
+  // from the third cycle after the gate fell.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) hold_q <= 1'b1;
     else if (!gate_open) hold_q <= 1'b1;
@@ -113,6 +114,8 @@ module gx_conv_cross #(
   logic rsp_wr_rst_n;
   logic rsp_wr_open;
   logic rsp_push_open;
+  logic rsp_up;
+  logic rsp_live;
   logic rsp_rd_rst_n;
   logic rsp_rd_open;
   logic rsp_empty;
@@ -129,6 +132,8 @@ module gx_conv_cross #(
     assign rsp_wr_rst_n  = rst_n;
     assign rsp_wr_open   = mesh_open;
     assign rsp_push_open = 1'b1;
+    assign rsp_up        = 1'b1;
+    assign rsp_live      = 1'b1;
     assign rsp_rd_rst_n  = ep_live;
     assign rsp_rd_open   = ep_open;
     assign mesh_held     = 1'b0;
@@ -157,6 +162,17 @@ module gx_conv_cross #(
     assign rsp_rd_open   = mesh_up;
     assign mesh_held     = !(settled && rsp_empty);
     assign rsp_clear     = (gate_open && !hold_q) || (settled && rsp_empty);
+
+    // A port reset can tear an R or B push at the edge it falls on. The push
+    // waits on up, which the raw reset clears, and it is taken back unless the
+    // port was still up at the falling edge after it.
+    gx_live_sample u_rsp_live (
+      .clk       (ep_clk),
+      .rst_n     (rsp_wr_rst_n),
+      .port_rst_n(ep_rst_n),
+      .up        (rsp_up),
+      .live      (rsp_live)
+    );
   end
 
   // Only the W level is used, to start a W burst at a target port
@@ -177,6 +193,8 @@ module gx_conv_cross #(
     .wr_clk  (req_wr_clk),
     .wr_rst_n(req_wr_rst_n),
     .wr_open (req_wr_open),
+    .wr_up   (1'b1),
+    .wr_live (1'b1),
     .wr_valid(in_aw_valid),
     .wr_ready(in_aw_ready),
     .wr_data (in_aw),
@@ -196,6 +214,8 @@ module gx_conv_cross #(
     .wr_clk  (req_wr_clk),
     .wr_rst_n(req_wr_rst_n),
     .wr_open (req_wr_open),
+    .wr_up   (1'b1),
+    .wr_live (1'b1),
     .wr_valid(in_w_valid),
     .wr_ready(in_w_ready),
     .wr_data (in_w),
@@ -215,6 +235,8 @@ module gx_conv_cross #(
     .wr_clk  (req_wr_clk),
     .wr_rst_n(req_wr_rst_n),
     .wr_open (req_wr_open),
+    .wr_up   (1'b1),
+    .wr_live (1'b1),
     .wr_valid(in_ar_valid),
     .wr_ready(in_ar_ready),
     .wr_data (in_ar),
@@ -228,17 +250,20 @@ module gx_conv_cross #(
   );
 
   // Responses, the other way
-  assign in_r_ready = r_push_ready && rsp_push_open;
-  assign in_b_ready = b_push_ready && rsp_push_open;
+  assign in_r_ready = r_push_ready && rsp_push_open && rsp_up;
+  assign in_b_ready = b_push_ready && rsp_push_open && rsp_up;
 
   gx_async_fifo #(
-    .Width(RWidth),
-    .Depth(RspDepth)
+    .Width  (RWidth),
+    .Depth  (RspDepth),
+    .DropCut(!ReqToMesh)
   ) u_r_fifo (
     .wr_clk  (req_rd_clk),
     .wr_rst_n(rsp_wr_rst_n),
     .wr_open (rsp_wr_open),
-    .wr_valid(in_r_valid && rsp_push_open),
+    .wr_up   (rsp_up),
+    .wr_live (rsp_live),
+    .wr_valid(in_r_valid && rsp_push_open && rsp_up),
     .wr_ready(r_push_ready),
     .wr_data (in_r),
     .rd_clk  (req_wr_clk),
@@ -251,13 +276,16 @@ module gx_conv_cross #(
   );
 
   gx_async_fifo #(
-    .Width(BWidth),
-    .Depth(BDepth)
+    .Width  (BWidth),
+    .Depth  (BDepth),
+    .DropCut(!ReqToMesh)
   ) u_b_fifo (
     .wr_clk  (req_rd_clk),
     .wr_rst_n(rsp_wr_rst_n),
     .wr_open (rsp_wr_open),
-    .wr_valid(in_b_valid && rsp_push_open),
+    .wr_up   (rsp_up),
+    .wr_live (rsp_live),
+    .wr_valid(in_b_valid && rsp_push_open && rsp_up),
     .wr_ready(b_push_ready),
     .wr_data (in_b),
     .rd_clk  (req_wr_clk),
