@@ -41,10 +41,22 @@ module gx_cross_tb;
   logic [       7:0] out_w;
   logic [       7:0] out_ar;
 
+  // Port clock half period in ns (+ep_half), 3.7 unless given. With +late_cut
+  // every port reset falls in the second half of the port cycle after the last
+  // handshake, so those beats are all kept and published close to the reset.
+  real ep_half;
+  bit  late_cut;
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
-  initial ep_clk = 1'b0;
-  always #3.7 ep_clk = ~ep_clk;
+
+  initial begin
+    if (!$value$plusargs("ep_half=%f", ep_half)) ep_half = 3.7;
+    late_cut = $test$plusargs("late_cut");
+    ep_clk   = 1'b0;
+    #0.37;
+    forever #(ep_half) ep_clk = ~ep_clk;
+  end
 
   gx_conv_cross #(
       .ReqToMesh(1'b0),
@@ -101,12 +113,17 @@ module gx_cross_tb;
                              out_ar_valid, out_aw, out_w, out_ar, out_w_level, port_up, rsp_clear,
                              ep_live};
 
-  // Responses pushed at the port and taken on the mesh side, in order
+  // Responses pushed at the port and taken on the mesh side, in order, with
+  // the time of each push
   logic        [RWidth-1:0] r_sent        [$];
   logic        [BWidth-1:0] b_sent        [$];
+  realtime                  r_times       [$];
+  realtime                  b_times       [$];
   int unsigned              r_taken;
   int unsigned              b_taken;
   int unsigned              closed_checks;
+  int unsigned              cut_dropped;
+  int unsigned              cut_kept;
 
   always @(posedge clk) begin
     if (out_r_valid && out_r_ready) begin
@@ -114,6 +131,7 @@ module gx_cross_tb;
         $fatal(1, "R %h out of the crossing, expected %h", out_r, r_sent.size() ? r_sent[0] : 'x);
       end
       void'(r_sent.pop_front());
+      void'(r_times.pop_front());
       r_taken++;
     end
     if (out_b_valid && out_b_ready) begin
@@ -121,6 +139,7 @@ module gx_cross_tb;
         $fatal(1, "B %h out of the crossing, expected %h", out_b, b_sent.size() ? b_sent[0] : 'x);
       end
       void'(b_sent.pop_front());
+      void'(b_times.pop_front());
       b_taken++;
     end
   end
@@ -133,6 +152,7 @@ module gx_cross_tb;
       in_r       <= RWidth'($urandom());
       do @(posedge ep_clk); while (!in_r_ready);
       r_sent.push_back(in_r);
+      r_times.push_back($realtime);
     end
     in_r_valid <= 1'b0;
   endtask
@@ -143,8 +163,29 @@ module gx_cross_tb;
       in_b       <= BWidth'($urandom());
       do @(posedge ep_clk); while (!in_b_ready);
       b_sent.push_back(in_b);
+      b_times.push_back($realtime);
     end
     in_b_valid <= 1'b0;
+  endtask
+
+  // A beat pushed less than half a port cycle before the port reset falls is
+  // dropped, and one pushed earlier is kept. Only the last beat of a stream can
+  // be that close, and one pushed in the port cycle before the reset counts.
+  task automatic cut_at_reset();
+    realtime fall;
+    fall = $realtime;
+    while (r_times.size() != 0 && fall - r_times[$] < ep_half) begin
+      void'(r_sent.pop_back());
+      void'(r_times.pop_back());
+      cut_dropped++;
+    end
+    while (b_times.size() != 0 && fall - b_times[$] < ep_half) begin
+      void'(b_sent.pop_back());
+      void'(b_times.pop_back());
+      cut_dropped++;
+    end
+    if (r_times.size() != 0 && fall - r_times[$] < 2 * ep_half) cut_kept++;
+    if (b_times.size() != 0 && fall - b_times[$] < 2 * ep_half) cut_kept++;
   endtask
 
   task automatic wait_open();
@@ -162,6 +203,8 @@ module gx_cross_tb;
   initial begin
     int r_count;
     int b_count;
+    int unsigned edges;
+    real share;
     rst_n = 1'b0;
     ep_rst_n = 1'b0;
     in_r_valid = 1'b0;
@@ -173,6 +216,8 @@ module gx_cross_tb;
     r_taken = 0;
     b_taken = 0;
     closed_checks = 0;
+    cut_dropped = 0;
+    cut_kept = 0;
     repeat (4) @(posedge clk);
     #1.3 rst_n = 1'b1;
     #2.1 ep_rst_n = 1'b1;
@@ -198,8 +243,15 @@ module gx_cross_tb;
         push_r(r_count);
         push_b(b_count);
       join
-      repeat ($urandom_range(3)) @(posedge ep_clk);
-      #0.9 ep_rst_n = 1'b0;
+      // The reset falls a share of a port cycle after an edge, away from the
+      // falling edge at half of it
+      edges = late_cut ? 0 : $urandom_range(3);
+      share = late_cut ? $urandom_range(95, 55) / 100.0 : $urandom_range(45, 5) / 100.0;
+      if (!late_cut && $urandom_range(1)) share = share + 0.5;
+      repeat (edges) @(posedge ep_clk);
+      #(2 * ep_half * share);
+      ep_rst_n = 1'b0;
+      cut_at_reset();
       repeat ($urandom_range(6, 1)) @(posedge ep_clk);
       #1.1 ep_rst_n = 1'b1;
 
@@ -208,13 +260,16 @@ module gx_cross_tb;
         if (cycles > 12) $fatal(1, "round %0d: the port reset was not seen", round);
         @(posedge clk);
       end
+      // A round whose beats were all dropped may open at once
       repeat (WaitCycles) begin
         @(posedge clk);
-        if (mesh_open) begin
-          $fatal(1, "round %0d: mesh side open with %0d R and %0d B still in the crossing", round,
-                 r_sent.size(), b_sent.size());
+        if (r_sent.size() != 0 || b_sent.size() != 0) begin
+          if (mesh_open) begin
+            $fatal(1, "round %0d: mesh side open with %0d R and %0d B still in the crossing",
+                   round, r_sent.size(), b_sent.size());
+          end
+          closed_checks++;
         end
-        closed_checks++;
       end
 
       @(negedge clk);
@@ -231,6 +286,11 @@ module gx_cross_tb;
     end
     $display("%0d rounds, %0d R and %0d B beats through port resets, %0d closed cycles checked",
              Rounds, r_taken, b_taken, closed_checks);
+    $display("%0d beats dropped and %0d kept within a port cycle of the reset", cut_dropped,
+             cut_kept);
+    if (late_cut ? cut_kept == 0 || cut_dropped != 0 : cut_dropped == 0 || cut_kept == 0) begin
+      $fatal(1, "the resets did not fall in the windows this run is for");
+    end
     $display("TEST PASSED");
     $finish;
   end

@@ -15,6 +15,15 @@ TESTS += common_cross
 test-common_cross:
 	$(call gx_sim,common_cross,dv/common/cross_tb.f,gx_cross_tb,5)
 
+# The same at a port clock of about half and twice the mesh clock, with every reset falling late in
+# the port cycle after the last beat
+TESTS += common_cross_half common_cross_twice
+test-common_cross_half:
+	$(call gx_sim,common_cross_half,dv/common/cross_tb.f,gx_cross_tb,6,+ep_half=9.97 +late_cut)
+
+test-common_cross_twice:
+	$(call gx_sim,common_cross_twice,dv/common/cross_tb.f,gx_cross_tb,8,+ep_half=2.51 +late_cut)
+
 # APB access lengths of the configuration unit, and setups lost in or right after a reset
 TESTS += common_cfg
 test-common_cfg:
