@@ -105,10 +105,13 @@ set_false_path -to [get_cells -hierarchical -filter {full_name !~ *_ptr_sync*} {
 # The gray pointers of each asynchronous FIFO and the entry that the read side
 # takes with them must cross within one period of either clock, or the reader
 # can see a pointer ahead of its data or a code with more than one bit moving.
+# A target port's R and B FIFOs publish their write pointer from wr_shown_q.
 # Any other path between two clocks is timed as if they were one clock.
 set crossing_delay [expr {min($mesh_period, $port_period)}]
 set_max_delay $crossing_delay -ignore_clock_latency \
   -from [get_cells -hierarchical {*_fifo.wr_gray_q[*]*}] -to [get_cells -hierarchical {*_fifo.u_wr_ptr_sync.stage_q[0]*}]
+set_max_delay $crossing_delay -ignore_clock_latency \
+  -from [get_cells -hierarchical {*_fifo.g_drop_cut.wr_shown_q[*]*}] -to [get_cells -hierarchical {*_fifo.u_wr_ptr_sync.stage_q[0]*}]
 set_max_delay $crossing_delay -ignore_clock_latency \
   -from [get_cells -hierarchical {*_fifo.rd_gray_q[*]*}] -to [get_cells -hierarchical {*_fifo.u_rd_ptr_sync.stage_q[0]*}]
 set_max_delay $crossing_delay -ignore_clock_latency \

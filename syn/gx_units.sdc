@@ -189,10 +189,14 @@ switch $unit {
     set_clock_groups -name unrelated -asynchronous -allow_paths \
       -group [get_clocks clk] -group [get_clocks ep_clk]
 
-    # Gray pointers and the entry read with them cross within one period
+    # Gray pointers and the entry read with them cross within one period. A
+    # target's R and B FIFOs publish their write pointer from wr_shown_q.
     set crossing_delay [expr {min($mesh_period, $port_period)}]
     set_max_delay $crossing_delay -ignore_clock_latency \
       -from [get_cells -hierarchical {*_fifo?wr_gray_q*}] \
+      -to [get_cells -hierarchical {*_fifo?u_wr_ptr_sync?stage_q*0*}]
+    set_max_delay $crossing_delay -ignore_clock_latency \
+      -from [get_cells -hierarchical {*_fifo?g_drop_cut?wr_shown_q*}] \
       -to [get_cells -hierarchical {*_fifo?u_wr_ptr_sync?stage_q*0*}]
     set_max_delay $crossing_delay -ignore_clock_latency \
       -from [get_cells -hierarchical {*_fifo?rd_gray_q*}] \
