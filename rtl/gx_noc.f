@@ -8,6 +8,7 @@ rtl/common/gx_rst_sync.sv
 rtl/common/gx_fifo.sv
 rtl/common/gx_head_buf.sv
 rtl/common/gx_load_buf.sv
+rtl/common/gx_live_sample.sv
 rtl/router/gx_link_pipe.sv
 rtl/router/gx_input_unit.sv
 rtl/router/gx_link_sched.sv

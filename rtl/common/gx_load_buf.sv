@@ -5,6 +5,8 @@
 // entry stores the input in every cycle. A load therefore reaches only the
 // valid bit of that entry, and a load that changes late in the cycle (a
 // handshake cut by the other domain's reset) is taken whole or not at all.
+// An entry loaded at the last edge is hidden when live has fallen since, and
+// is dropped at the next edge, because its handshake may have been cut.
 module gx_load_buf #(
   parameter int unsigned Depth = 2,
   parameter int unsigned Width = 8,
@@ -12,26 +14,36 @@ module gx_load_buf #(
 ) (
   input  logic                  clk,
   input  logic                  rst_n,
+  input  logic                  live,
   input  logic [     Width-1:0] store_data,
   input  logic                  load,
   input  logic                  pop,
   output logic                  valid,
   output logic [     Width-1:0] head,
-  output logic [CountWidth-1:0] count
+  output logic [CountWidth-1:0] count,
+  output logic [CountWidth-1:0] held_count
 );
 
   logic [Depth-1:0][Width-1:0] data_q;
   logic [Depth-1:0]            full_q;
+  logic [Depth-1:0]            fresh_q;
+  logic [Depth-1:0]            held;
   logic [Depth-1:0]            kept;
   logic [Depth-1:0]            place;
 
   // Entries left after the pop, and the first free one
-  assign kept  = pop ? full_q >> 1 : full_q;
+  assign held  = full_q & ~(fresh_q & {Depth{!live}});
+  assign kept  = pop ? held >> 1 : held;
   assign place = ~kept & (kept + 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) full_q <= '0;
     else full_q <= kept | (place & {Depth{load}});
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fresh_q <= '0;
+    else fresh_q <= place & {Depth{load}};
   end
 
   // Data registers are not reset, the valid bits cover them. Every entry
@@ -45,23 +57,35 @@ module gx_load_buf #(
     if (pop || !full_q[Depth-1]) data_q[Depth-1] <= store_data;
   end
 
+  // Room and READY come from the full count, which keeps live off those
+  // paths. The two counts differ only while live is low, and the port side
+  // is in its reset then.
   always_comb begin
-    count = '0;
+    count      = '0;
+    held_count = '0;
     for (int index = 0; index < Depth; index++) begin
-      count = count + CountWidth'(full_q[index]);
+      count      = count + CountWidth'(full_q[index]);
+      held_count = held_count + CountWidth'(held[index]);
     end
   end
 
-  assign valid = full_q[0];
+  assign valid = held[0];
   assign head  = data_q[0];
 
 `ifndef SYNTHESIS
   a_load_room :
   assert property (@(posedge clk) disable iff (!rst_n) load |-> !full_q[Depth-1] || pop);
+  a_load_live :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> live);
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> valid);
   a_packed_to_head :
   assert property (@(posedge clk) disable iff (!rst_n) (full_q & (full_q + 1'b1)) == '0);
+  a_held_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) (held & (held + 1'b1)) == '0);
+  a_fresh_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(fresh_q) && (fresh_q & ~full_q) == '0 && (fresh_q & (full_q >> 1)) == '0);
   a_head_held :
   assert property (@(posedge clk) disable iff (!rst_n) valid && !pop |=> valid && $stable(head));
 `endif

@@ -101,6 +101,7 @@ module gx_conv_init
   port_ax_t               aw_fields;
   logic                   port_clk;
   logic                   ep_rst;
+  logic                   ep_up;
   logic                   mesh_down;
   logic                   ar_fire;
   logic                   aw_fire;
@@ -145,13 +146,15 @@ module gx_conv_init
     ep_b.resp = b_resp;
   end
 
-  // The raw port reset also gates the handshake outputs, so they are low from
-  // the moment the reset is asserted whatever state the registers are in
+  // The port reset also gates the handshake outputs, so they are low from
+  // the moment the reset is asserted whatever state the registers are in. A
+  // mesh-clock port gates its READYs through the flop that also decides
+  // which of its loads to drop.
   always_comb begin
     port_rsp                      = '0;
-    port_rsp.aw_ready             = ep_aw_ready && ep_rst_n;
-    port_rsp.w_ready              = ep_w_ready && ep_rst_n;
-    port_rsp.ar_ready             = ep_ar_ready && ep_rst_n;
+    port_rsp.aw_ready             = ep_aw_ready && ep_up;
+    port_rsp.w_ready              = ep_w_ready && ep_up;
+    port_rsp.ar_ready             = ep_ar_ready && ep_up;
     port_rsp.b_valid              = ep_b_valid && ep_rst_n;
     port_rsp.b                    = ep_b;
     port_rsp.r_valid              = ep_r_valid && ep_rst_n;
@@ -312,6 +315,7 @@ module gx_conv_init
     assign m_ar_ready = m_ar_pop;
     assign port_clk = ep_clk;
     assign ep_rst = ep_live;
+    assign ep_up = ep_rst_n;
     assign mesh_down = !ep_open;
   end else begin : g_same_clock
     logic ep_live;
@@ -345,6 +349,17 @@ module gx_conv_init
       else ep_open_q <= {ep_open_q[0], ep_open};
     end
 
+    // Loads cut by the port reset
+    logic reset_live;
+
+    gx_live_sample u_live (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .port_rst_n(ep_rst_n),
+      .up        (ep_up),
+      .live      (reset_live)
+    );
+
     assign unused_gate   = ^{ep_mesh_up, mesh_up};
     assign unused_ep_clk = ep_clk;
     assign port_clk      = clk;
@@ -359,12 +374,15 @@ module gx_conv_init
     logic [1:0] ar_count;
     logic [1:0] aw_count;
     logic [1:0] w_count;
+    logic [1:0] ar_held;
+    logic [1:0] aw_held;
+    logic [1:0] w_held;
     logic       ar_full;
     logic       aw_full;
     logic       w_full;
     logic       unused_full;
 
-    assign unused_full = ^{ar_full, aw_full, w_full};
+    assign unused_full = ^{ar_full, aw_full, w_full, ar_held, aw_held, w_held};
 
     // Packing at a narrow port, so that the initiator's decode starts from
     // the buffer head register
@@ -421,20 +439,23 @@ module gx_conv_init
     assign m_aw = aw_here.ax;
 
     // Input buffers on the mesh side, cleared by the mesh reset alone. A
-    // handshake cut by the port reset sets one valid bit or none, and a port
-    // reset drops what the initiator has not taken once req_drop rises.
+    // handshake cut by the port reset sets one valid bit or none, and the
+    // buffer drops it again when the reset fell before the next falling edge.
+    // A port reset drops what the initiator has not taken once req_drop rises.
     gx_load_buf #(
       .Depth(2),
       .Width(BufAxWidth)
     ) u_ar_buf (
       .clk       (clk),
       .rst_n     (rst_n),
+      .live      (reset_live),
       .store_data(ar_in),
       .load      (ar_fire),
       .pop       (m_ar_pop),
       .valid     (m_ar_valid),
       .head      (ar_head),
-      .count     (ar_count)
+      .count     (ar_count),
+      .held_count(ar_held)
     );
 
     assign ar_full = ar_count == 2'd2;
@@ -445,12 +466,14 @@ module gx_conv_init
     ) u_aw_buf (
       .clk       (clk),
       .rst_n     (rst_n),
+      .live      (reset_live),
       .store_data(aw_in),
       .load      (aw_fire),
       .pop       (m_aw_pop),
       .valid     (m_aw_valid),
       .head      (aw_head),
-      .count     (aw_count)
+      .count     (aw_count),
+      .held_count(aw_held)
     );
 
     assign aw_full = aw_count == 2'd2;
@@ -461,12 +484,14 @@ module gx_conv_init
     ) u_w_buf (
       .clk       (clk),
       .rst_n     (rst_n),
+      .live      (reset_live),
       .store_data(ep_w),
       .load      (w_fire && !completing),
       .pop       (m_w_pop),
       .valid     (m_w_valid),
       .head      (m_w),
-      .count     (w_count)
+      .count     (w_count),
+      .held_count(w_held)
     );
 
     assign w_full  = w_count == 2'd2;

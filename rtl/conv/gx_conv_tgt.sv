@@ -308,19 +308,35 @@ module gx_conv_tgt
     // verilog_format: on
 `endif
 
+    // The stages take a beat only while up is high, and drop it again when
+    // live shows that the port reset fell within half a cycle of its edge.
+    // Both come from one flop, so a push that the reset cuts is always one
+    // that the stage drops, whatever the skew of the reset tree.
+    logic reset_up;
+    logic reset_live;
+
+    gx_live_sample u_live (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .port_rst_n(ep_rst_n),
+      .up        (reset_up),
+      .live      (reset_live)
+    );
+
     gx_conv_tgt_stage #(
       .RWidth(RWidth),
       .BWidth(BWidth)
     ) u_stage (
       .clk        (clk),
       .rst_n      (rst_n),
+      .live       (reset_live),
       .port_up    (port_up),
       .mesh_open  (mesh_open),
       .rsp_clear  (rsp_clear),
-      .in_r_valid (u_r_valid),
+      .in_r_valid (u_r_valid && reset_up),
       .in_r_ready (u_r_ready),
       .in_r       (ep_r),
-      .in_b_valid (u_b_valid),
+      .in_b_valid (u_b_valid && reset_up),
       .in_b_ready (u_b_ready),
       .in_b       (port_rsp.b),
       .out_r_valid(m_r_valid),

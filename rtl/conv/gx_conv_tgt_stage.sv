@@ -4,14 +4,18 @@
 // lookups of the target and of the read converter do not fit behind the port's
 // input delay. A port reset can cut a push in the middle of a cycle, so each
 // push reaches one valid flop only, and the free entry stores the port's beat
-// in every cycle. Responses received before a port reset are still handed
-// over, so the port counts as in reset until both stages are empty.
+// in every cycle. A beat taken at an edge after which the port reset falls
+// within half a cycle is dropped again. Responses received before a port reset
+// are still handed over, so the port counts as in reset until both stages are
+// empty.
 module gx_conv_tgt_stage #(
   parameter int unsigned RWidth = 8,
   parameter int unsigned BWidth = 8
 ) (
   input  logic              clk,
   input  logic              rst_n,
+  // port reset not seen at the last falling edge
+  input  logic              live,
   // the port as the mesh side sees it, from the reset handshake
   input  logic              port_up,
   output logic              mesh_open,
@@ -39,9 +43,11 @@ module gx_conv_tgt_stage #(
   logic       r_push;
   logic       r_pop;
   logic [1:0] r_count;
+  logic [1:0] r_held;
   logic       b_push;
   logic       b_pop;
   logic [1:0] b_count;
+  logic [1:0] b_held;
 
   assign r_push = in_r_valid && in_r_ready;
   assign r_pop  = out_r_valid && out_r_ready;
@@ -54,12 +60,14 @@ module gx_conv_tgt_stage #(
   ) u_r_stage (
     .clk       (clk),
     .rst_n     (rst_n),
+    .live      (live),
     .store_data(in_r),
     .load      (r_push),
     .pop       (r_pop),
     .valid     (out_r_valid),
     .head      (out_r),
-    .count     (r_count)
+    .count     (r_count),
+    .held_count(r_held)
   );
 
   gx_load_buf #(
@@ -68,12 +76,14 @@ module gx_conv_tgt_stage #(
   ) u_b_stage (
     .clk       (clk),
     .rst_n     (rst_n),
+    .live      (live),
     .store_data(in_b),
     .load      (b_push),
     .pop       (b_pop),
     .valid     (out_b_valid),
     .head      (out_b),
-    .count     (b_count)
+    .count     (b_count),
+    .held_count(b_held)
   );
 
   assign in_r_ready = r_count != 2'd2;
@@ -90,8 +100,8 @@ module gx_conv_tgt_stage #(
       b_stale_q <= 1'b0;
       r_stale_q <= 1'b0;
     end else begin
-      b_stale_q <= (b_count > 2'(b_pop) || b_push) && (b_stale_q || !port_up);
-      r_stale_q <= (r_count > 2'(r_pop) || r_push) && (r_stale_q || !port_up);
+      b_stale_q <= (b_held > 2'(b_pop) || b_push) && (b_stale_q || !port_up);
+      r_stale_q <= (r_held > 2'(r_pop) || r_push) && (r_stale_q || !port_up);
     end
   end
 
