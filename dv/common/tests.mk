@@ -7,6 +7,11 @@ test-common_ram_s1:
 test-common_ram_s2:
 	$(call gx_sim,common_ram_s2,dv/common/ram_tb.f,gx_ram_tb,2)
 
+# Load buffer against port resets that fall just after a load
+TESTS += common_load_buf
+test-common_load_buf:
+	$(call gx_sim,common_load_buf,dv/common/load_buf_tb.f,gx_load_buf_tb,3)
+
 test-common_sync_s1:
 	$(call gx_sim,common_sync_s1,dv/common/sync_tb.f,gx_sync_tb,1)
 
