@@ -308,10 +308,10 @@ module gx_conv_tgt
     // verilog_format: on
 `endif
 
-    // The stages take a beat only while up is high, and drop it again when
-    // live shows that the port reset fell within half a cycle of its edge.
-    // Both come from one flop, so a push that the reset cuts is always one
-    // that the stage drops, whatever the skew of the reset tree.
+    // A beat enters a stage only while up is high, and the stage drops it
+    // again when live shows that the port reset fell before the next falling
+    // edge. Both come from one flop, so the cut and the decision to drop see
+    // the reset at the same time.
     logic reset_up;
     logic reset_live;
 
