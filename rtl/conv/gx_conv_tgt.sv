@@ -142,9 +142,11 @@ module gx_conv_tgt
   logic                   m_ar_ready;
   logic [    AxWidth-1:0] m_ar;
   logic                   m_r_valid;
+  logic                   m_r_full;
   logic                   m_r_ready;
   r_t                     m_r;
   logic                   m_b_valid;
+  logic                   m_b_full;
   logic                   m_b_ready;
   logic [     BWidth-1:0] m_b;
   logic                   aw_sink_ready;
@@ -257,6 +259,8 @@ module gx_conv_tgt
     assign mesh_down = !ep_open;
     assign port_clk  = ep_clk;
     assign port_lost = 1'b0;
+    assign m_r_full  = m_r_valid;
+    assign m_b_full  = m_b_valid;
   end else begin : g_same_clock
     logic ep_live;
     logic ep_open;
@@ -340,9 +344,11 @@ module gx_conv_tgt
       .in_b_ready (u_b_ready),
       .in_b       (port_rsp.b),
       .out_r_valid(m_r_valid),
+      .out_r_full (m_r_full),
       .out_r_ready(m_r_ready),
       .out_r      (m_r),
       .out_b_valid(m_b_valid),
+      .out_b_full (m_b_full),
       .out_b_ready(m_b_ready),
       .out_b      (m_b)
     );
@@ -498,6 +504,7 @@ module gx_conv_tgt
 
   // Width conversion on the mesh clock
   logic                     nif_r_valid;
+  logic                     nif_r_full;
   logic [      IdWidth-1:0] nif_r_id;
   logic [Cfg.FlitWidth-1:0] nif_r_data;
   logic [              1:0] nif_r_resp;
@@ -524,11 +531,11 @@ module gx_conv_tgt
     axi_rsp.r.data   = nif_r_data;
     axi_rsp.r.resp   = nif_r_resp;
     axi_rsp.r.last   = nif_r_last;
-    if (!m_b_valid) begin
+    if (!m_b_full) begin
       axi_rsp.b.id   = made_b_id;
       axi_rsp.b.resp = RespSlverr;
     end
-    if (!nif_r_valid) begin
+    if (!nif_r_full) begin
       axi_rsp.r.id   = made_r_id;
       axi_rsp.r.data = made_r_data;
       axi_rsp.r.resp = made_r_resp;
@@ -537,8 +544,8 @@ module gx_conv_tgt
   end
 
   // The target logs and counts subordinate errors, never these
-  assign r_made    = !nif_r_valid;
-  assign b_made    = !m_b_valid;
+  assign r_made    = !nif_r_full;
+  assign b_made    = !m_b_full;
 
   assign m_b_ready = axi_req.b_ready;
 
@@ -559,6 +566,7 @@ module gx_conv_tgt
 
     assign nif_w_ready   = w_drop || (m_w_ready && w_owned);
     assign nif_r_valid   = m_r_valid;
+    assign nif_r_full    = m_r_full;
     assign nif_r_id      = m_r.id;
     assign nif_r_data    = m_r.data;
     assign nif_r_resp    = m_r.resp;
@@ -566,6 +574,8 @@ module gx_conv_tgt
     assign made_r_data   = '0;
     assign made_r_resp   = RespSlverr;
   end else begin : g_convert
+    assign nif_r_full = nif_r_valid;
+
     logic info_ready;
     logic track_ready;
     logic unused_w_last;
@@ -764,9 +774,9 @@ module gx_conv_tgt
     .b_valid       (axi_rsp.b_valid),
     .b_ready       (axi_req.b_ready),
     .b_id          (axi_rsp.b.id),
-    .real_r_valid  (nif_r_valid),
-    .staged_r_valid(m_r_valid),
-    .real_b_valid  (m_b_valid),
+    .real_r_valid  (nif_r_full),
+    .staged_r_valid(m_r_full),
+    .real_b_valid  (m_b_full),
     .made_r_valid  (made_r_valid),
     .made_r_id     (made_r_id),
     .made_r_last   (made_r_last),

@@ -29,9 +29,11 @@ module gx_conv_tgt_stage #(
   input  logic [BWidth-1:0] in_b,
   // to the converter
   output logic              out_r_valid,
+  output logic              out_r_full,
   input  logic              out_r_ready,
   output logic [RWidth-1:0] out_r,
   output logic              out_b_valid,
+  output logic              out_b_full,
   input  logic              out_b_ready,
   output logic [BWidth-1:0] out_b
 );
@@ -85,6 +87,11 @@ module gx_conv_tgt_stage #(
     .count     (b_count),
     .held_count(b_held)
   );
+
+  // A head that is hidden in this cycle still counts as there for the
+  // response selects, which keeps live off the ID lookups behind them
+  assign out_r_full = r_count != 2'd0;
+  assign out_b_full = b_count != 2'd0;
 
   assign in_r_ready = r_count != 2'd2;
   assign in_b_ready = b_count != 2'd2;
