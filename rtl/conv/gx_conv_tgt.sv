@@ -142,9 +142,11 @@ module gx_conv_tgt
   logic                   m_ar_ready;
   logic [    AxWidth-1:0] m_ar;
   logic                   m_r_valid;
+  logic                   m_r_full;
   logic                   m_r_ready;
   r_t                     m_r;
   logic                   m_b_valid;
+  logic                   m_b_full;
   logic                   m_b_ready;
   logic [     BWidth-1:0] m_b;
   logic                   aw_sink_ready;
@@ -257,6 +259,8 @@ module gx_conv_tgt
     assign mesh_down = !ep_open;
     assign port_clk  = ep_clk;
     assign port_lost = 1'b0;
+    assign m_r_full  = m_r_valid;
+    assign m_b_full  = m_b_valid;
   end else begin : g_same_clock
     logic ep_live;
     logic ep_open;
@@ -308,25 +312,43 @@ module gx_conv_tgt
     // verilog_format: on
 `endif
 
+    // A beat enters a stage only while up is high, and the stage drops it
+    // again when live shows that the port reset fell before the next falling
+    // edge. Both come from one flop, so the cut and the decision to drop see
+    // the reset at the same time.
+    logic reset_up;
+    logic reset_live;
+
+    gx_live_sample u_live (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .port_rst_n(ep_rst_n),
+      .up        (reset_up),
+      .live      (reset_live)
+    );
+
     gx_conv_tgt_stage #(
       .RWidth(RWidth),
       .BWidth(BWidth)
     ) u_stage (
       .clk        (clk),
       .rst_n      (rst_n),
+      .live       (reset_live),
       .port_up    (port_up),
       .mesh_open  (mesh_open),
       .rsp_clear  (rsp_clear),
-      .in_r_valid (u_r_valid),
+      .in_r_valid (u_r_valid && reset_up),
       .in_r_ready (u_r_ready),
       .in_r       (ep_r),
-      .in_b_valid (u_b_valid),
+      .in_b_valid (u_b_valid && reset_up),
       .in_b_ready (u_b_ready),
       .in_b       (port_rsp.b),
       .out_r_valid(m_r_valid),
+      .out_r_full (m_r_full),
       .out_r_ready(m_r_ready),
       .out_r      (m_r),
       .out_b_valid(m_b_valid),
+      .out_b_full (m_b_full),
       .out_b_ready(m_b_ready),
       .out_b      (m_b)
     );
@@ -482,6 +504,7 @@ module gx_conv_tgt
 
   // Width conversion on the mesh clock
   logic                     nif_r_valid;
+  logic                     nif_r_full;
   logic [      IdWidth-1:0] nif_r_id;
   logic [Cfg.FlitWidth-1:0] nif_r_data;
   logic [              1:0] nif_r_resp;
@@ -508,11 +531,11 @@ module gx_conv_tgt
     axi_rsp.r.data   = nif_r_data;
     axi_rsp.r.resp   = nif_r_resp;
     axi_rsp.r.last   = nif_r_last;
-    if (!m_b_valid) begin
+    if (!m_b_full) begin
       axi_rsp.b.id   = made_b_id;
       axi_rsp.b.resp = RespSlverr;
     end
-    if (!nif_r_valid) begin
+    if (!nif_r_full) begin
       axi_rsp.r.id   = made_r_id;
       axi_rsp.r.data = made_r_data;
       axi_rsp.r.resp = made_r_resp;
@@ -521,8 +544,8 @@ module gx_conv_tgt
   end
 
   // The target logs and counts subordinate errors, never these
-  assign r_made    = !nif_r_valid;
-  assign b_made    = !m_b_valid;
+  assign r_made    = !nif_r_full;
+  assign b_made    = !m_b_full;
 
   assign m_b_ready = axi_req.b_ready;
 
@@ -543,6 +566,7 @@ module gx_conv_tgt
 
     assign nif_w_ready   = w_drop || (m_w_ready && w_owned);
     assign nif_r_valid   = m_r_valid;
+    assign nif_r_full    = m_r_full;
     assign nif_r_id      = m_r.id;
     assign nif_r_data    = m_r.data;
     assign nif_r_resp    = m_r.resp;
@@ -550,6 +574,8 @@ module gx_conv_tgt
     assign made_r_data   = '0;
     assign made_r_resp   = RespSlverr;
   end else begin : g_convert
+    assign nif_r_full = nif_r_valid;
+
     logic info_ready;
     logic track_ready;
     logic unused_w_last;
@@ -748,9 +774,9 @@ module gx_conv_tgt
     .b_valid       (axi_rsp.b_valid),
     .b_ready       (axi_req.b_ready),
     .b_id          (axi_rsp.b.id),
-    .real_r_valid  (nif_r_valid),
-    .staged_r_valid(m_r_valid),
-    .real_b_valid  (m_b_valid),
+    .real_r_valid  (nif_r_full),
+    .staged_r_valid(m_r_full),
+    .real_b_valid  (m_b_full),
     .made_r_valid  (made_r_valid),
     .made_r_id     (made_r_id),
     .made_r_last   (made_r_last),
