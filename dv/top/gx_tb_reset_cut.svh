@@ -187,6 +187,14 @@
     end
     $display("target %0d: tgt_rst_n falls at a port edge in mesh cycle %0d, cutting%s", target, mesh_cycle,
              cut_text);
+
+    // Bursts that the search queued and no manager has presented yet are dropped, as the model
+    // has not seen them. Left in, they all went to this target after its release and made a
+    // round of the large build up to 1,700 mesh cycles longer.
+    for (int source = 0; source < Nodes; source++) begin
+      read_queue[source].delete();
+      write_queue[source].delete();
+    end
     gx_model_tgt_reset(target, now_ps());
     repeat ($urandom_range(12, 3)) @(posedge tgt_clk[target]);
     interleave_pct = 30;
