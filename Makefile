@@ -36,7 +36,54 @@ lint: $(addprefix check-lint-,$(LINT_TOPS)) $(addprefix check-lint_synth-,$(LINT
 elab: $(addprefix check-elab-,$(LINT_TOPS))
 	@$(call summary,$(addprefix elab-,$(LINT_TOPS)))
 
-test: $(addprefix check-test-,$(TESTS))
+# make -j starts the prerequisites of a goal in list order, so the long
+# large-build tests go first, then every other top test of the large build, and
+# the short tests fill the end. LONG_TESTS holds the longest, roughly in order
+# of their processor time.
+LONG_TESTS := \
+  top_reset_edge_tgt_port_large \
+  top_reset_edge_tgt_port_large_b \
+  top_bound_one \
+  top_reset_cut_async_r_large \
+  top_reset_cut_async_b_large \
+  top_reset_cut_tgt_r_first_large \
+  top_reset_cut_tgt_r_mid_large \
+  top_reset_cut_tgt_r_last_large \
+  top_reset_cut_tgt_b_large \
+  top_reset_cut_async_r_large_b \
+  top_reset_cut_async_b_large_b \
+  top_reset_cut_tgt_r_first_large_b \
+  top_reset_cut_tgt_r_mid_large_b \
+  top_reset_cut_tgt_r_last_large_b \
+  top_reset_cut_tgt_b_large_b \
+  top_large_random \
+  top_narrow_wrap_large \
+  top_reset_cut_init_ar_large \
+  top_reset_cut_init_aw_large \
+  top_reset_cut_init_w_mid_large \
+  top_reset_cut_init_w_last_large \
+  top_reset_cut_init_ar_large_b \
+  top_reset_cut_init_aw_large_b \
+  top_reset_cut_init_w_mid_large_b \
+  top_reset_cut_init_w_last_large_b \
+  top_bound_short \
+  top_four_state_large \
+  top_perf_large \
+  top_reset_mesh_large \
+  top_clock_spread_large \
+  sweep_reset_large_tgt_1101 \
+  top_qos_random_large_s6004 \
+  top_crit_writes_large \
+  top_reset_init_large \
+  top_throughput_large \
+  top_settings_large
+TOP_LARGE_TESTS := $(foreach test,$(filter top_%,$(TESTS)),$(if $(findstring _large,$(test)),$(test)))
+TEST_ORDER := $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(TOP_LARGE_TESTS)) \
+  $(filter-out $(LONG_TESTS) $(TOP_LARGE_TESTS),$(TESTS))
+
+test: $(addprefix check-test-,$(TEST_ORDER))
+	@stray='$(filter-out $(TESTS),$(LONG_TESTS))'; if [ -n "$$stray" ]; then \
+	  echo "LONG_TESTS names tests that TESTS lacks: $$stray"; exit 1; fi
 	@$(call summary,$(addprefix test-,$(TESTS)))
 
 lint-%:

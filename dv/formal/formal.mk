@@ -1,23 +1,24 @@
 # Mesh proofs, one SymbiYosys run per .sby file in dv/formal
 
-# Proofs that CI runs
+# Proofs that CI runs, the longest first so that make -j does not start one of
+# them last
 FORMAL_PROOFS := \
-  safety_2x1 \
-  safety_2x2 \
-  safety_stage_2x1 \
-  release_2x1 \
   release_2x2 \
-  progress_2x1 \
-  progress_rr_short_2x1 \
   progress_anchor_short_2x1 \
-  opposite_moves_2x1 \
-  opposite_witness_2x1 \
-  opposite_idle_2x1 \
-  opposite_bmc_2x1 \
-  opposite_witness_2x2 \
+  progress_2x1 \
+  safety_2x2 \
+  progress_rr_short_2x1 \
+  safety_stage_2x1 \
+  safety_2x1 \
+  release_2x1 \
   corollary_2x1 \
-  corollary_cover_2x1 \
-  anchor_wait_2x1
+  opposite_bmc_2x1 \
+  opposite_moves_2x1 \
+  opposite_witness_2x2 \
+  opposite_idle_2x1 \
+  opposite_witness_2x1 \
+  anchor_wait_2x1 \
+  corollary_cover_2x1
 
 # Proofs that fail or stay undecided on the current router, and the 2x2 corollary runs, which pass
 # but are kept out of CI for their run time, run by 'make formal_open'
