@@ -108,6 +108,10 @@
         default: found = w_taken && beat > 0 && init_req[node].w.last && !ar_taken && !aw_taken;
       endcase
       if (found) break;
+
+      // The AW of the next burst can meet the same beat of every burst, so the beat is drawn
+      // again each time an AR or AW handshake meets it
+      if (kind == "init_w_mid" && w_taken && beat == mid_beat) mid_beat = cut_mid_beat(node);
       if (w_taken) beat = init_req[node].w.last ? 0 : beat + 1;
       feed_cut_port(node, target, kind != "init_ar");
     end
