@@ -108,6 +108,10 @@
         default: found = w_taken && beat > 0 && init_req[node].w.last && !ar_taken && !aw_taken;
       endcase
       if (found) break;
+
+      // The AW of the next burst can meet the same beat of every burst, so the beat is drawn
+      // again each time an AR or AW handshake meets it
+      if (kind == "init_w_mid" && w_taken && beat == mid_beat) mid_beat = cut_mid_beat(node);
       if (w_taken) beat = init_req[node].w.last ? 0 : beat + 1;
       feed_cut_port(node, target, kind != "init_ar");
     end
@@ -187,6 +191,14 @@
     end
     $display("target %0d: tgt_rst_n falls at a port edge in mesh cycle %0d, cutting%s", target, mesh_cycle,
              cut_text);
+
+    // Bursts that the search queued and no manager has presented yet are dropped, as the model
+    // has not seen them. Left in, they all went to this target after its release and made a
+    // round of the large build up to 1,700 mesh cycles longer.
+    for (int source = 0; source < Nodes; source++) begin
+      read_queue[source].delete();
+      write_queue[source].delete();
+    end
     gx_model_tgt_reset(target, now_ps());
     repeat ($urandom_range(12, 3)) @(posedge tgt_clk[target]);
     interleave_pct = 30;
