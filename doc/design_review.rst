@@ -678,11 +678,11 @@ differed on the mesh reset's assertion, and the table keeps the outcome.
        and W payload through the first port clock edge after its reset
        falls, as it assumes of subordinates. Clearing the strobes with the
        port reset was not taken, because it puts the port reset on mesh
-       registers. A manager that does not hold its payload is listed in the
-       known issues.
-     - Not coverable in RTL simulation, where each register sees the
-       reset at the same time. ``top_reset_edge_init_port_*`` check the
-       port's own outputs through the reset.
+       registers. That assumption was later replaced by the drop of cut
+       handshakes (RR11 to RR20).
+     - ``top_reset_cut_init_*`` drop the reset in the time step of the
+       rising edge. ``top_reset_edge_init_port_*`` check the port's own
+       outputs through the reset.
    * - RR2
      - major
      - A target port reset lands while the R stage takes a second beat. The

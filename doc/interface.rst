@@ -974,12 +974,12 @@ The R crossing holds 16 port beats, and the mesh side takes one a mesh
 cycle. At or below the mesh clock it never fills, so RREADY stays high.
 Above it a subordinate that returns R beats back to back gains ``1 - m/p``
 entries a port cycle, for a port clock ``p`` and mesh clock ``m``. The mesh
-side starts taking beats about four mesh cycles after the first one is
-written, and the port side sees an entry freed three port cycles late, so
-the crossing looks full after ``k = (16 - d*m/p) / (1 - m/p)`` back-to-back
-beats, with ``d = 4*p/m + 3`` port cycles of delay. RREADY can first drop
-there, which is after about 21 beats at twice the mesh clock and about 53
-at 1.22 times it, and afterwards it is high in at least a share ``m/p`` of
+side starts taking beats about half a port cycle plus four mesh cycles
+after the first one is written, and the port side sees an entry freed three
+port cycles late, so the crossing looks full after ``k = (16 - d*m/p) / (1 - m/p)`` back-to-back beats, with
+``d = 4*p/m + 3.5`` port cycles of delay. RREADY can first drop there, which
+is after about 20 beats at twice the mesh clock and about 51 at 1.22 times
+it, and afterwards it is high in at least a share ``m/p`` of
 the port cycles until the stream pauses. No response is lost or
 reordered.
 
@@ -1046,10 +1046,15 @@ low and then completes against the reset values.
 Initiator port reset alone
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The mesh keeps running. The manager is assumed to be reset with its port,
-and to hold its AR, AW and W payload stable through the first rising edge
-of its port clock after ``init_rst_n[n]`` falls. A handshake that the reset
-cuts at that edge is then taken whole or not at all.
+The mesh keeps running. At a mesh-clock port a request or W beat
+handshaken at a rising edge of ``clk`` is dropped if ``init_rst_n[n]``
+falls before the next falling edge of ``clk``. The mesh side samples the
+port's reset on that falling edge and discards what it took at the rising
+edge before, so a handshake that the reset cuts is never performed, whatever
+the manager drives while its own reset asserts. Close to the falling edge
+either outcome can occur. A handshake at an earlier edge is handled as
+below, and so is every handshake at an asynchronous port, whose crossing
+FIFO is cleared with the port.
 
 Requests of the port that were accepted but had not reached the initiator
 when the mesh side sees the reset are dropped, and so are W beats. At an
@@ -1083,11 +1088,18 @@ outstanding at the port is answered with SLVERR: R beats not yet received
 carry zero data and SLVERR, and writes get BRESP SLVERR (merged as usual
 with the other pieces of their burst). R beats and B responses that the
 target took from the port's crossing (or the stages of a mesh-clock port)
-before the reset reached it keep their data and RRESP, or their BRESP. One
-handshaken at the port within one port cycle plus six mesh cycles before
-``tgt_rst_n`` falls can reach the target after that and then be answered
-like one not yet received. At a port clocked above the mesh clock this
-also holds for the beats still waiting in the R crossing. A write answered
+before the reset reached it keep their data and RRESP, or their BRESP.
+
+An R beat or B handshaken at a rising edge of the port clock is answered
+like one not yet received if ``tgt_rst_n[n]`` falls before the next falling
+edge of the port clock, at every target port. The port side samples the
+reset on that falling edge and takes the beat back, so a beat that the
+subordinate's reset cuts never reaches a manager. Close to the falling edge
+either outcome can occur. One handshaken earlier, within two port cycles
+plus six mesh cycles before ``tgt_rst_n`` falls, can reach the target after
+that and then be answered like one not yet received. At a port clocked
+above the mesh clock this also holds for the beats still waiting in the R
+crossing. A write answered
 with SLVERR in this way may have been performed. W beats not yet sent are
 dropped. Requests that
 reach the target while the port is in reset, or that were waiting there,

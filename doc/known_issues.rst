@@ -641,18 +641,6 @@ Weaknesses
        cycles to build a response packet, two bulk ARs ahead of a critical
        AR and three W output beats from the target's design. These follow
        the specification and were not measured in simulation.
-   * - manager payload at its port reset
-     - The input buffers of a mesh-clock initiator port store the manager's
-       AR, AW and W payload in every cycle and take the handshake with one
-       flop. A manager that changes its payload after ``init_rst_n`` falls
-       and before the next rising edge of ``clk`` can leave a request or W
-       beat of mixed old and new bits in the buffer, and the initiator may
-       still take it and perform it (a read at a mixed address, or bytes
-       the manager never sent written at a subordinate that is not in
-       reset). The interface specification therefore requires the manager
-       to hold its payload through that edge. Clearing the W buffer's
-       strobes with the port reset would put the port's reset on mesh-side
-       registers, so it was not done.
    * - reset lint
      - ``make lint`` runs Verilator once more with the assertions left out,
        so that a reset synchronizer's output used as data is reported. That
@@ -662,25 +650,35 @@ Weaknesses
        reported). No reset-domain crossing tool is used, so the crossing
        tables of the design review and the reset-edge tests are the main
        check of the mesh-clock ports.
-   * - a peer that drops its signals in its reset cycle
-     - A subordinate that is reset with its port and drops RVALID or BVALID,
-       or changes RDATA, within the cycle in which ``tgt_rst_n`` falls can
-       hand the target one beat or B of undefined contents, at every target
-       port. The same holds for a manager at an initiator port (above).
-       Simulation cannot show it, because every register there sees the
-       reset at the same time.
    * - response FIFOs of an asynchronous target port
      - The write side of the R and B crossing FIFOs of an asynchronous
        target port is cleared when both the port reset and the mesh reset
        are asserted, a reset made from two domains whose release is in step
        with the port clock only when the port reset is released last. It
        was left as it is.
-   * - torn events at a mesh-clock port
-     - A port handshake in the cycle in which a port reset falls is taken
-       by one flop on the mesh side, and the registers that the target's
-       pops update are rebuilt when the mesh side sees the port down. A
-       single flop that samples the change can still go metastable, with
-       most of a cycle to settle, as a synchronizer's first stage does.
+   * - handshakes cut by a port reset
+     - A handshake at a rising edge at which a port reset may already have
+       fallen is dropped by a falling-edge sample of that reset (``live``),
+       at mesh-clock initiator ports and at every target port. ``live``
+       and the published write pointer of an asynchronous target's
+       response FIFOs can go metastable when the reset falls close to the
+       falling edge, with half a cycle to settle, as a synchronizer's first
+       stage does. The drop also relies on the deciding flop (``up``)
+       clearing no more than about half a cycle after the other port-side
+       registers that the reset clears through its synchronizer, and no
+       layout checks that skew. ``top_reset_cut_*`` check the drop at the
+       edge. The random reset tests rarely put a handshake in that window,
+       because their managers are quiet around a reset, so only
+       ``top_reset_held_*`` and the cut tests exercise it.
+   * - registers that a port reset tears at a mesh-clock port
+     - The registers that the target's pops update are rebuilt when the
+       mesh side sees the port down. A single flop that samples such a
+       change can go metastable, with most of a cycle to settle.
+   * - model and a lost error response
+     - When a subordinate's error response is dropped by a port reset in
+       the window above, the reference model still expects its error
+       logged. The reset tests inject no subordinate errors, so this has not
+       come up.
    * - exclusive access
      - An exclusive write is performed as a normal write and answered
        OKAY. A manager that carries on after the OKAY of its exclusive

@@ -593,15 +593,21 @@ As at an asynchronous port, each side learns of the other's reset through
 ``gx_conv_gate``, here with both of its clocks tied to ``clk``. The port
 side completes its transactions while the gate's ``ep_open`` is low, and
 the mesh side drops requests and raises ``ep_in_reset`` while its
-``mesh_open`` is low. The port's readies are port-side registers gated only
-by the raw port reset.
+``mesh_open`` is low. The port's readies are port-side registers gated by
+``up`` of ``gx_live_sample``, a flop that the raw port reset clears.
 
 Each input buffer (``gx_load_buf``) has a valid bit per entry, and its first
 free entry stores the port's request in every cycle. A handshake therefore
-reaches the mesh side through one flop, and a handshake that a port reset
-cuts late in the cycle is loaded whole or not at all. The buffers keep their
-entries through a port reset until ``ep_in_reset`` rises, two or three
-cycles later, and the initiator may take them until then. The converter's
+reaches the mesh side through one flop. The port's payload can still be
+torn when the reset falls just before the edge, so we sample ``up`` on the
+falling edge of ``clk`` (``live``). An entry loaded at a rising edge is
+hidden from the initiator once ``live`` has fallen and is dropped at the
+next rising edge. The room and the readies are taken from the full count,
+which differs from the shown one only while the port side is in reset, so
+``live`` reaches only the valid bits and the pops, with half a cycle for
+them. The buffers keep their other entries through a port reset until
+``ep_in_reset`` rises, two or three cycles later, and the initiator may
+take them until then. The converter's
 R and B readies towards the initiator (at a port of another width, the R
 ready of the read converter's output) come from mesh-side copies of the
 port side's R and B room registers. Both copies load the same value, and
@@ -695,8 +701,11 @@ beats then belong to bursts cut by a port reset. On R and B a same-clock port
 has a two-entry stage of its own, so that the per-ID lookups of the
 converter and the target start from a register. Each push sets exactly one
 valid bit, chosen from the mesh side's state, and the first free entry
-stores the port's beat in every cycle, so a push cut by a port reset is
-taken whole or not at all. The stage adds a cycle of
+stores the port's beat in every cycle. As at the initiator, the push is
+gated by ``up`` and a beat pushed at an edge is dropped again if ``live``
+has fallen at the falling edge after it. The response selects and the
+answer logic look at the unhidden stage heads, which keeps ``live`` off the
+ID lookups behind them. The stage adds a cycle of
 response latency and keeps RREADY and BREADY high while the target takes a
 beat a cycle. In the read converter of a target port, the head burst of
 every ID queue has a beat walker of its own, and the R beat's ID only
@@ -731,7 +740,11 @@ converter was gathering when the reset came is answered with the port beats
 it already holds and zero on the rest, as the interface specification
 requires, so the converter keeps the gathered chunks through its flush until
 that answer is taken. The R and B crossings of an asynchronous
-port are not emptied by the port reset. The mesh side goes on taking the
+port are not emptied by the port reset. Their write pointer is shown to
+the mesh side by a register on the falling edge of the port clock while
+``up`` is high, and a push made after the last showing is taken back at the
+next rising edge once ``live`` has fallen, so a beat that the reset cuts is
+never read. The mesh side goes on taking the
 beats and responses that the subordinate returned before it, and the made-up
 answers start only once the crossings (or the stages of a same-clock port)
 are empty, so the converter hands those beats over with their data and
