@@ -56,6 +56,7 @@ report_estimate > $out_dir/estimate.rpt
 # Bounded clock crossings: gray pointers both ways, then FIFO entries
 set crossings {
   {*_fifo.wr_gray_q[*]*} {*_fifo.u_wr_ptr_sync.stage_q[0]*}
+  {*_fifo.g_drop_cut.wr_shown_q[*]*} {*_fifo.u_wr_ptr_sync.stage_q[0]*}
   {*_fifo.rd_gray_q[*]*} {*_fifo.u_rd_ptr_sync.stage_q[0]*}
   {*_fifo.mem_q[*]*} {*_fifo.out_data_q[*]*}
 }
@@ -64,6 +65,9 @@ foreach {from to} $crossings {
   report_checks -from [get_cells -hierarchical $from] -to [get_cells -hierarchical $to] -format end \
     >> $out_dir/crossings.rpt
 }
+
+# Half-cycle paths from the falling-edge samples of the port resets
+report_checks -from [get_cells -hierarchical {*.live_q*}] -path_count 10 -format end > $out_dir/live.rpt
 
 # Worst path into each clock, a file each
 foreach clock [all_clocks] {

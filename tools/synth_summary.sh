@@ -10,7 +10,7 @@ fail() {
   failed=1
 }
 
-for section in synth.log results.rpt area.rpt cells.rpt memories.rpt ends.rpt crossings.rpt; do
+for section in synth.log results.rpt area.rpt cells.rpt memories.rpt ends.rpt crossings.rpt live.rpt; do
   [[ -s $dir/$section ]] || fail "section $section is missing or empty"
 done
 clock_reports=("$dir"/clock_*.rpt)
@@ -150,11 +150,18 @@ summary=$dir/summary.txt
   done
   # Gray-pointer and FIFO entry crossings under their maximum delay
   crossing=$(sed -n 's/^Endpoint .*, slack \(-\?[0-9.]*\), from .*/\1/p' "$dir/crossings.rpt" | sort -g | head -1)
-  if [[ $(grep -c '^Endpoint ' "$dir/crossings.rpt") -ne 3 ]]; then
-    fail "crossings.rpt lacks one of its three crossings"
+  if [[ $(grep -c '^Endpoint ' "$dir/crossings.rpt") -ne 4 ]]; then
+    fail "crossings.rpt lacks one of its four crossings"
   else
     printf "%-16s %12.1f\n" "crossings" "$crossing"
     awk -v slack="$crossing" 'BEGIN { exit !(slack < 0) }' && fail "a clock crossing misses by $crossing ps"
+  fi
+  # Paths from the falling-edge reset samples, half a cycle long
+  live=$(sed -n 's/^Endpoint .*, slack \(-\?[0-9.]*\), from .*/\1/p' "$dir/live.rpt" | sort -g | head -1)
+  if [[ -z $live ]]; then
+    fail "live.rpt has no path from a reset sample"
+  else
+    printf "%-16s %12.1f\n" "from live" "$live"
   fi
   estimate=$(grep -o '\[FLOW-040\].*' "$dir/synth.log" | head -1)
   if [[ -z $estimate ]]; then
