@@ -167,6 +167,7 @@ module gx_conv_init_owe #(
     .head_info  (rd_heads),
     .update     (r_upd_q),
     .pop        (r_upd_q && r_upd_last_q),
+    .pop_pick   (r_upd_q && r_upd_last_q),
     .update_info(rd_left - 1'b1),
     .first_valid(rd_first_valid),
     .first_key  (rd_first_id)

@@ -141,6 +141,7 @@ module gx_conv_rconv
   info_t                 next;
   logic                  step;
   logic                  take;
+  logic                  in_done;
   logic                  first_valid;
   logic  [ KeyWidth-1:0] first_key;
   logic                  unused_first;
@@ -179,6 +180,7 @@ module gx_conv_rconv
     .head_info  (heads),
     .update     (step && hit),
     .pop        (take && src_last),
+    .pop_pick   (in_done && src_last),
     .update_info(next),
     .first_valid(first_valid),
     .first_key  (first_key)
@@ -191,7 +193,6 @@ module gx_conv_rconv
   logic                  beat_end;
   logic                  burst_end;
   logic                  wide_end;
-  logic                  in_done;
 
   if (WalkEach) begin : g_walk_each
     logic [NumSlots-1:0][ChunkWidth-1:0] each_chunk;

@@ -122,6 +122,7 @@ module gx_conv_tgt_answer #(
     .head_info  (rd_heads),
     .update     (rd_take),
     .pop        (rd_take && r_last),
+    .pop_pick   (rd_take && r_last),
     .update_info(rd_left - 1'b1),
     .first_valid(rd_first_valid),
     .first_key  (rd_first_id)
@@ -151,6 +152,7 @@ module gx_conv_tgt_answer #(
     .head_info  (wr_heads),
     .update     (1'b0),
     .pop        (wr_take),
+    .pop_pick   (wr_take),
     .update_info(1'b0),
     .first_valid(wr_first_valid),
     .first_key  (wr_first_id)

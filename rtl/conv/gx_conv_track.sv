@@ -45,6 +45,9 @@ module gx_conv_track #(
   // head update or pop of the looked-up queue
   input  logic                                update,
   input  logic                                pop,
+  // the pop as the looked-up queue's next value sees it, which may assume
+  // that the queue is written at all
+  input  logic                                pop_pick,
   input  logic [InfoWidth-1:0]                update_info,
   // the lowest queue that holds a burst
   output logic                                first_valid,
@@ -415,8 +418,8 @@ module gx_conv_track #(
 
     always_comb begin
       head_next = update_info;
-      if (pop && !single) head_next = from_pool(entry_info_q[next_head]);
-      else if (pop) head_next = push_info;
+      if (pop_pick && !single) head_next = from_pool(entry_info_q[next_head]);
+      else if (pop_pick) head_next = push_info;
     end
 
     // A queue that the pop empties takes a value too, which is never read
@@ -430,7 +433,7 @@ module gx_conv_track #(
     end
   end else begin : g_no_heads
     logic unused_info;
-    assign unused_info = ^{push_info, update_info, update, entry_info_q};
+    assign unused_info = ^{push_info, update_info, update, pop_pick, entry_info_q};
     assign slot_info_q = '0;
   end
 
