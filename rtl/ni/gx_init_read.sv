@@ -359,7 +359,7 @@ module gx_init_read
   // held burst of several pieces waits one cycle while its splitter steps past it.
   // A refused held piece leaves the port to the other request for one cycle,
   // because the room it waits for may only free once that request is granted.
-  assign held_valid = held_q;
+  assign held_valid = held_pick_q;
   assign held_beats_m1 = held_piece_q.beats_m1;
   assign held_ready = held_pick_q && held_paid && (!held_skip_q || held_piece_q.last) && !held_yield_q;
   assign held_go = held_ready && stream_ok[0];
@@ -469,8 +469,9 @@ module gx_init_read
   end
 
   // Held critical burst. held_pick_q and cont_pick_q are copies of held_q and
-  // cont_q that only pick the request fields, because the originals steer
-  // every bit of the held and splitter registers and would load that path.
+  // cont_q that only pick the request fields and, for held_pick_q, tell the
+  // regulator of the held piece, because the originals steer every bit of the
+  // held and splitter registers and would load those paths.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q      <= 1'b0;
