@@ -24,6 +24,7 @@ module gx_init_idmap #(
   output logic [           1:0][LocalWidth-1:0] lookup_local,
   input  logic [           1:0]                 accept,
   input  logic                                  accept_side,
+  input  logic [     IdWidth-1:0]               held_id_next,
   // completed bursts
   input  logic                                  release_valid,
   input  logic [LocalWidth-1:0]                 release_local,
@@ -65,6 +66,11 @@ module gx_init_idmap #(
   logic                              take;
   logic                              take_side;
 
+  // Held side compares, a cycle ahead
+  logic   [ NumIds-1:0][IdWidth-1:0] id_next;
+  logic   [ NumIds-1:0]              held_same_q;
+  logic                              held_acc_same_q;
+
   for (genvar i = 0; i < NumIds; i++) begin : g_entry
     assign busy[i] = count_q[i] != '0 || (acc_q && acc_local_q == local_t'(i));
   end
@@ -78,9 +84,24 @@ module gx_init_idmap #(
 
   assign free_any = !(&busy);
 
+  // The held request's want picks the reorder buffer's grant fields, so its ID
+  // compares are made from the next table and the next held ID and registered
+  for (genvar i = 0; i < NumIds; i++) begin : g_id_next
+    assign id_next[i] = (acc_q && acc_new_q && acc_local_q == local_t'(i)) ? acc_id_q : id_q[i];
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumIds; i++) held_same_q[i] <= id_next[i] == held_id_next;
+    held_acc_same_q <= lookup_id[take_side] == held_id_next;
+  end
+
   for (genvar side = 0; side < 2; side++) begin : g_lookup
     for (genvar i = 0; i < NumIds; i++) begin : g_match
-      assign match[side][i] = count_q[i] != '0 && id_q[i] == lookup_id[side];
+      if (side == 0) begin : g_port
+        assign match[side][i] = count_q[i] != '0 && id_q[i] == lookup_id[side];
+      end else begin : g_held
+        assign match[side][i] = count_q[i] != '0 && held_same_q[i];
+      end
     end
 
     always_comb begin
@@ -90,7 +111,11 @@ module gx_init_idmap #(
       end
     end
 
-    assign acc_match[side] = acc_q && acc_id_q == lookup_id[side];
+    if (side == 0) begin : g_port_acc
+      assign acc_match[side] = acc_q && acc_id_q == lookup_id[side];
+    end else begin : g_held_acc
+      assign acc_match[side] = acc_q && held_acc_same_q;
+    end
     assign table_hit[side] = |match[side];
     assign hit[side] = table_hit[side] || acc_match[side];
     assign hit_index[side] = acc_match[side] ? acc_local_q : table_index[side];
@@ -172,6 +197,16 @@ module gx_init_idmap #(
   count_never_wraps :
   assert property (@(posedge clk) disable iff (!rst_n)
       acc_q && !(rel_q && rel_local_q == acc_local_q) |-> count_q[acc_local_q] != '1);
+
+  for (genvar i = 0; i < NumIds; i++) begin : g_held_check
+    held_compare_follows :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !$isunknown(lookup_id[1]) |-> held_same_q[i] == (id_q[i] == lookup_id[1]));
+  end
+
+  held_accept_compare_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_q && !$isunknown(lookup_id[1]) |-> held_acc_same_q == (acc_id_q == lookup_id[1]));
 
   new_entry_free :
   assert property (@(posedge clk) disable iff (!rst_n) acc_q && acc_new_q |-> count_q[acc_local_q] == '0);

@@ -37,6 +37,7 @@ module gx_init_read
   output logic                                              slot_busy,
   // ID map
   output logic       [               1:0][     IdWidth-1:0] id_lookup,
+  output logic       [       IdWidth-1:0]                   id_lookup_next,
   output logic       [               1:0]                   id_lookup_crit,
   input  logic       [               1:0]                   id_ok,
   input  logic       [               1:0][LocalIdWidth-1:0] id_local,
@@ -302,6 +303,7 @@ module gx_init_read
 
   assign id_lookup = {slot_entry_q.id, port_entry.id};
   assign id_lookup_crit = {slot_entry_q.crit, port_entry.crit};
+  assign id_lookup_next = slot_q ? slot_entry_q.id : port_entry.id;
 
   assign new_burst = '{
           local_id: slot_q ? id_local[1] : id_local[0],

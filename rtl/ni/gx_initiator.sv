@@ -143,6 +143,7 @@ module gx_initiator
 
   // ID maps
   logic     [             1:0][     IdWidth-1:0] rd_id_lookup;
+  logic     [     IdWidth-1:0]                   rd_id_lookup_next;
   logic     [             1:0]                   rd_id_lookup_crit;
   logic     [             1:0]                   rd_id_ok;
   logic     [             1:0][LocalIdWidth-1:0] rd_id_local;
@@ -167,6 +168,7 @@ module gx_initiator
     .lookup_local (rd_id_local),
     .accept       (rd_id_accept),
     .accept_side  (ar_slot_busy),
+    .held_id_next (rd_id_lookup_next),
     .release_valid(r_valid && r_ready && r_last),
     .release_local(r_id),
     .id_table     (r_id_table),
@@ -185,6 +187,7 @@ module gx_initiator
     .lookup_local ({unused_wr_second_local, wr_id_local}),
     .accept       ({1'b0, wr_id_accept}),
     .accept_side  (1'b0),
+    .held_id_next (IdWidth'(0)),
     .release_valid(b_valid && b_ready),
     .release_local(b_id),
     .id_table     (b_id_table),
@@ -226,6 +229,7 @@ module gx_initiator
     .timestamp        (timestamp),
     .slot_busy        (ar_slot_busy),
     .id_lookup        (rd_id_lookup),
+    .id_lookup_next   (rd_id_lookup_next),
     .id_lookup_crit   (rd_id_lookup_crit),
     .id_ok            (rd_id_ok),
     .id_local         (rd_id_local),
