@@ -123,6 +123,7 @@ module gx_rob_rchan
   logic                   load_last;
   logic  [BeatsWidth-1:0] load_beats_m1;
   tag_t                   follow_tag;
+  logic                   loaded_has_next;
   logic                   queue_push;
   logic                   queue_pop;
   beat_t                  queue_in;
@@ -139,16 +140,26 @@ module gx_rob_rchan
 
   assign store_rd_valid = issue_valid && !cur_decerr_q;
 
+  // The loaded tag's list entry is read through its one-hot copy, which is
+  // shallower than a multiplexer on tag_q. The copy is zero while no tag is
+  // loaded, and neither result is used then.
+  always_comb begin
+    loaded_has_next = (cur_onehot_q & tag_has_next) != '0;
+    follow_tag = '0;
+    for (int tag = 0; tag < NumTags; tag++) begin
+      if (cur_onehot_q[tag]) follow_tag = follow_tag | tag_next[tag];
+    end
+  end
+
   // Next tag of the same burst, already listed or appended in this cycle
-  assign follow_next = finish_valid && !cur_last_q && tag_has_next[tag_q];
+  assign follow_next = finish_valid && !cur_last_q && loaded_has_next;
   assign follow_alloc = alloc_valid && alloc_id == id_q &&
-      ((finish_valid && !cur_last_q && !tag_has_next[tag_q]) || wait_q);
-  assign follow_tag = tag_next[tag_q];
+      ((finish_valid && !cur_last_q && !loaded_has_next) || wait_q);
 
   // Start of a new burst. The next burst of the loaded ID is offered while the
   // last tag of its burst is loaded, which keeps the beat checks out of the
   // picker's request, and the picker moves only when a pick is needed.
-  assign next_offer = busy_q && cur_last_q && tag_has_next[tag_q];
+  assign next_offer = busy_q && cur_last_q && loaded_has_next;
 
   for (genvar tag = 0; tag < NumTags; tag++) begin : g_tag
     assign tag_ready[tag]     = tag_decerr[tag] || tag_has_beat[tag];
@@ -385,6 +396,10 @@ module gx_rob_rchan
   assert property (@(posedge clk) disable iff (!rst_n)
       busy_q |-> cur_onehot_q == NumTags'(1) << tag_q && cur_decerr_q == tag_decerr[tag_q] &&
       cur_last_q == tag_last[tag_q] && left_q <= tag_beats_m1[tag_q]);
+
+  loaded_entry_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy_q |-> loaded_has_next == tag_has_next[tag_q] && follow_tag == tag_next[tag_q]);
 
   idle_copy_clear :
   assert property (@(posedge clk) disable iff (!rst_n) !busy_q |-> cur_onehot_q == '0);
