@@ -96,8 +96,8 @@ module gx_rob_room
   logic                                          grant_takes_tag;
   logic                                          takes_tag_next;
   logic   [MaxPacketBeats:0]                     grant_beats_is;
-  logic   [  NumClasses-1:0][PacketBeatsWidth-1:0] pool_beats_m1_q;
-  logic   [  NumClasses-1:0][PacketBeatsWidth-1:0] grow_beats_m1_q;
+  logic   [  NumClasses-1:0][MaxPacketBeats-1:0] pool_beats_is_q;
+  logic   [  NumClasses-1:0][MaxPacketBeats-1:0] grow_beats_is_q;
 
   // Checks
   logic   [  NumClasses-1:0][  MaxPacketBeats:0] pool_at_least;
@@ -207,7 +207,9 @@ module gx_rob_room
   // between a lone one and the first of several to grant_last, so the fast
   // port's last flag reaches only the registers it did before. Each class has
   // its own copy of these, and of the grant's beat count for each of its two
-  // shifts, to keep their fanout off the ready.
+  // shifts, to keep their fanout off the ready. The beat count is kept one-hot,
+  // which turns those two shifts into an AND-OR of registers instead of a
+  // multiplexer tree behind heavily loaded selects.
   localparam logic [2:0] KindNone = 3'b001;
   localparam logic [2:0] KindFirst = 3'b010;
   localparam logic [2:0] KindLater = 3'b100;
@@ -237,15 +239,15 @@ module gx_rob_room
       later_shift_q   <= {NumClasses{CostWidth'(MaxPacketBeats)}};
       grant_open_q    <= '0;
       grant_takes_tag <= 1'b0;
-      pool_beats_m1_q <= '0;
-      grow_beats_m1_q <= '0;
+      pool_beats_is_q <= {NumClasses{MaxPacketBeats'(1)}};
+      grow_beats_is_q <= {NumClasses{MaxPacketBeats'(1)}};
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
         kind_q[c]          <= kind_taken;
         later_shift_q[c]   <= later_shift_next;
         grant_open_q[c]    <= take_valid && !take_decerr && take_crit == c[0];
-        pool_beats_m1_q[c] <= take_beats_m1[PacketBeatsWidth-1:0];
-        grow_beats_m1_q[c] <= take_beats_m1[PacketBeatsWidth-1:0];
+        pool_beats_is_q[c] <= MaxPacketBeats'(1) << take_beats_m1[PacketBeatsWidth-1:0];
+        grow_beats_is_q[c] <= MaxPacketBeats'(1) << take_beats_m1[PacketBeatsWidth-1:0];
       end
       grant_takes_tag <= takes_tag_next;
     end
@@ -316,8 +318,15 @@ module gx_rob_room
     end
 
     // Pool after the grant, for each kind of cost
-    assign pool_single = (MaxPacketBeats + 1)'(slots_at_least_q[CostRange+MaxPacketBeats:MaxPacketBeats+1] >>
-        pool_beats_m1_q[c]);
+    always_comb begin
+      pool_single = '0;
+      for (int b = 0; b < MaxPacketBeats; b++) begin
+        for (int k = 0; k <= MaxPacketBeats; k++) begin
+          pool_single[k] |= pool_beats_is_q[c][b] && slots_at_least_q[MaxPacketBeats+1+k+b];
+        end
+      end
+    end
+
     assign pool_later = (MaxPacketBeats + 1)'(slots_at_least_q >> later_shift_q[c]);
     assign pool_at_least[c] =
         ({(MaxPacketBeats + 1){kind_q[c][0]}} & slots_at_least_q[MaxPacketBeats+:MaxPacketBeats+1]) |
@@ -326,10 +335,16 @@ module gx_rob_room
          slots_at_least_q[2*MaxPacketBeats+:MaxPacketBeats+1]) |
         ({(MaxPacketBeats + 1){kind_q[c][2]}} & pool_later);
 
-    // Open beats after the grant
-    assign grown = beats_one_hot(
-        (MaxPacketBeats + 1)'(beats_at_least_q >> ~grow_beats_m1_q[c])
-    );
+    // Open beats after the grant, the kept count moved up by the grant's beats
+    always_comb begin
+      grown = '0;
+      for (int b = 0; b < MaxPacketBeats; b++) begin
+        for (int a = b + 1; a < MaxPacketBeats; a++) begin
+          grown[a] |= grow_beats_is_q[c][b] && kept_q[a-b-1];
+        end
+        grown[MaxPacketBeats] |= grow_beats_is_q[c][b] && beats_at_least_q[2*MaxPacketBeats-1-b];
+      end
+    end
     assign grant_here = grant_open_q[c] && !(grant_first && grant_last);
 
     always_comb begin
@@ -494,8 +509,20 @@ module gx_rob_room
 
   beats_copies_agree :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid |-> pool_beats_m1_q == {NumClasses{grant_beats_m1[PacketBeatsWidth-1:0]}} &&
-      grow_beats_m1_q == {NumClasses{grant_beats_m1[PacketBeatsWidth-1:0]}});
+      grant_valid |->
+      pool_beats_is_q == {NumClasses{MaxPacketBeats'(1) << grant_beats_m1[PacketBeatsWidth-1:0]}} &&
+      grow_beats_is_q == {NumClasses{MaxPacketBeats'(1) << grant_beats_m1[PacketBeatsWidth-1:0]}});
+
+  // The one-hot shifts give what shifts by the binary count give
+  for (genvar c = 0; c < NumClasses; c++) begin : g_shift_check
+    shifts_follow_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        grant_valid |-> g_check[c].pool_single == (MaxPacketBeats + 1)'(
+        g_check[c].slots_at_least_q[CostRange+MaxPacketBeats:MaxPacketBeats+1] >>
+        grant_beats_m1[PacketBeatsWidth-1:0]) &&
+        g_check[c].grown == beats_one_hot((MaxPacketBeats + 1)'(
+        g_check[c].beats_at_least_q >> ~grant_beats_m1[PacketBeatsWidth-1:0])));
+  end
 
   open_grant_follows_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
