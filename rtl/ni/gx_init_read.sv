@@ -150,6 +150,8 @@ module gx_init_read
   logic      [           9:0] first_total_beats_m1;
   logic      [StateWidth-1:0] unused_fits_next;
   logic      [StateWidth-1:0] unused_wide_next;
+  piece_t                     unused_fits_piece;
+  piece_t                     unused_wide_piece;
   entry_t                     port_entry;
   entry_t                     cur;
   burst_t                     new_burst;
@@ -207,6 +209,58 @@ module gx_init_read
   logic      [StateWidth-1:0] cont_state_kept;
   logic      [StateWidth-1:0] cont_state_granted;
 
+  // First piece of an AR, cut from its fields without the splitter. Its
+  // network beats less one are the length and the lead below the start side by
+  // side, because the lead never reaches the next bit of the shifted length, so
+  // the piece's beats and last flag need no adder. This matches the splitter
+  // stepping from the initial state for every AxSIZE up to 6.
+  function automatic piece_t first_piece_of(logic [AddrWidth-1:0] addr, logic [7:0] len,
+                                            logic [2:0] size, logic [1:0] burst, logic fits);
+    logic [ 2:0] net_size;
+    logic [ 2:0] ratio_log;
+    logic [ 6:0] size_mask;
+    logic [12:0] ratio_mask;
+    logic [12:0] lead;
+    logic [12:0] window_mask;
+    logic [12:0] wrap_beats;
+    logic [12:0] net_beats_m1;
+    logic [10:0] seg_m1;
+    logic        seg_done;
+    logic        fixed_narrow;
+    piece_t      piece;
+
+    net_size     = (size < 3'(FlitBytesLog)) ? size : 3'(FlitBytesLog);
+    ratio_log    = size - net_size;
+    size_mask    = (7'd1 << size) - 1'b1;
+    ratio_mask   = (13'd1 << ratio_log) - 1'b1;
+    lead         = 13'(addr[6:0] & size_mask) >> net_size;
+    net_beats_m1 = (13'(len) << ratio_log) | ratio_mask;
+    window_mask  = ((13'(len) + 1'b1) << size) - 1'b1;
+    wrap_beats   = (13'(addr[11:0]) & window_mask) >> net_size;
+    fixed_narrow = size <= 3'(FlitBytesLog) && fits;
+
+    piece       = '0;
+    piece.addr  = addr;
+    piece.size  = net_size;
+    piece.burst = (burst == 2'b00 && fixed_narrow) ? 2'b00 : 2'b01;
+    piece.first = 1'b1;
+    if (burst == 2'b00 && !fixed_narrow) begin
+      // One piece per manager beat
+      piece.beats_m1 = 4'(ratio_mask & ~lead);
+      piece.last     = len == '0;
+    end else begin
+      case (burst)
+        2'b10:   seg_m1 = 11'(net_beats_m1 & ~wrap_beats);
+        2'b00:   seg_m1 = 11'(len);
+        default: seg_m1 = 11'(net_beats_m1 & ~lead);
+      endcase
+      seg_done       = seg_m1[10:4] == '0 || &seg_m1;
+      piece.beats_m1 = (seg_m1[10:4] == '0) ? seg_m1[3:0] : 4'hf;
+      piece.last     = seg_done && (burst != 2'b10 || wrap_beats[10:0] == '0);
+    end
+    return piece;
+  endfunction
+
   gx_init_decode #(
     .Cfg(Cfg),
     .MyX(MyX),
@@ -247,7 +301,7 @@ module gx_init_read
     .state      (wide_state)
   );
 
-  // The first piece is cut from both states as well, because its size and
+  // The first piece is cut for both answers as well, because its size and
   // last flag reach the reorder buffer's counts in this cycle
   assign fits_target = ar_size <= tgt_bytes_log;
   assign init_state  = fits_target ? fits_state : wide_state;
@@ -257,12 +311,12 @@ module gx_init_read
   ) u_first_fits (
     .state         (fits_state),
     .next_state    (unused_fits_next),
-    .piece_addr    (fits_piece.addr),
-    .piece_beats_m1(fits_piece.beats_m1),
-    .piece_size    (fits_piece.size),
-    .piece_burst   (fits_piece.burst),
-    .piece_first   (fits_piece.first),
-    .piece_last    (fits_piece.last),
+    .piece_addr    (unused_fits_piece.addr),
+    .piece_beats_m1(unused_fits_piece.beats_m1),
+    .piece_size    (unused_fits_piece.size),
+    .piece_burst   (unused_fits_piece.burst),
+    .piece_first   (unused_fits_piece.first),
+    .piece_last    (unused_fits_piece.last),
     .total_beats_m1(fits_total_beats_m1)
   );
 
@@ -271,15 +325,17 @@ module gx_init_read
   ) u_first_wide (
     .state         (wide_state),
     .next_state    (unused_wide_next),
-    .piece_addr    (wide_piece.addr),
-    .piece_beats_m1(wide_piece.beats_m1),
-    .piece_size    (wide_piece.size),
-    .piece_burst   (wide_piece.burst),
-    .piece_first   (wide_piece.first),
-    .piece_last    (wide_piece.last),
+    .piece_addr    (unused_wide_piece.addr),
+    .piece_beats_m1(unused_wide_piece.beats_m1),
+    .piece_size    (unused_wide_piece.size),
+    .piece_burst   (unused_wide_piece.burst),
+    .piece_first   (unused_wide_piece.first),
+    .piece_last    (unused_wide_piece.last),
     .total_beats_m1(wide_total_beats_m1)
   );
 
+  assign fits_piece  = first_piece_of(ar_addr, ar_len, ar_size, ar_burst, 1'b1);
+  assign wide_piece  = first_piece_of(ar_addr, ar_len, ar_size, ar_burst, 1'b0);
   assign first_piece = fits_target ? fits_piece : wide_piece;
   assign first_total_beats_m1 = fits_target ? fits_total_beats_m1 : wide_total_beats_m1;
 
@@ -572,7 +628,8 @@ module gx_init_read
 
   // Bits of the splitter outputs that these paths do not use
   logic unused_bits;
-  assign unused_bits = ^{unused_fits_next, unused_wide_next, unused_cont_total, unused_held_total, cur.total_beats_m1, cur.id, cur.hit};
+  assign unused_bits = ^{unused_fits_next, unused_wide_next, unused_cont_total, unused_fits_piece,
+                         unused_wide_piece, unused_held_total, cur.total_beats_m1, cur.id, cur.hit};
 
 `ifndef SYNTHESIS
   ar_valid_held :
