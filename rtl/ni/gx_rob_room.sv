@@ -91,7 +91,7 @@ module gx_rob_room
   logic   [  NumClasses-1:0][MaxPacketBeats-1:0] later_costs;
   logic   [             2:0]                     kind_taken;
   logic   [  NumClasses-1:0][               2:0] kind_q;
-  logic   [  NumClasses-1:0][     CostWidth-1:0] later_shift_q;
+  logic   [  NumClasses-1:0][     CostRange:0]   later_shift_is_q;
   logic   [  NumClasses-1:0]                     grant_open_q;
   logic                                          grant_takes_tag;
   logic                                          takes_tag_next;
@@ -207,9 +207,10 @@ module gx_rob_room
   // between a lone one and the first of several to grant_last, so the fast
   // port's last flag reaches only the registers it did before. Each class has
   // its own copy of these, and of the grant's beat count for each of its two
-  // shifts, to keep their fanout off the ready. The beat count is kept one-hot,
-  // which turns those two shifts into an AND-OR of registers instead of a
-  // multiplexer tree behind heavily loaded selects.
+  // shifts, to keep their fanout off the ready. The later packet's shift and
+  // the beat count are kept one-hot, which turns the three shifts into AND-OR
+  // trees of registers instead of multiplexer trees behind heavily loaded
+  // selects.
   localparam logic [2:0] KindNone = 3'b001;
   localparam logic [2:0] KindFirst = 3'b010;
   localparam logic [2:0] KindLater = 3'b100;
@@ -235,21 +236,21 @@ module gx_rob_room
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kind_q          <= {NumClasses{KindNone}};
-      later_shift_q   <= {NumClasses{CostWidth'(MaxPacketBeats)}};
-      grant_open_q    <= '0;
-      grant_takes_tag <= 1'b0;
-      pool_beats_is_q <= {NumClasses{MaxPacketBeats'(1)}};
-      grow_beats_is_q <= {NumClasses{MaxPacketBeats'(1)}};
+      kind_q           <= {NumClasses{KindNone}};
+      later_shift_is_q <= {NumClasses{(CostRange + 1)'(1) << MaxPacketBeats}};
+      grant_open_q     <= '0;
+      grant_takes_tag  <= 1'b0;
+      pool_beats_is_q  <= {NumClasses{MaxPacketBeats'(1)}};
+      grow_beats_is_q  <= {NumClasses{MaxPacketBeats'(1)}};
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
-        kind_q[c]          <= kind_taken;
-        later_shift_q[c]   <= later_shift_next;
-        grant_open_q[c]    <= take_valid && !take_decerr && take_crit == c[0];
-        pool_beats_is_q[c] <= MaxPacketBeats'(1) << take_beats_m1[PacketBeatsWidth-1:0];
-        grow_beats_is_q[c] <= MaxPacketBeats'(1) << take_beats_m1[PacketBeatsWidth-1:0];
+        kind_q[c]           <= kind_taken;
+        later_shift_is_q[c] <= (CostRange + 1)'(1) << later_shift_next;
+        grant_open_q[c]     <= take_valid && !take_decerr && take_crit == c[0];
+        pool_beats_is_q[c]  <= MaxPacketBeats'(1) << take_beats_m1[PacketBeatsWidth-1:0];
+        grow_beats_is_q[c]  <= MaxPacketBeats'(1) << take_beats_m1[PacketBeatsWidth-1:0];
       end
-      grant_takes_tag <= takes_tag_next;
+      grant_takes_tag  <= takes_tag_next;
     end
   end
 
@@ -327,7 +328,14 @@ module gx_rob_room
       end
     end
 
-    assign pool_later = (MaxPacketBeats + 1)'(slots_at_least_q >> later_shift_q[c]);
+    always_comb begin
+      pool_later = '0;
+      for (int d = 0; d <= CostRange; d++) begin
+        for (int k = 0; k <= MaxPacketBeats; k++) begin
+          pool_later[k] |= later_shift_is_q[c][d] && slots_at_least_q[k+d];
+        end
+      end
+    end
     assign pool_at_least[c] =
         ({(MaxPacketBeats + 1){kind_q[c][0]}} & slots_at_least_q[MaxPacketBeats+:MaxPacketBeats+1]) |
         ({(MaxPacketBeats + 1){kind_q[c][1] && grant_last}} & pool_single) |
@@ -496,16 +504,26 @@ module gx_rob_room
     endcase
   endfunction
 
+  function automatic logic [CostWidth-1:0] one_hot_index(logic [CostRange:0] one_hot);
+    logic [CostWidth-1:0] index;
+    index = '0;
+    for (int d = 0; d <= CostRange; d++) begin
+      if (one_hot[d]) index = CostWidth'(d);
+    end
+    return index;
+  endfunction
+
   shift_follows_cost :
-  assert property (@(posedge clk) disable iff (!rst_n) kind_shift(
-      kind_q[0], later_shift_q[0], grant_last, grant_beats_m1[PacketBeatsWidth-1:0]
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (kind_q[0] != KindLater || $onehot(later_shift_is_q[0])) && kind_shift(
+      kind_q[0], one_hot_index(later_shift_is_q[0]), grant_last, grant_beats_m1[PacketBeatsWidth-1:0]
   ) == CostWidth'(grant_cost + acc_t'(MaxPacketBeats)));
 
   // The shift holds the request's index, unknown after reset, and is read
   // only under the later-packet kind
   class_copies_agree :
   assert property (@(posedge clk) disable iff (!rst_n)
-      kind_q[1] == kind_q[0] && (kind_q[0] != KindLater || later_shift_q[1] == later_shift_q[0]));
+      kind_q[1] == kind_q[0] && (kind_q[0] != KindLater || later_shift_is_q[1] == later_shift_is_q[0]));
 
   beats_copies_agree :
   assert property (@(posedge clk) disable iff (!rst_n)
