@@ -122,6 +122,7 @@ module gx_rob_room
   logic                                          live_finish;
   logic                                          slot_return;
   logic                                          tag_return;
+  logic   [  NumClasses-1:0]                     beats_over_floor;
 
   // The grant is registered here beside the copy that the tag tables take,
   // which fans out to every tag
@@ -377,6 +378,23 @@ module gx_rob_room
       assign more_fits[c][i] = |fits_with;
     end
 
+    // Open beats above the floor after the grant, for the R channel's returns.
+    // A later packet's sum comes from the registered answers moved by its
+    // one-hot beats, which keeps the beat adder and grant_crit's fanout off
+    // the slot count.
+    always_comb begin
+      if (!grant_open_q[c] || (grant_first && grant_last)) begin
+        beats_over_floor[c] = beats_at_least_q[2*MaxPacketBeats+1];
+      end else if (grant_first || grant_last) begin
+        beats_over_floor[c] = 1'b0;
+      end else begin
+        beats_over_floor[c] = 1'b0;
+        for (int b = 0; b < MaxPacketBeats; b++) begin
+          beats_over_floor[c] |= grow_beats_is_q[c][b] && beats_at_least_q[2*MaxPacketBeats-b];
+        end
+      end
+    end
+
     assign tag_room[c] = grant_takes_tag ? room_state_q.tags >= acc_t'(2 + TagReserve) :
         room_state_q.tags >= acc_t'(1 + TagReserve);
     assign tags_open_any[c] = grant_here ? !grant_last : room_state_q.tags_open[c] != '0;
@@ -417,8 +435,7 @@ module gx_rob_room
   assign live_finish = issue_finish_q && issue_live;
 
   // A beat returns to F unless it only grows its burst's floor surplus
-  assign slot_return = (issue_drain_q && !issue_live) ||
-      (live_drain && room_now.beats[issue_class_q] > acc_t'(SlotFloor));
+  assign slot_return = (issue_drain_q && !issue_live) || (live_drain && beats_over_floor[issue_class_q]);
   assign tag_return = (issue_finish_q && !issue_live) ||
       (live_finish && room_now.tags_open[issue_class_q] > acc_t'(1));
 
@@ -564,6 +581,10 @@ module gx_rob_room
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_floor_q == ((room_state_q.beats[grant_class] < acc_t'(SlotFloor)) ?
       acc_t'(SlotFloor) - room_state_q.beats[grant_class] : '0));
+
+  over_floor_follows_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beats_over_floor == {room_now.beats[1] > acc_t'(SlotFloor), room_now.beats[0] > acc_t'(SlotFloor)});
 
   open_counts_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
