@@ -91,13 +91,13 @@ module gx_rob_room
   logic   [  NumClasses-1:0][MaxPacketBeats-1:0] later_costs;
   logic   [             2:0]                     kind_taken;
   logic   [  NumClasses-1:0][               2:0] kind_q;
-  logic   [  NumClasses-1:0][     CostWidth-1:0] later_shift_q;
+  logic   [  NumClasses-1:0][     CostRange:0]   later_shift_is_q;
   logic   [  NumClasses-1:0]                     grant_open_q;
   logic                                          grant_takes_tag;
   logic                                          takes_tag_next;
   logic   [MaxPacketBeats:0]                     grant_beats_is;
-  logic   [  NumClasses-1:0][PacketBeatsWidth-1:0] pool_beats_m1_q;
-  logic   [  NumClasses-1:0][PacketBeatsWidth-1:0] grow_beats_m1_q;
+  logic   [  NumClasses-1:0][MaxPacketBeats-1:0] pool_beats_is_q;
+  logic   [  NumClasses-1:0][MaxPacketBeats-1:0] grow_beats_is_q;
 
   // Checks
   logic   [  NumClasses-1:0][  MaxPacketBeats:0] pool_at_least;
@@ -122,6 +122,7 @@ module gx_rob_room
   logic                                          live_finish;
   logic                                          slot_return;
   logic                                          tag_return;
+  logic   [  NumClasses-1:0]                     beats_over_floor;
 
   // The grant is registered here beside the copy that the tag tables take,
   // which fans out to every tag
@@ -207,7 +208,10 @@ module gx_rob_room
   // between a lone one and the first of several to grant_last, so the fast
   // port's last flag reaches only the registers it did before. Each class has
   // its own copy of these, and of the grant's beat count for each of its two
-  // shifts, to keep their fanout off the ready.
+  // shifts, to keep their fanout off the ready. The later packet's shift and
+  // the beat count are kept one-hot, which turns the three shifts into AND-OR
+  // trees of registers instead of multiplexer trees behind heavily loaded
+  // selects.
   localparam logic [2:0] KindNone = 3'b001;
   localparam logic [2:0] KindFirst = 3'b010;
   localparam logic [2:0] KindLater = 3'b100;
@@ -233,21 +237,21 @@ module gx_rob_room
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kind_q          <= {NumClasses{KindNone}};
-      later_shift_q   <= {NumClasses{CostWidth'(MaxPacketBeats)}};
-      grant_open_q    <= '0;
-      grant_takes_tag <= 1'b0;
-      pool_beats_m1_q <= '0;
-      grow_beats_m1_q <= '0;
+      kind_q           <= {NumClasses{KindNone}};
+      later_shift_is_q <= {NumClasses{(CostRange + 1)'(1) << MaxPacketBeats}};
+      grant_open_q     <= '0;
+      grant_takes_tag  <= 1'b0;
+      pool_beats_is_q  <= {NumClasses{MaxPacketBeats'(1)}};
+      grow_beats_is_q  <= {NumClasses{MaxPacketBeats'(1)}};
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
-        kind_q[c]          <= kind_taken;
-        later_shift_q[c]   <= later_shift_next;
-        grant_open_q[c]    <= take_valid && !take_decerr && take_crit == c[0];
-        pool_beats_m1_q[c] <= take_beats_m1[PacketBeatsWidth-1:0];
-        grow_beats_m1_q[c] <= take_beats_m1[PacketBeatsWidth-1:0];
+        kind_q[c]           <= kind_taken;
+        later_shift_is_q[c] <= (CostRange + 1)'(1) << later_shift_next;
+        grant_open_q[c]     <= take_valid && !take_decerr && take_crit == c[0];
+        pool_beats_is_q[c]  <= MaxPacketBeats'(1) << take_beats_m1[PacketBeatsWidth-1:0];
+        grow_beats_is_q[c]  <= MaxPacketBeats'(1) << take_beats_m1[PacketBeatsWidth-1:0];
       end
-      grant_takes_tag <= takes_tag_next;
+      grant_takes_tag  <= takes_tag_next;
     end
   end
 
@@ -316,9 +320,23 @@ module gx_rob_room
     end
 
     // Pool after the grant, for each kind of cost
-    assign pool_single = (MaxPacketBeats + 1)'(slots_at_least_q[CostRange+MaxPacketBeats:MaxPacketBeats+1] >>
-        pool_beats_m1_q[c]);
-    assign pool_later = (MaxPacketBeats + 1)'(slots_at_least_q >> later_shift_q[c]);
+    always_comb begin
+      pool_single = '0;
+      for (int b = 0; b < MaxPacketBeats; b++) begin
+        for (int k = 0; k <= MaxPacketBeats; k++) begin
+          pool_single[k] |= pool_beats_is_q[c][b] && slots_at_least_q[MaxPacketBeats+1+k+b];
+        end
+      end
+    end
+
+    always_comb begin
+      pool_later = '0;
+      for (int d = 0; d <= CostRange; d++) begin
+        for (int k = 0; k <= MaxPacketBeats; k++) begin
+          pool_later[k] |= later_shift_is_q[c][d] && slots_at_least_q[k+d];
+        end
+      end
+    end
     assign pool_at_least[c] =
         ({(MaxPacketBeats + 1){kind_q[c][0]}} & slots_at_least_q[MaxPacketBeats+:MaxPacketBeats+1]) |
         ({(MaxPacketBeats + 1){kind_q[c][1] && grant_last}} & pool_single) |
@@ -326,10 +344,16 @@ module gx_rob_room
          slots_at_least_q[2*MaxPacketBeats+:MaxPacketBeats+1]) |
         ({(MaxPacketBeats + 1){kind_q[c][2]}} & pool_later);
 
-    // Open beats after the grant
-    assign grown = beats_one_hot(
-        (MaxPacketBeats + 1)'(beats_at_least_q >> ~grow_beats_m1_q[c])
-    );
+    // Open beats after the grant, the kept count moved up by the grant's beats
+    always_comb begin
+      grown = '0;
+      for (int b = 0; b < MaxPacketBeats; b++) begin
+        for (int a = b + 1; a < MaxPacketBeats; a++) begin
+          grown[a] |= grow_beats_is_q[c][b] && kept_q[a-b-1];
+        end
+        grown[MaxPacketBeats] |= grow_beats_is_q[c][b] && beats_at_least_q[2*MaxPacketBeats-1-b];
+      end
+    end
     assign grant_here = grant_open_q[c] && !(grant_first && grant_last);
 
     always_comb begin
@@ -352,6 +376,23 @@ module gx_rob_room
 
       assign new_fits[c][i]  = pool_at_least[c][i+1];
       assign more_fits[c][i] = |fits_with;
+    end
+
+    // Open beats above the floor after the grant, for the R channel's returns.
+    // A later packet's sum comes from the registered answers moved by its
+    // one-hot beats, which keeps the beat adder and grant_crit's fanout off
+    // the slot count.
+    always_comb begin
+      if (!grant_open_q[c] || (grant_first && grant_last)) begin
+        beats_over_floor[c] = beats_at_least_q[2*MaxPacketBeats+1];
+      end else if (grant_first || grant_last) begin
+        beats_over_floor[c] = 1'b0;
+      end else begin
+        beats_over_floor[c] = 1'b0;
+        for (int b = 0; b < MaxPacketBeats; b++) begin
+          beats_over_floor[c] |= grow_beats_is_q[c][b] && beats_at_least_q[2*MaxPacketBeats-b];
+        end
+      end
     end
 
     assign tag_room[c] = grant_takes_tag ? room_state_q.tags >= acc_t'(2 + TagReserve) :
@@ -394,8 +435,7 @@ module gx_rob_room
   assign live_finish = issue_finish_q && issue_live;
 
   // A beat returns to F unless it only grows its burst's floor surplus
-  assign slot_return = (issue_drain_q && !issue_live) ||
-      (live_drain && room_now.beats[issue_class_q] > acc_t'(SlotFloor));
+  assign slot_return = (issue_drain_q && !issue_live) || (live_drain && beats_over_floor[issue_class_q]);
   assign tag_return = (issue_finish_q && !issue_live) ||
       (live_finish && room_now.tags_open[issue_class_q] > acc_t'(1));
 
@@ -481,21 +521,43 @@ module gx_rob_room
     endcase
   endfunction
 
+  function automatic logic [CostWidth-1:0] one_hot_index(logic [CostRange:0] one_hot);
+    logic [CostWidth-1:0] index;
+    index = '0;
+    for (int d = 0; d <= CostRange; d++) begin
+      if (one_hot[d]) index = CostWidth'(d);
+    end
+    return index;
+  endfunction
+
   shift_follows_cost :
-  assert property (@(posedge clk) disable iff (!rst_n) kind_shift(
-      kind_q[0], later_shift_q[0], grant_last, grant_beats_m1[PacketBeatsWidth-1:0]
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (kind_q[0] != KindLater || $onehot(later_shift_is_q[0])) && kind_shift(
+      kind_q[0], one_hot_index(later_shift_is_q[0]), grant_last, grant_beats_m1[PacketBeatsWidth-1:0]
   ) == CostWidth'(grant_cost + acc_t'(MaxPacketBeats)));
 
   // The shift holds the request's index, unknown after reset, and is read
   // only under the later-packet kind
   class_copies_agree :
   assert property (@(posedge clk) disable iff (!rst_n)
-      kind_q[1] == kind_q[0] && (kind_q[0] != KindLater || later_shift_q[1] == later_shift_q[0]));
+      kind_q[1] == kind_q[0] && (kind_q[0] != KindLater || later_shift_is_q[1] == later_shift_is_q[0]));
 
   beats_copies_agree :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid |-> pool_beats_m1_q == {NumClasses{grant_beats_m1[PacketBeatsWidth-1:0]}} &&
-      grow_beats_m1_q == {NumClasses{grant_beats_m1[PacketBeatsWidth-1:0]}});
+      grant_valid |->
+      pool_beats_is_q == {NumClasses{MaxPacketBeats'(1) << grant_beats_m1[PacketBeatsWidth-1:0]}} &&
+      grow_beats_is_q == {NumClasses{MaxPacketBeats'(1) << grant_beats_m1[PacketBeatsWidth-1:0]}});
+
+  // The one-hot shifts give what shifts by the binary count give
+  for (genvar c = 0; c < NumClasses; c++) begin : g_shift_check
+    shifts_follow_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        grant_valid |-> g_check[c].pool_single == (MaxPacketBeats + 1)'(
+        g_check[c].slots_at_least_q[CostRange+MaxPacketBeats:MaxPacketBeats+1] >>
+        grant_beats_m1[PacketBeatsWidth-1:0]) &&
+        g_check[c].grown == beats_one_hot((MaxPacketBeats + 1)'(
+        g_check[c].beats_at_least_q >> ~grant_beats_m1[PacketBeatsWidth-1:0])));
+  end
 
   open_grant_follows_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -519,6 +581,10 @@ module gx_rob_room
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_floor_q == ((room_state_q.beats[grant_class] < acc_t'(SlotFloor)) ?
       acc_t'(SlotFloor) - room_state_q.beats[grant_class] : '0));
+
+  over_floor_follows_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beats_over_floor == {room_now.beats[1] > acc_t'(SlotFloor), room_now.beats[0] > acc_t'(SlotFloor)});
 
   open_counts_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
