@@ -8,7 +8,7 @@ RESET_EDGE_TESTS := $(foreach case,$(RESET_EDGE_CASES),top_reset_edge_$(case)_sm
 TESTS += $(RESET_EDGE_TESTS)
 .PHONY: $(addprefix test-,$(RESET_EDGE_TESTS))
 
-# $(call reset_edge_sim,CASE,BUILD,SEED,DEFINE,TXNS)
+# $(call reset_edge_sim,CASE,SUFFIX,SEED,DEFINE,TXNS), the suffix naming the log and the target
 reset_edge_sim = $(call gx_sim,top_reset_edge_$(1)_$(2),dv/top/top_edge_tb.f,gx_noc_tb,$(3),\
   dv/top/gx_model.c $(4) +target=top_reset_edge_$(1)_$(2) +test=reset_edge +edge_case=$(1) +txns=$(5))
 
@@ -45,4 +45,4 @@ test-top_reset_edge_tgt_port_small:
 test-top_reset_edge_tgt_port_large:
 	$(call reset_edge_sim,tgt_port,large,1212,$(TOP_LARGE),6 +edge_parts=2 +edge_part=0)
 test-top_reset_edge_tgt_port_large_b:
-	$(call reset_edge_sim,tgt_port,large,1213,$(TOP_LARGE),6 +edge_parts=2 +edge_part=1)
+	$(call reset_edge_sim,tgt_port,large_b,1213,$(TOP_LARGE),6 +edge_parts=2 +edge_part=1)
