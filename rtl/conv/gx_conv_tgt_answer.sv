@@ -173,10 +173,14 @@ module gx_conv_tgt_answer #(
   logic                   aw_room_q;
   logic                   takes_now;
 
-  assign rd_used_next = rd_used_q + RdUsedWidth'(rd_push && rd_room) -
-      RdUsedWidth'(rd_take && r_last && rd_hit);
-  assign wr_used_next = wr_used_q + WrUsedWidth'(wr_push && wr_room) -
-      WrUsedWidth'(wr_take && wr_hit);
+  logic [RdUsedWidth-1:0] rd_used_kept;
+  logic [WrUsedWidth-1:0] wr_used_kept;
+
+  // The takes settle late, so they only pick the count at the end
+  assign rd_used_kept = rd_used_q + RdUsedWidth'(rd_push && rd_room);
+  assign wr_used_kept = wr_used_q + WrUsedWidth'(wr_push && wr_room);
+  assign rd_used_next = (rd_take && r_last && rd_hit) ? rd_used_kept - 1'b1 : rd_used_kept;
+  assign wr_used_next = (wr_take && wr_hit) ? wr_used_kept - 1'b1 : wr_used_kept;
 
   // A port in reset takes and drops, and one that is back waits for the answers
   assign takes_now = open || !port_up;

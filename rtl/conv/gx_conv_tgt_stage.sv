@@ -112,9 +112,12 @@ module gx_conv_tgt_stage #(
     end
   end
 
+  // The valids only count while the port is down, so mesh_open leaves them
+  // out. That keeps live off the request side, which mesh_open reaches
+  // through the target's AW and AR decisions.
   assign b_stale   = b_stale_q || (!port_up && out_b_valid);
   assign r_stale   = r_stale_q || (!port_up && out_r_valid);
-  assign mesh_open = port_up && !b_stale && !r_stale;
+  assign mesh_open = port_up && !b_stale_q && !r_stale_q;
   assign rsp_clear = !r_stale && !b_stale;
 
 `ifndef SYNTHESIS
