@@ -429,10 +429,11 @@ module gx_conv_track #(
     logic [InfoWidth-1:0] head_next;
     logic                 head_write;
 
-    logic [InfoWidth-1:0] head_popped_info;
-
-    assign head_popped_info = single ? push_info : from_pool(entry_info_q[next_head]);
-    assign head_next = pop_pick ? head_popped_info : update_info;
+    always_comb begin
+      head_next = update_info;
+      if (pop_pick && !single) head_next = from_pool(entry_info_q[next_head]);
+      else if (pop_pick) head_next = push_info;
+    end
 
     // A queue that the pop empties takes a value too, which is never read
     assign head_write = look_hit && (update || pop);
