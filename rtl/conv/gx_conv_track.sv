@@ -173,6 +173,7 @@ module gx_conv_track #(
   logic                                      single;
   logic                                      push_same;
   entry_t                                    next_head;
+  logic                                      slot_freed;
 
   // Next free entry, from registers
   assign alloc_ok    = fresh_left_q || free_count_q != '0;
@@ -254,6 +255,7 @@ module gx_conv_track #(
   assign single = head == slot_tail_q[look_slot];
   assign push_same   = push_fire && look_hit &&
       (Cam ? push_key == looked_key : push_key[SlotWidth-1:0] == look_slot);
+  assign slot_freed = pop_fire && single && !push_same;
 
   // Lookup
   if (LookStage) begin : g_look_stage
@@ -265,9 +267,7 @@ module gx_conv_track #(
     logic [ NumSlots-1:0] match_next;
     logic [ NumSlots-1:0] opened;
     logic [ KeyWidth-1:0] key;
-    logic                 slot_freed;
 
-    assign slot_freed = pop_fire && single && !push_same;
     assign key        = look_load ? look_key : key_q;
     assign match_base = look_load ? key_match : match_q;
 
@@ -315,33 +315,6 @@ module gx_conv_track #(
     assign looked_key  = look_key;
   end
 
-  // The pop of a response beat can settle late in the cycle, so every queue
-  // register is given its value with and without the pop, and the pop only
-  // picks between the two at the register.
-  logic   [NumSlots-1:0] slot_popped;
-  logic   [NumSlots-1:0] used_kept;
-  logic   [NumSlots-1:0] used_popped;
-  entry_t [NumSlots-1:0] head_kept;
-  entry_t [NumSlots-1:0] next_kept;
-  entry_t [NumSlots-1:0] next_popped;
-  entry_t                head_popped;
-
-  assign head_popped = single ? alloc_entry : next_head;
-
-  always_comb begin
-    for (int s = 0; s < NumSlots; s++) begin
-      slot_popped[s] = pop && look_hit && slot_looked[s];
-      used_kept[s]   = slot_used_q[s] || (push_fire && push_new[s] && !push_hit);
-      used_popped[s] = used_kept[s] && !(single && !push_same);
-      head_kept[s]   = (push_take && push_new[s]) ? alloc_entry : slot_head_q[s];
-      next_kept[s]   = (push_take && push_match[s] && slot_single[s]) ? alloc_entry :
-          slot_next_q[s];
-      if (single) next_popped[s] = slot_next_q[s];
-      else if (push_same && next_head == slot_tail_q[s]) next_popped[s] = alloc_entry;
-      else next_popped[s] = entry_next_q[next_head];
-    end
-  end
-
   // Queue flags, the only queue state that a flush clears
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -350,7 +323,8 @@ module gx_conv_track #(
       slot_used_q <= '0;
     end else begin
       for (int s = 0; s < NumSlots; s++) begin
-        slot_used_q[s] <= slot_popped[s] ? used_popped[s] : used_kept[s];
+        if (push_fire && push_new[s] && !push_hit) slot_used_q[s] <= 1'b1;
+        if (slot_freed && slot_looked[s]) slot_used_q[s] <= 1'b0;
       end
     end
   end
@@ -366,9 +340,25 @@ module gx_conv_track #(
       slot_next_q <= '0;
     end else begin
       for (int s = 0; s < NumSlots; s++) begin
-        slot_head_q[s] <= slot_popped[s] ? head_popped : head_kept[s];
-        slot_next_q[s] <= slot_popped[s] ? next_popped[s] : next_kept[s];
-        if (push_take && (push_new[s] || push_match[s])) slot_tail_q[s] <= alloc_entry;
+        if (push_take && push_new[s]) begin
+          slot_head_q[s] <= alloc_entry;
+          slot_tail_q[s] <= alloc_entry;
+        end
+
+        if (pop_take && slot_looked[s]) begin
+          if (single) slot_head_q[s] <= alloc_entry;
+          else slot_head_q[s] <= next_head;
+          if (!single && push_same && next_head == slot_tail_q[s]) begin
+            slot_next_q[s] <= alloc_entry;
+          end else if (!single) begin
+            slot_next_q[s] <= entry_next_q[next_head];
+          end
+        end
+
+        if (push_take && push_match[s]) begin
+          slot_tail_q[s] <= alloc_entry;
+          if (slot_single[s] && !(pop_take && slot_looked[s])) slot_next_q[s] <= alloc_entry;
+        end
       end
     end
   end
@@ -376,10 +366,6 @@ module gx_conv_track #(
   // Free entries. After a reset or a flush every entry is handed out once
   // from the counter, and a popped entry goes into the FIFO, usable from the
   // next cycle.
-  free_count_t free_count_kept;
-
-  assign free_count_kept = free_count_q - free_count_t'(push_fire && !fresh_left_q);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fresh_q      <= '0;
@@ -400,7 +386,8 @@ module gx_conv_track #(
       end
       if (push_fire && !fresh_left_q) free_rd_q <= entry_step(free_rd_q);
       if (pop_fire) free_wr_q <= entry_step(free_wr_q);
-      free_count_q <= pop_fire ? free_count_kept + 1'b1 : free_count_kept;
+      free_count_q <= free_count_q + free_count_t'(pop_fire) -
+          free_count_t'(push_fire && !fresh_left_q);
     end
   end
 
