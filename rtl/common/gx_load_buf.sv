@@ -28,22 +28,24 @@ module gx_load_buf #(
   logic [Depth-1:0]            full_q;
   logic [Depth-1:0]            fresh_q;
   logic [Depth-1:0]            held;
-  logic [Depth-1:0]            kept;
-  logic [Depth-1:0]            place;
+  logic [Depth-1:0]            place_popped;
+  logic [Depth-1:0]            place_stayed;
 
-  // Entries left after the pop, and the first free one
-  assign held  = full_q & ~(fresh_q & {Depth{!live}});
-  assign kept  = pop ? held >> 1 : held;
-  assign place = ~kept & (kept + 1'b1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) full_q <= '0;
-    else full_q <= kept | (place & {Depth{load}});
-  end
+  // Entries left after the pop, and the first free one. The pop comes late,
+  // after live has gone through the consumer, so the next state is worked
+  // out for both outcomes and the pop only picks between them.
+  assign held         = full_q & ~(fresh_q & {Depth{!live}});
+  assign place_popped = ~(held >> 1) & ((held >> 1) + 1'b1);
+  assign place_stayed = ~held & (held + 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fresh_q <= '0;
-    else fresh_q <= place & {Depth{load}};
+    if (!rst_n) begin
+      full_q  <= '0;
+      fresh_q <= '0;
+    end else begin
+      full_q  <= pop ? (held >> 1) | (place_popped & {Depth{load}}) : held | (place_stayed & {Depth{load}});
+      fresh_q <= (pop ? place_popped : place_stayed) & {Depth{load}};
+    end
   end
 
   // Data registers are not reset, the valid bits cover them. Every entry
