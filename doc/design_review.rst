@@ -801,7 +801,8 @@ written.
      - The constraints bounded the pointer crossing from the write pointer,
        which is no longer the synchronizer's source at those FIFOs.
      - Both constraint files bound the published pointer as well.
-     - ``make synth``, ``make pnr-conv_tgt512`` (crossings report).
+     - ``make synth`` and ``make synth_small``, whose crossings report
+       times the published pointer into its synchronizer.
    * - RR13
      - major
      - The port READYs were cut by the reset tree and the drop was decided
@@ -826,7 +827,10 @@ written.
        all, which moves the crossing delay and the RREADY figures of the
        specification and the testbench's RREADY allowance.
      - The specification gives the new delay and figures.
-     - ``top_rready_*``.
+     - ``top_clock_spread_small`` and ``top_clock_spread_large``, which
+       check RREADY at fast port clocks against the testbench's own
+       allowance of beats. That allowance was not recomputed from the new
+       delay.
    * - RR16
      - minor
      - ``common_cross`` drops the port reset 0.9 ns after its last push,

@@ -75,61 +75,55 @@ Missed targets
        ``2H + 5``. The reservation by credits that the architecture plans
        for this is not built (the design review, R12 and R13).
    * - 384 MHz at the ASAP7 slow corner
-     - Not met, after two rounds of the registered unit boundaries. Every
-       AXI and APB input goes into a register, every output comes from one,
-       the units of a tile are joined by registers except the listed
-       boundaries (the tile specification, "Timing boundaries"), and
-       zero-load AR latency stays exactly 2H + 5. Every port clock meets in
-       both builds, and the router, the configuration unit and the local
-       link have no failing path. The target meets in the small build and
-       misses by 19.5 ps inside its request side in the large one.
-       ``make synth_small`` misses the mesh clock by 125.2 ps with 70
-       failing end points, and by 174.6 to 387.3 ps over four other
-       synthesis seeds of the same RTL (235.2 ps and 416 before the fanout
-       changes in the reorder buffer's room and the initiator's read path,
-       187.2 ps and 182 before the reset domains of the mesh-clock ports
-       were separated, 412.1 ps and 3,650
-       before the second round, 464.3 ps before the first), and its layout
-       estimate meets with 41 ps to spare. ``make synth`` misses by 366.4
-       ps with 1,325 failing end points on this tree, worst from the
-       initiator's read path into the reorder buffer's room at node 6, and
-       its layout estimate misses by 17 ps. The tree before missed by 366.8
-       ps with 1,116 failing end points (450.2 ps and 32,918 before the
-       second round, 701.9 ps before the first). Runs of nearly the same RTL
-       moved single groups by up to 200 ps. The failing groups of the large
-       build on the tree before, by start and end unit (``make synth``):
+     - Not met. Every AXI and APB input goes into a register, every output
+       comes from one, the units of a tile are joined by registers except
+       the listed boundaries (the tile specification, "Timing
+       boundaries"), and zero-load AR latency of bulk reads stays exactly
+       2H + 5. Every port clock meets in both builds, and the router, the
+       configuration unit and the local link have no failing path.
+       ``make synth_small`` misses the mesh clock by 91.7 ps with 95
+       failing end points, and its layout estimate meets with 60 ps to
+       spare. ``make synth`` misses by 207.2 ps with 1,424 failing end
+       points, and its layout estimate misses by 16 ps. The figures stated
+       before the reset domains of the mesh-clock ports were separated were
+       187.2 ps and 182 end points (small) and 366.8 ps and 1,116 end points
+       (large), so the large build's count of failing end points is still
+       above it. Synthesis moves single groups by 100 to 200 ps between runs
+       of nearly the same RTL: a candidate that differed only in the load
+       buffer's fresh marking gave 209.1 ps and 852 end points in the large
+       build and 346.7 ps and 313 in the small one, and in those two runs
+       the reorder buffer's R channel, the same RTL in both, had 50 and 376
+       failing end points. The failing groups of the large build, by start and end unit
+       (``make synth``):
 
-       ==========================================  ==========================  ==========  ==========
-       start                                       end                         end points  worst ps
-       ==========================================  ==========================  ==========  ==========
-       initiator read path                         initiator read path         295         -366.8
-       initiator read path                         reorder buffer room         74          -249.0
-       converter AR crossing                       initiator read path         39          -202.5
-       initiator read path                         initiator injection         31          -189.2
-       reorder buffer room                         reorder buffer room         81          -179.0
-       target converter R crossing                 its read answer queue       204         -175.0
-       converter AR buffer and packing             initiator read path         36          -140.5
-       converter AR crossing                       initiator injection         8           -82.7
-       reorder buffer room                         initiator read path         9           -69.6
-       target converter stage, answer queue        its trackers                74          -63.0
-       reorder buffer R channel and picker         R channel                   70          -54.8
-       five other groups                           several                     195         -31.7
-       ==========================================  ==========================  ==========  ==========
+       ===========================================  ===========================  ==========  ==========
+       start                                        end                          end points  worst ps
+       ===========================================  ===========================  ==========  ==========
+       reorder buffer R channel                     reorder buffer store         301         -28.2
+       target response side                         target converter B queue     180         -99.2
+       target response side                         target response side         137         -127.6
+       target converter answer                      its R queue                  135         -144.0
+       target reset sample (``live``)               target converter R queue     127         -41.5
+       reorder buffer R channel                     reorder buffer R channel     75          -176.4
+       target converter R crossing                  its R queue                  73          -96.7
+       initiator reset sample (``live``)            AW input buffer              73          -26.7
+       reorder buffer room                          reorder buffer room          64          -83.1
+       initiator converter AR buffer and crossing   initiator read path          26          -207.2
+       QoS rate register                            initiator read path          24          -133.4
+       eleven other groups                          several                      209         -96.0
+       ===========================================  ===========================  ==========  ==========
 
-       The small build fails in the initiator, its converter and the
-       reorder buffer only: the reorder buffer's room into the initiator's
-       held register (node 1, -125.2 ps), the read path's slot entry into
-       the reorder buffer's grant registers and the initiator into its
-       injection stage (nodes 0 and 3), and at other seeds the asynchronous
-       AR crossing's head into the first piece's split (up to -387.3 ps).
-       The initiator's request fields of the reservation round trip are
-       picked behind the regulator's paid decision for the held piece, which reads the node's rate register in the same cycle,
-       and its held and splitter registers take the first piece that is cut
-       from the converter's buffer head in the cycle after the handshake.
-       Registering the paid decision needs the next piece's beats from the
-       read path, a port change of the initiator that was not made. The
-       unit layouts of the initiator and the reorder buffer miss on the
-       boundaries between them (below).
+       Of the failing end points, 259 in the large build and 36 in the
+       small one start at a falling-edge reset sample and have half a cycle
+       (see "handshakes cut by a port reset"). The worst paths of both
+       builds run from the converter's AR buffer head or the QoS rate
+       register through the first piece's split into the initiator's held
+       and slot registers. The initiator's request fields of the
+       reservation round trip are picked behind the regulator's paid
+       decision for the held piece, which reads the node's rate register in
+       the same cycle. Registering the paid decision needs the next piece's
+       beats from the read path, a port change of the initiator that was
+       not made.
    * - 384 MHz in the units' own layouts
      - Three units miss setup at the slow corner in ``make pnr`` since the
        unit constraints give both sides of every timing boundary the tile

@@ -41,7 +41,9 @@ reverse anchored round-robin link scheduling.
   the per-domain reset behaviour of the interface specification. At a
   mesh-clock port each reset stays in its own domain and reaches the other
   through the same reset handshake as at an asynchronous port, and the mesh
-  reset takes effect at a clock edge.
+  reset takes effect at a clock edge. A request, W beat, R beat or B that a
+  port reset cuts at a clock edge is dropped, at mesh-clock initiator ports
+  and at every target port.
 - APB4 configuration unit: build identification, region table, QoS
   settings, error log and interrupt that count every event however many
   arrive in a cycle, anchor enables and timeout, latency capture.
@@ -55,7 +57,7 @@ This tree is release 1.0. Every unit of the requirements is in RTL, wired
 into `gx_noc` and tested there, and `bash .ci/run` passes on it. The release
 meets these targets of the requirements, each measured on this tree by the
 make target named in the table below: zero-load AR latency of exactly 2H + 5
-in both builds, two cycles per router, saturation throughput of at least
+for bulk reads in both builds, two cycles per router, saturation throughput of at least
 0.40 flits per node per cycle in the mesh and through the network
 interfaces of the small build, 90% of 17-flit packets within 19 cycles
 through the network interfaces (short and long run), line and branch
@@ -65,9 +67,12 @@ meet 384 MHz at both corners in their own layout.
 
 It misses these, which the known issues give with their best figures:
 
-- 384 MHz for the whole NoC in synthesis: -125.2 ps in the small build
-  (`make synth_small`) and -366.4 ps in the large one (`make synth`), in
-  the initiator's read path, its converter and the reorder buffer's room.
+- 384 MHz for the whole NoC in synthesis: -91.7 ps in the small build
+  (`make synth_small`) and -207.2 ps in the large one (`make synth`), in
+  the initiator's read path, the target converter's answer queues, the
+  target's response side and the reorder buffer.
+- Zero-load AR latency of a critical read, which takes 2H + 6 cycles
+  (the interface specification, "Latency"; not measured by a test).
 - 384 MHz in the own layouts of the initiator (-438.2 ps), the reorder
   buffer (-23.0 ps) and the local link (-4.2 ps), with the tile
   specification's boundary shares on both sides (`make pnr`).
@@ -119,10 +124,10 @@ row says synthesis. Targets are the customer's requirements.
 | reset of one domain alone in mid-traffic (mesh, initiator port, target port), seeds passing in each build and in the directed reset testbench | 20 of 20 per domain | the directed reset testbench 60 of 60 (20 per domain), the small build's mesh-reset seeds 20 of 20 and 10 of its initiator-reset seeds, all passing, on this tree; the other small-build seeds and the 60 large-build seeds were not run on this tree | `make reset_sweep` |
 | RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 97.4% of lines (3,325 of 3,412), 92.3% of branches (28,092 of 30,441), all 82 runs passing, on this tree | `make coverage` |
 | mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 72 rows: 66 killed, 5 proved equivalent by their proofs (m011, m032, m045, m065, m070), 1 waived (m082, the converter's unused port form) | `make mutants` |
-| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -366.4 ps, 1,325 failing end points, from the initiator's read path into the reorder buffer's room at node 6; every port clock meets; layout estimate 17 ps short, on the tree before the fanout changes in the reorder buffer's room and the initiator's read path, not run since (missed, see the known issues) | `make synth` |
-| the same, small build (synthesis) | at least 0 ps | -125.2 ps, 70 failing end points, from the reorder buffer's room into the initiator's held register at node 1; -174.6 to -387.3 ps over four other synthesis seeds of the same RTL; layout estimate met by 87 ps (missed, see the known issues) | `make synth_small` |
-| cells, registers, area with macros, macros, large build (synthesis) | none | 6,573,588 cells, 1,560,664 registers, 1,100,334 um2, 640 register file macros | `make synth` |
-| the same, small build (synthesis) | none | 955,793 cells, 238,428 registers, 52 register file macros (area not read from that run) | `make synth_small` |
+| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -207.2 ps, 1,424 failing end points, from the converter's AR buffer into the initiator's read path at node 6; every port clock meets; layout estimate 16 ps short (missed, see the known issues) | `make synth` |
+| the same, small build (synthesis) | at least 0 ps | -91.7 ps, 95 failing end points, from the QoS rate register into the initiator's held register at node 2; every port clock meets; layout estimate met by 60 ps (missed, see the known issues) | `make synth_small` |
+| cells, registers, area with macros, macros, large build (synthesis) | none | 6,555,630 cells, 1,552,679 registers, 1,098,467 um2, 640 register file macros | `make synth` |
+| the same, small build (synthesis) | none | 961,799 cells, 238,842 registers, 148,953 um2, 52 register file macros | `make synth_small` |
 
 The 512-bit target port is limited by its 256-bit local link. Synthesis
 times setup before placement only.
