@@ -179,7 +179,7 @@ Missed targets
        of ``test-top_throughput_large`` on 16 seeds and counts the 8,000
        mesh cycles after 1,000 of warm-up. Two seeds accept 0.394 and the
        other 14 accept 0.406 to 0.433, with a median of 0.414. The CI test
-       counts 2,000 cycles at one seed and accepts 0.409, so it passes
+       counts 2,000 cycles at one seed and accepts 0.415, so it passes
        although the build falls short on some seeds. The small build
        accepts 0.491 to 0.538 on the same seeds. The two low seeds were
        not traced. At saturation the bulk request stream of most nodes
@@ -200,7 +200,7 @@ Tests that fail
        packets at 0.40 uniform load take at most 19 cycles from head
        arrival to tail arrival, against the required 90%. The target is
        met through the network interfaces, where it is judged
-       (``test-top_perf_large``, 91.2%).
+       (``test-top_perf_large``, 90.4%).
    * - ``top_bound_short``
      - The required critical load has no bound, above. The run measures
        every critical packet and then fails.
@@ -244,10 +244,12 @@ Checks not run
    * - check
      - reason
    * - runs not repeated on this tree
-     - Of ``make reset_sweep`` the directed part (60 of 60), the small
-       build's 20 mesh-reset seeds and 10 of its 20 initiator-reset seeds
-       ran and passed; the small build's other seeds and the 60 large-build
-       seeds were not run.
+     - ``make reset_sweep`` was not run on this tree. On the tree before
+       the drop of handshakes cut by a port reset its directed part (60 of
+       60), the small build's 20 mesh-reset seeds and 10 of its 20
+       initiator-reset seeds ran and passed; the small build's other seeds
+       and the 60 large-build seeds were not run. ``make bound`` at the
+       required load and ``make saturation`` were not run either.
    * - equivalence of the large build as a whole
      - ``make equiv`` checks each unit of the layout table on its own. The
        tile and the mesh are not checked as a whole, and the gate-level run
@@ -513,7 +515,7 @@ Weaknesses
      - 32 of the 128 slots of the large build are the critical share, so
        an initiator holds six 16-beat bulk reads in flight, not eight.
    * - anchoring margin
-     - ``test-top_perf_large`` gives 91.2% against 90%, and the longer run
+     - ``test-top_perf_large`` gives 90.4% against 90%, and the longer run
        (``test-top_perf_large_long``) gives 90.2%, so a loss of about 0.3
        points on the longer window fails it. The short window of CI moves by
        several points when the injection order changes by one cycle.

@@ -88,10 +88,12 @@ It misses these, which the known issues give with their best figures:
   within the time allowed (`make equiv`).
   The other five units are proved.
 
-Not run in full on this tree: the reset sweep (`make reset_sweep`, of
-which the directed part, 60 of 60, the small build's 20 mesh-reset seeds
-and 10 of its 20 initiator-reset seeds ran and passed), `make bound` at the
-required load and `make saturation`.
+Not run in full on this tree: the reset sweep (`make reset_sweep`, whose
+directed part, 60 of 60, the small build's 20 mesh-reset seeds and 10 of
+its 20 initiator-reset seeds ran and passed on the tree before the drop of
+handshakes cut by a port reset), `make bound` at the required load and
+`make saturation`. The reset seeds in `make test` and the 30 tests that
+drop a port reset in the time step of a clock edge pass on this tree.
 
 ## Measured results
 
@@ -105,11 +107,11 @@ row says synthesis. Targets are the customer's requirements.
 | zero-load latency per router, mesh only | 2 cycles | 2.00 for every pair, both builds | `test-mesh_zero_load_small`, `test-mesh_zero_load_large` |
 | uniform-random saturation throughput, 17-flit packets, large mesh | at least 0.40 flits per node per cycle | 0.560 | `test-mesh_saturation_large` |
 | the same on the two bulk VCs only | none | 0.456 | `test-mesh_saturation_bulk_large` |
-| uniform-random saturation throughput through the network interfaces, large build. Every manager offers 1.0 flit per node per cycle of aligned 16-beat INCR reads and writes at its port width (packed into flit-width beats where a narrow manager's burst is modifiable), half of them reads, to random targets of other nodes. Reads and writes queue apart, at most four waiting of each per manager, and the AR and AW channels each drain their own queue, so reads waiting for reorder-buffer room do not hold writes back. Accepted flits are counted over the 2,000 mesh cycles that follow 1,000 of warm-up | at least 0.40 flits per node per cycle | 0.409 accepted at the test's one seed | `test-top_throughput_large` |
-| the same, small build | at least 0.40 flits per node per cycle | 0.461 accepted at the test's one seed | `test-top_throughput_small` |
+| uniform-random saturation throughput through the network interfaces, large build. Every manager offers 1.0 flit per node per cycle of aligned 16-beat INCR reads and writes at its port width (packed into flit-width beats where a narrow manager's burst is modifiable), half of them reads, to random targets of other nodes. Reads and writes queue apart, at most four waiting of each per manager, and the AR and AW channels each drain their own queue, so reads waiting for reorder-buffer room do not hold writes back. Accepted flits are counted over the 2,000 mesh cycles that follow 1,000 of warm-up | at least 0.40 flits per node per cycle | 0.415 accepted at the test's one seed | `test-top_throughput_large` |
+| the same, small build | at least 0.40 flits per node per cycle | 0.479 accepted at the test's one seed | `test-top_throughput_small` |
 | the same traffic over 16 seeds, counted over the 8,000 mesh cycles that follow 1,000 of warm-up, large build | at least 0.40 flits per node per cycle | 0.394 to 0.433, median 0.414, with 2 of 16 seeds at 0.394 (missed, see the known issues) | `make throughput_seeds` |
 | the same, small build | at least 0.40 flits per node per cycle | 0.491 to 0.538, median 0.506 | `make throughput_seeds` |
-| 17-flit packets within 19 cycles head to tail, anchoring on, 0.40 offered load, AXI traffic through the network interfaces (the figure the target is judged on) | at least 90% | 91.2%, 789 of 865 | `test-top_perf_large` |
+| 17-flit packets within 19 cycles head to tail, anchoring on, 0.40 offered load, AXI traffic through the network interfaces (the figure the target is judged on) | at least 90% | 90.4%, 799 of 884 | `test-top_perf_large` |
 | the same over a longer run | at least 90% | 90.2%, 5,435 of 6,025 | `test-top_perf_large_long` |
 | the same with flit injectors at the mesh ports | at least 90% | 87.7% (missed, see the known issues) | `test-anchor_target_on` |
 | the same at mesh level, anchoring off | none | 80.8% | `test-anchor_target_off` |
@@ -121,9 +123,9 @@ row says synthesis. Targets are the customer's requirements.
 | R beats per port cycle at a target at the flit width, 16 sources, 100 cycles of subordinate read latency, 256 staging slots | 0.95, design review R11, not a requirement | 0.941, the 16/17 cap of 17-flit responses (missed, see the known issues) | `make target_read_rate` |
 | R beats per port cycle at DDR-port target 5, same-clock large build, 16-beat reads at 100 cycles of subordinate read latency, one / two / four 256-bit readers | 0.95, design review R11, not a requirement | 0.613 / 0.831 / 0.834 arriving, 0.613 / 0.828 / 0.831 leaving (missed: one reader is held by its reorder buffer, more by the local link at 16/19, see the known issues) | `make read_rate` |
 | error events counted, a stray R and a stray B at every target in every port cycle for 1,000 cycles, large build | every event | 32,000 of 32,000 | `test-top_stray_flood_large` |
-| reset of one domain alone in mid-traffic (mesh, initiator port, target port), seeds passing in each build and in the directed reset testbench | 20 of 20 per domain | the directed reset testbench 60 of 60 (20 per domain), the small build's mesh-reset seeds 20 of 20 and 10 of its initiator-reset seeds, all passing, on this tree; the other small-build seeds and the 60 large-build seeds were not run on this tree | `make reset_sweep` |
-| RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 97.4% of lines (3,325 of 3,412), 92.3% of branches (28,092 of 30,441), all 82 runs passing, on this tree | `make coverage` |
-| mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 72 rows: 66 killed, 5 proved equivalent by their proofs (m011, m032, m045, m065, m070), 1 waived (m082, the converter's unused port form) | `make mutants` |
+| reset of one domain alone in mid-traffic (mesh, initiator port, target port), seeds passing in each build and in the directed reset testbench | 20 of 20 per domain | the directed reset testbench 60 of 60 (20 per domain), the small build's mesh-reset seeds 20 of 20 and 10 of its initiator-reset seeds, all passing, on the tree before the drop of handshakes cut by a port reset; the other small-build seeds and the 60 large-build seeds were not run on this tree | `make reset_sweep` |
+| RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 97.5% of lines (3,442 of 3,529), 92.1% of branches (28,621 of 31,062), all 82 runs passing | `make coverage` |
+| mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 74 rows: 68 killed, 5 proved equivalent by their proofs (m011, m032, m045, m065, m070), 1 waived (m082, the converter's unused port form) | `make mutants` |
 | worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -207.2 ps, 1,424 failing end points, from the converter's AR buffer into the initiator's read path at node 6; every port clock meets; layout estimate 16 ps short (missed, see the known issues) | `make synth` |
 | the same, small build (synthesis) | at least 0 ps | -91.7 ps, 95 failing end points, from the QoS rate register into the initiator's held register at node 2; every port clock meets; layout estimate met by 60 ps (missed, see the known issues) | `make synth_small` |
 | cells, registers, area with macros, macros, large build (synthesis) | none | 6,555,630 cells, 1,552,679 registers, 1,098,467 um2, 640 register file macros | `make synth` |
