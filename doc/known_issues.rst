@@ -132,14 +132,14 @@ Missed targets
        boundaries leave too little time for. Every other figure of these
        layouts passes (no DRC or antenna violation, hold met).
 
-       * The initiator (``make pnr-initiator``) misses by 438.2 ps, and by
-         372.3 ps at the fast corner, from ``inj_ready`` to ``rd_req_valid``.
+       * The initiator (``make pnr-initiator``) misses by 410.7 ps, and by
+         360.6 ps at the fast corner, from ``inj_ready`` to ``rd_req_valid``.
          The local link's grant arrives at 35% of the period, and the
          reservation request fields must leave by 25%, because the request
          stream's state that the grant moves picks the next reservation in
          the same cycle. Before this constraint change the unit met with
          62.0 ps to spare.
-       * The reorder buffer (``make pnr-rob``) misses by 23.0 ps from
+       * The reorder buffer (``make pnr-rob``) misses by 30.9 ps from
          ``wr_req_crit`` to ``wr_req_ready``. The request's class arrives
          with the link share, and the ready, which picks the free count of
          that class, must leave within the reorder buffer's 20%. It missed
@@ -177,12 +177,13 @@ Missed targets
        interfaces, large build
      - Not met on every seed. ``make throughput_seeds`` offers the traffic
        of ``test-top_throughput_large`` on 16 seeds and counts the 8,000
-       mesh cycles after 1,000 of warm-up. Two seeds accept 0.394 and the
-       other 14 accept 0.406 to 0.433, with a median of 0.414. The CI test
+       mesh cycles after 1,000 of warm-up. Three seeds accept 0.384, 0.395
+       and 0.399, and the other 13 accept 0.402 to 0.430, with a median of
+       0.413. The CI test
        counts 2,000 cycles at one seed and accepts 0.415, so it passes
        although the build falls short on some seeds. The small build
-       accepts 0.491 to 0.538 on the same seeds. The two low seeds were
-       not traced. At saturation the bulk request stream of most nodes
+       accepts 0.477 to 0.526 on the same seeds. The low seeds were not
+       traced. At saturation the bulk request stream of most nodes
        waits for VC 1 credits of the router's local input, and a write head
        waits behind a response in progress.
 

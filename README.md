@@ -73,14 +73,14 @@ It misses these, which the known issues give with their best figures:
   target's response side and the reorder buffer.
 - Zero-load AR latency of a critical read, which takes 2H + 6 cycles
   (the interface specification, "Latency"; not measured by a test).
-- 384 MHz in the own layouts of the initiator (-438.2 ps), the reorder
-  buffer (-23.0 ps) and the local link (-4.2 ps), with the tile
+- 384 MHz in the own layouts of the initiator (-410.7 ps), the reorder
+  buffer (-30.9 ps) and the local link (-4.2 ps), with the tile
   specification's boundary shares on both sides (`make pnr`).
 - A latency bound for the required critical load (`make bound_admit`,
   `test-top_bound_short`).
 - 0.40 flits per node per cycle at saturation through the network
-  interfaces of the large build. Over 8,000 cycles, 2 of 16 seeds accept
-  0.394, and the median is 0.414 (`make throughput_seeds`).
+  interfaces of the large build. Over 8,000 cycles, 3 of 16 seeds accept
+  less (0.384 at worst), and the median is 0.413 (`make throughput_seeds`).
 - 90% of 17-flit packets within 19 cycles with flit injectors at the mesh
   ports instead of network interfaces, 87.7% (`test-anchor_target_on`).
 - Equivalence of the netlists of the target, the 512-bit target converter
@@ -109,8 +109,8 @@ row says synthesis. Targets are the customer's requirements.
 | the same on the two bulk VCs only | none | 0.456 | `test-mesh_saturation_bulk_large` |
 | uniform-random saturation throughput through the network interfaces, large build. Every manager offers 1.0 flit per node per cycle of aligned 16-beat INCR reads and writes at its port width (packed into flit-width beats where a narrow manager's burst is modifiable), half of them reads, to random targets of other nodes. Reads and writes queue apart, at most four waiting of each per manager, and the AR and AW channels each drain their own queue, so reads waiting for reorder-buffer room do not hold writes back. Accepted flits are counted over the 2,000 mesh cycles that follow 1,000 of warm-up | at least 0.40 flits per node per cycle | 0.415 accepted at the test's one seed | `test-top_throughput_large` |
 | the same, small build | at least 0.40 flits per node per cycle | 0.479 accepted at the test's one seed | `test-top_throughput_small` |
-| the same traffic over 16 seeds, counted over the 8,000 mesh cycles that follow 1,000 of warm-up, large build | at least 0.40 flits per node per cycle | 0.394 to 0.433, median 0.414, with 2 of 16 seeds at 0.394 (missed, see the known issues) | `make throughput_seeds` |
-| the same, small build | at least 0.40 flits per node per cycle | 0.491 to 0.538, median 0.506 | `make throughput_seeds` |
+| the same traffic over 16 seeds, counted over the 8,000 mesh cycles that follow 1,000 of warm-up, large build | at least 0.40 flits per node per cycle | 0.384 to 0.430, median 0.413, with 3 of 16 seeds below 0.40 (missed, see the known issues) | `make throughput_seeds` |
+| the same, small build | at least 0.40 flits per node per cycle | 0.477 to 0.526, median 0.502 | `make throughput_seeds` |
 | 17-flit packets within 19 cycles head to tail, anchoring on, 0.40 offered load, AXI traffic through the network interfaces (the figure the target is judged on) | at least 90% | 90.4%, 799 of 884 | `test-top_perf_large` |
 | the same over a longer run | at least 90% | 90.2%, 5,435 of 6,025 | `test-top_perf_large_long` |
 | the same with flit injectors at the mesh ports | at least 90% | 87.7% (missed, see the known issues) | `test-anchor_target_on` |
@@ -143,12 +143,16 @@ The constraints give both sides of every boundary of the tile
 specification's timing boundaries table its own share. Setup is timed at
 the slow corner (WC) and hold at the fast corner (BC), and from the clock
 tree on also the mesh reset's assertion through the registers' clear arcs
-into port outputs and port-side registers. Every unit of the table was laid
-out on this tree. No unit has an unplaced or unrouted net, a router DRC
+into port outputs and port-side registers. The 64-bit initiator converter,
+the 512-bit target converter, the reorder buffer and the initiator, whose
+RTL changed, were laid out on this tree. The router, the configuration
+unit, the local link and the target keep the figures of their last layout,
+because their RTL did not change since and the constraints only gained a
+bound for cells that they do not hold. No unit has an unplaced or unrouted net, a router DRC
 violation or an antenna violation, and every unit meets hold. Three units
 miss setup on paths that cross a unit from one boundary to another within
-the cycle: the initiator by 438.2 ps from `inj_ready` to `rd_req_valid`
-(and by 372.3 ps at the fast corner), the reorder buffer by 23.0 ps from
+the cycle: the initiator by 410.7 ps from `inj_ready` to `rd_req_valid`
+(and by 360.6 ps at the fast corner), the reorder buffer by 30.9 ps from
 `wr_req_crit` to `wr_req_ready` and the local link by 4.2 ps on the
 ejection link (see the known issues). The 64-bit initiator converter keeps
 its repair margin of 20 ps (`syn/config.mk`).
@@ -166,10 +170,10 @@ initiator's macros are placed by the flow's macro placer.
 | configuration unit (`cfg`) | 925.8 | 33.2 | 22,255 | 4,431 | 3,341 | 0.59 | 0 | 3.7 |
 | local link | -4.2 (missed) | 39.1 | 2,240 | 24 | 207 | 0.15 | 0 | 0.2 |
 | target (node 3) | 3.6 | 11.9 | 162,135 | 29,178 | 28,796 | 0.48 | 28 | 85.9 |
-| initiator converter, 64-bit (`conv_init64`) | 34.2 | 17.1 | 55,646 | 11,449 | 7,707 | 0.48 | 0 | 7.3 |
-| target converter, 512-bit (`conv_tgt512`) | 244.4 | 19.5 | 178,309 | 40,398 | 24,831 | 0.49 | 0 | 26.8 |
-| reorder buffer (`rob`) | -23.0 (missed) | 11.9 | 44,090 | 8,639 | 7,749 | 0.32 | 5 | 17.0 |
-| initiator (node 0) | -438.2 (missed) | 23.4 | 29,812 | 4,702 | 4,496 | 0.50 | 7 | 21.0 |
+| initiator converter, 64-bit (`conv_init64`) | 28.0 | 19.1 | 55,779 | 11,449 | 7,718 | 0.48 | 0 | 7.2 |
+| target converter, 512-bit (`conv_tgt512`) | 203.1 | 19.2 | 176,654 | 40,411 | 24,692 | 0.49 | 0 | 26.5 |
+| reorder buffer (`rob`) | -30.9 (missed) | 12.3 | 44,990 | 8,729 | 7,889 | 0.32 | 5 | 17.2 |
+| initiator (node 0) | -410.7 (missed) | 24.6 | 28,976 | 4,690 | 4,459 | 0.50 | 7 | 20.8 |
 
 `make equiv` proves each unit's synthesized and routed netlist equal to
 its RTL from the end of a reset, with the macros compared at their pins.
@@ -184,9 +188,11 @@ see the known issues.
 `make gate` runs the router's mesh tests and the local link's unit tests on
 their routed netlists from unknown values, and a short random test of the
 small build's synthesized netlist against the model from unknown values,
-which checks every control output of the top for X after reset. All five
-runs passed on this tree; the netlist run had 134 reads, 116 writes and
-89,187 port samples free of X (`make gate-noc_small_four_state`). The large
+which checks every control output of the top for X after reset. The
+netlist run passed on this tree's small-build netlist with 134 reads, 116
+writes and 116,998 port samples free of X (`make gate-noc_small_four_state`).
+The four runs of the router and the local link passed on their last routed
+netlists, whose RTL did not change since. The large
 build's netlist was not run, because the simulator would need about 13 GB
 for it.
 
