@@ -17,8 +17,10 @@ Features not built
    * - issue
      - reason
    * - equivalence of the target and the 512-bit target converter
-     - ``make equiv`` gives no answer on these two units. On this tree the
-       synthesized and the routed netlists of each ran out of their 3,600 s
+     - ``make equiv`` gives no answer on these two units, and it was not
+       run again on this tree. On the tree before the drop of handshakes
+       cut by a port reset the synthesized and the routed netlists of each
+       ran out of their 3,600 s
        budget with no relation found between the registers (the tree before
        gave no answer on the synthesized netlists within 4,500 s and
        3,000 s, with 2,148 and 1,638 registers without a partner). The
@@ -26,8 +28,9 @@ Features not built
        proof might hold with those registers left free after reset, which
        was not tried. Both runs compare from the end of a reset.
    * - equivalence of the 64-bit initiator converter
-     - ``make equiv-synth-conv_init64`` gives no answer within its 3,600 s
-       budget on this tree, where the tree before the converters'
+     - ``make equiv-synth-conv_init64`` gave no answer within its 3,600 s
+       budget on the tree before the drop of handshakes cut by a port
+       reset, and it was not run again on this tree, where the tree before the converters'
        free-entry FIFOs and registered lookups was proved in about 5
        minutes. The routed run was stopped after about 25 minutes to free
        memory for CI, and has not finished on any tree. Which registers lack
@@ -517,8 +520,8 @@ Weaknesses
        an initiator holds six 16-beat bulk reads in flight, not eight.
    * - anchoring margin
      - ``test-top_perf_large`` gives 90.4% against 90%, and the longer run
-       (``test-top_perf_large_long``) gives 90.2%, so a loss of about 0.3
-       points on the longer window fails it. The short window of CI moves by
+       (``test-top_perf_large_long``) gives 91.0%, so a loss of half a point
+       on the CI window fails it. The short window of CI moves by
        several points when the injection order changes by one cycle.
    * - layout tops
      - The unit tops in ``syn/units`` go stale silently when a unit's

@@ -112,7 +112,7 @@ row says synthesis. Targets are the customer's requirements.
 | the same traffic over 16 seeds, counted over the 8,000 mesh cycles that follow 1,000 of warm-up, large build | at least 0.40 flits per node per cycle | 0.384 to 0.430, median 0.413, with 3 of 16 seeds below 0.40 (missed, see the known issues) | `make throughput_seeds` |
 | the same, small build | at least 0.40 flits per node per cycle | 0.477 to 0.526, median 0.502 | `make throughput_seeds` |
 | 17-flit packets within 19 cycles head to tail, anchoring on, 0.40 offered load, AXI traffic through the network interfaces (the figure the target is judged on) | at least 90% | 90.4%, 799 of 884 | `test-top_perf_large` |
-| the same over a longer run | at least 90% | 90.2%, 5,435 of 6,025 | `test-top_perf_large_long` |
+| the same over a longer run | at least 90% | 91.0%, 5,466 of 6,006 | `test-top_perf_large_long` |
 | the same with flit injectors at the mesh ports | at least 90% | 87.7% (missed, see the known issues) | `test-anchor_target_on` |
 | the same at mesh level, anchoring off | none | 80.8% | `test-anchor_target_off` |
 | critical packets within their flow's computed bound, four critical initiators at 1/64 flit a cycle with 1- to 4-beat reads and writes to all four DDR ports, every bulk initiator saturating a DDR port | none over the bound | no bound for this load (missed, see the known issues); 100,498 packets, 7,564 critical in 64 flows, worst 29 cycles, on the tree before the target's critical write staging and output buffers, not run since | `make bound` |
@@ -177,13 +177,15 @@ initiator's macros are placed by the flow's macro placer.
 
 `make equiv` proves each unit's synthesized and routed netlist equal to
 its RTL from the end of a reset, with the macros compared at their pins.
-On this tree both netlists of the router, the configuration unit, the
-local link, the reorder buffer and the initiator were proved. The
+On this tree both netlists of the reorder buffer and of the initiator were
+proved. Both netlists of the router, the configuration unit and the local
+link were proved on their last layout, whose RTL did not change since. The
 synthesized and the routed netlists of the target and of the 512-bit target
 converter, and the synthesized netlist of the 64-bit initiator converter,
-gave no answer within the 3,600 s budget of each run. The routed run of the
-64-bit initiator converter was stopped unfinished to free memory for CI,
-see the known issues.
+gave no answer within the 3,600 s budget of each run on the tree before,
+and the routed run of the 64-bit initiator converter was stopped
+unfinished then. Neither converter was checked again on this tree, see the
+known issues.
 
 `make gate` runs the router's mesh tests and the local link's unit tests on
 their routed netlists from unknown values, and a short random test of the
