@@ -30,10 +30,10 @@ Features not built
    * - equivalence of the 64-bit initiator converter
      - ``make equiv-synth-conv_init64`` gave no answer within its 3,600 s
        budget on the tree before the drop of handshakes cut by a port
-       reset, and it was not run again on this tree, where the tree before the converters'
-       free-entry FIFOs and registered lookups was proved in about 5
-       minutes. The routed run was stopped after about 25 minutes to free
-       memory for CI, and has not finished on any tree. Which registers lack
+       reset, and it was not run again on this tree. The tree before the
+       converters' free-entry FIFOs and registered lookups was proved in
+       about 5 minutes. The routed run was stopped after about 25 minutes
+       to free memory for CI, and has not finished on any tree. Which registers lack
        a partner has not been looked at.
 
 Missed targets
