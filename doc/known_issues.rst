@@ -674,11 +674,6 @@ Weaknesses
      - The registers that the target's pops update are rebuilt when the
        mesh side sees the port down. A single flop that samples such a
        change can go metastable, with most of a cycle to settle.
-   * - W staging queues of the initiator
-     - The two staged queues of the initiator's write staging are a small
-       queue of its own, not ``gx_fifo``, so that a queue with room stores
-       the staged entry in every cycle and WVALID reaches only its
-       pointers and count. It repeats most of ``gx_fifo``.
    * - model and a lost error response
      - When a subordinate's error response is dropped by a port reset in
        the window above, the reference model still expects its error

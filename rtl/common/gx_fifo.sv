@@ -2,6 +2,10 @@
 module gx_fifo #(
   parameter int unsigned Depth = 2,
   parameter int unsigned Width = 8,
+  // Set, the entry at the write pointer stores push_data in every cycle in
+  // which the FIFO is not full, so a late push reaches only the pointers and
+  // the count. A push then needs room before this cycle's pop.
+  parameter bit StoreWhileRoom = 1'b0,
   localparam int unsigned IndexWidth = (Depth > 1) ? $clog2(Depth) : 1,
   localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
@@ -28,9 +32,13 @@ module gx_fifo #(
     return (value == index_t'(Depth - 1)) ? '0 : value + 1'b1;
   endfunction
 
+  logic store;
+
+  assign store = StoreWhileRoom ? !full : push;
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < Depth; i++) begin
-      if (push && wr_q == index_t'(i)) data_q[i] <= push_data;
+      if (store && wr_q == index_t'(i)) data_q[i] <= push_data;
     end
   end
 
@@ -64,7 +72,7 @@ module gx_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> valid);
 
   push_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !full || pop);
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !full || (pop && !StoreWhileRoom));
 
   if ((1 << CountWidth) - 1 > Depth) begin : g_count_check
     count_in_range :

@@ -52,13 +52,13 @@ module gx_init_wstage
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [PtrWidth-1:0] ptr_t;
   typedef logic [BeatsWidth-1:0] beats_t;
-  typedef logic [$clog2(StagedDepth)-1:0] staged_index_t;
-  typedef logic [$clog2(StagedDepth+1)-1:0] staged_count_t;
 
   typedef struct packed {
     gx_head_t head;
     slot_t    slot;
   } staged_t;
+
+  localparam int unsigned StagedWidth = $bits(staged_t);
 
   if ((NumSlots & (NumSlots - 1)) != 0 || NumSlots < 2 * MaxPacketBeats) begin : g_slots_check
     $error(
@@ -82,6 +82,7 @@ module gx_init_wstage
   logic                                              drop_done_q;
   staged_t                                           staged_entry;
   staged_t [         1:0]                            staged_front;
+  logic    [         1:0][$clog2(StagedDepth+1)-1:0] staged_count;
 
   // Beat intake
   assign total_m1 = piece_drop ? beats_t'(piece_drop_beats_m1) : beats_t'(piece_head.beats_m1);
@@ -147,36 +148,28 @@ module gx_init_wstage
   assign staged_entry.slot = (count_q == '0) ? slot_t'(wr_ptr_q) : start_q;
 
   for (genvar c = 0; c < 2; c++) begin : g_class
-    staged_t [StagedDepth-1:0] data_q;
-    staged_index_t             rd_q;
-    staged_index_t             wr_q;
-    staged_count_t             size_q;
-    logic                      push;
+    gx_fifo #(
+      .Depth         (StagedDepth),
+      .Width         (StagedWidth),
+      .StoreWhileRoom(1'b1)
+    ) u_staged (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (store && last_beat && piece_class == c[0]),
+      .push_data(staged_entry),
+      .pop      (staged_pop[c]),
+      .valid    (staged_valid[c]),
+      .front    (staged_front[c]),
+      .full     (staged_full[c]),
+      .count    (staged_count[c])
+    );
 
-    assign push = store && last_beat && piece_class == c[0];
-
-    always_ff @(posedge clk) begin
-      if (!staged_full[c]) data_q[wr_q] <= staged_entry;
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        rd_q    <= '0;
-        wr_q    <= '0;
-        size_q  <= '0;
-      end else begin
-        if (push) wr_q <= wr_q + 1'b1;
-        if (staged_pop[c]) rd_q <= rd_q + 1'b1;
-        size_q <= size_q + staged_count_t'(push) - staged_count_t'(staged_pop[c]);
-      end
-    end
-
-    assign staged_valid[c] = size_q != '0;
-    assign staged_full[c]  = size_q == staged_count_t'(StagedDepth);
-    assign staged_front[c] = data_q[rd_q];
-    assign staged_head[c]  = staged_front[c].head;
-    assign staged_slot[c]  = staged_front[c].slot;
+    assign staged_head[c] = staged_front[c].head;
+    assign staged_slot[c] = staged_front[c].slot;
   end
+
+  logic unused_counts;
+  assign unused_counts = ^staged_count;
 
 `ifndef SYNTHESIS
   slot_t read_offset;
@@ -197,19 +190,6 @@ module gx_init_wstage
 
   slots_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) used <= ptr_t'(NumSlots));
-
-  for (genvar c = 0; c < 2; c++) begin : g_staged_checks
-    staged_pop_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) staged_pop[c] |-> staged_valid[c]);
-
-    staged_push_room :
-    assert property (@(posedge clk) disable iff (!rst_n) g_class[c].push |-> !staged_full[c]);
-
-    staged_count_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        g_class[c].size_q <= staged_count_t'(StagedDepth) &&
-        g_class[c].wr_q == staged_index_t'(g_class[c].rd_q + g_class[c].size_q));
-  end
 
   read_of_used_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
