@@ -84,10 +84,12 @@ Missed targets
        boundaries"), and zero-load AR latency of bulk reads stays exactly
        2H + 5. Every port clock meets in both builds, and the router, the
        configuration unit and the local link have no failing path.
-       ``make synth_small`` misses the mesh clock by 91.7 ps with 95
-       failing end points, and its layout estimate meets with 60 ps to
+       ``make synth_small`` misses the mesh clock by 91.3 ps with 54
+       failing end points, and its layout estimate meets with 35 ps to
        spare. ``make synth`` misses by 207.2 ps with 1,424 failing end
-       points, and its layout estimate misses by 16 ps. The figures stated
+       points, and its layout estimate misses by 16 ps. That large run was
+       made before the W staging queues of the initiator went back to the
+       common FIFO with the same logic, and it was not repeated. The figures stated
        before the reset domains of the mesh-clock ports were separated were
        187.2 ps and 182 end points (small) and 366.8 ps and 1,116 end points
        (large), so the large build's count of failing end points is still
@@ -116,9 +118,10 @@ Missed targets
        eleven other groups                          several                      209         -96.0
        ===========================================  ===========================  ==========  ==========
 
-       Of the failing end points, 259 in the large build and 36 in the
-       small one start at a falling-edge reset sample and have half a cycle
-       (see "handshakes cut by a port reset"). The worst paths of both
+       Of the failing end points, 259 in the large build start at a
+       falling-edge reset sample, and the small build's worst such path
+       misses by 61.0 ps. These paths have half a cycle (see "handshakes
+       cut by a port reset"). The worst paths of both
        builds run from the converter's AR buffer head or the QoS rate
        register through the first piece's split into the initiator's held
        and slot registers. The initiator's request fields of the

@@ -67,7 +67,7 @@ meet 384 MHz at both corners in their own layout.
 
 It misses these, which the known issues give with their best figures:
 
-- 384 MHz for the whole NoC in synthesis: -91.7 ps in the small build
+- 384 MHz for the whole NoC in synthesis: -91.3 ps in the small build
   (`make synth_small`) and -207.2 ps in the large one (`make synth`), in
   the initiator's read path, the target converter's answer queues, the
   target's response side and the reorder buffer.
@@ -126,10 +126,10 @@ row says synthesis. Targets are the customer's requirements.
 | reset of one domain alone in mid-traffic (mesh, initiator port, target port), seeds passing in each build and in the directed reset testbench | 20 of 20 per domain | the directed reset testbench 60 of 60 (20 per domain), the small build's mesh-reset seeds 20 of 20 and 10 of its initiator-reset seeds, all passing, on the tree before the drop of handshakes cut by a port reset; the other small-build seeds and the 60 large-build seeds were not run on this tree | `make reset_sweep` |
 | RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 97.5% of lines (3,442 of 3,529), 92.1% of branches (28,621 of 31,062), all 82 runs passing | `make coverage` |
 | mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 74 rows: 68 killed, 5 proved equivalent by their proofs (m011, m032, m045, m065, m070), 1 waived (m082, the converter's unused port form) | `make mutants` |
-| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -207.2 ps, 1,424 failing end points, from the converter's AR buffer into the initiator's read path at node 6; every port clock meets; layout estimate 16 ps short (missed, see the known issues) | `make synth` |
-| the same, small build (synthesis) | at least 0 ps | -91.7 ps, 95 failing end points, from the QoS rate register into the initiator's held register at node 2; every port clock meets; layout estimate met by 60 ps (missed, see the known issues) | `make synth_small` |
+| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -207.2 ps, 1,424 failing end points, from the converter's AR buffer into the initiator's read path at node 6; every port clock meets; layout estimate 16 ps short, on this tree before the W staging queues went back to the common FIFO, which keeps their logic (missed, see the known issues) | `make synth` |
+| the same, small build (synthesis) | at least 0 ps | -91.3 ps, 54 failing end points, inside the initiator's read path into its held register at node 1; every port clock meets; layout estimate met by 35 ps (missed, see the known issues) | `make synth_small` |
 | cells, registers, area with macros, macros, large build (synthesis) | none | 6,555,630 cells, 1,552,679 registers, 1,098,467 um2, 640 register file macros | `make synth` |
-| the same, small build (synthesis) | none | 961,799 cells, 238,842 registers, 148,953 um2, 52 register file macros | `make synth_small` |
+| the same, small build (synthesis) | none | 961,288 cells, 238,852 registers, 148,954 um2, 52 register file macros | `make synth_small` |
 
 The 512-bit target port is limited by its 256-bit local link. Synthesis
 times setup before placement only.
