@@ -71,8 +71,9 @@ port                    dir    width                     meaning
                                                          read port in this cycle
 ``rd_room``             out    1                         registered room for a bulk first
                                                          packet of 16 beats
-``rd_fast_valid``       in     1                         bulk first packet granted on
+``rd_fast_valid``       in     1                         first packet granted on
                                                          ``rd_room``, no check here
+``rd_fast_crit``        in     1                         its class, critical if set
 ``rd_fast_id``          in     ``LocalIdWidth``          its local AXI ID
 ``rd_fast_last``        in     1                         it is also the last packet
 ``rd_fast_beats_m1``    in     10                        its beats minus one (0 to 15)
@@ -166,11 +167,14 @@ read, from registers. Because the registered grant has not yet taken the
 front of the free FIFO, ``rd_req_tag`` is the entry behind the front while
 a registered grant is pending, and the front otherwise.
 
-The second read port takes a bulk first packet that the initiator grants in
-the AR handshake cycle, without any check here. The initiator may raise
-``rd_fast_valid`` only while ``rd_room`` is high and ``rd_req_valid`` is
-low. A checked request in the next cycle sees the fast grant counted like
-any other.
+The second read port takes a first packet that the initiator grants in the
+AR handshake cycle, without any check here. It is bulk, or critical when the
+regulator paid it in that cycle, and ``rd_fast_crit`` gives its class. The
+room of a bulk first packet is more than a critical one needs, because the
+critical class may use the reserved slots and tags as well. The initiator
+may raise ``rd_fast_valid`` only while ``rd_room`` is high and
+``rd_req_valid`` is low. A checked request in the next cycle sees the fast
+grant counted like any other.
 
 ``rd_room`` is a register. It is set when, counting the registered grant,
 at least ``16 + CritSlots`` slots and ``1 + CritTags`` read tags are free,

@@ -63,6 +63,7 @@ module gx_init_rob_tb;
   logic           [      TagWidth-1:0]                     rd_req_tag;
   logic                                                    rd_room;
   logic                                                    rd_fast_valid;
+  logic                                                    rd_fast_crit;
   logic           [  LocalIdWidth-1:0]                     rd_fast_id;
   logic                                                    rd_fast_last;
   logic           [               9:0]                     rd_fast_beats_m1;
@@ -125,6 +126,7 @@ module gx_init_rob_tb;
     .rd_req_tag       (rd_req_tag),
     .rd_room          (rd_room),
     .rd_fast_valid    (rd_fast_valid),
+    .rd_fast_crit     (rd_fast_crit),
     .rd_fast_id       (rd_fast_id),
     .rd_fast_last     (rd_fast_last),
     .rd_fast_beats_m1 (rd_fast_beats_m1),
@@ -172,6 +174,7 @@ module gx_init_rob_tb;
     .rd_req_tag       (rd_req_tag),
     .rd_room          (rd_room),
     .rd_fast_valid    (rd_fast_valid),
+    .rd_fast_crit     (rd_fast_crit),
     .rd_fast_id       (rd_fast_id),
     .rd_fast_last     (rd_fast_last),
     .rd_fast_beats_m1 (rd_fast_beats_m1),
@@ -274,6 +277,7 @@ module gx_init_rob_tb;
         cycle,
         int'(rd_req_tag),
         int'(rd_fast_id),
+        int'(rd_fast_crit),
         int'(rd_fast_last),
         int'(rd_fast_beats_m1)
       );

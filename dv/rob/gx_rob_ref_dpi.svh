@@ -52,6 +52,7 @@ import "DPI-C" function int rob_ref_rd_fast_grant(
   input longint cycle,
   input int tag,
   input int id,
+  input int crit,
   input int last,
   input int beats_m1
 );

@@ -120,6 +120,7 @@ module gx_rob_tb;
   logic                    rd_room;
   logic                    rd_fast_try;
   logic                    rd_fast_valid;
+  logic                    rd_fast_crit;
   logic [LocalIdWidth-1:0] rd_fast_id;
   logic                    rd_fast_last;
   logic [   BeatsWidth-1:0] rd_fast_beats_m1;
@@ -170,6 +171,7 @@ module gx_rob_tb;
     .rd_req_tag     (rd_req_tag),
     .rd_room        (rd_room),
     .rd_fast_valid  (rd_fast_valid),
+    .rd_fast_crit   (rd_fast_crit),
     .rd_fast_id     (rd_fast_id),
     .rd_fast_last   (rd_fast_last),
     .rd_fast_beats_m1(rd_fast_beats_m1),
@@ -221,6 +223,8 @@ module gx_rob_tb;
   int gap_pct;
   bit follow_fast;
   bit crit_after_fast_only;
+  bit crit_fast;
+  int fast_crit_grants;
   bit hold_all;
   bit hold_id[Ids];
   bit net_manual;
@@ -332,6 +336,8 @@ module gx_rob_tb;
     gap_pct = 0;
     follow_fast = 1'b0;
     crit_after_fast_only = 1'b0;
+    crit_fast = 1'b0;
+    fast_crit_grants = 0;
     hold_all = 1'b0;
     hold_id = '{default: 1'b0};
     net_manual = 1'b0;
@@ -404,6 +410,7 @@ module gx_rob_tb;
     rd_req_decerr <= 1'b0;
     rd_req_beats_m1 <= BeatsWidth'(pick(0, 15));
     rd_fast_try <= 1'b0;
+    rd_fast_crit <= 1'($urandom());
     rd_fast_id <= LocalIdWidth'($urandom());
     rd_fast_last <= 1'($urandom());
     rd_fast_beats_m1 <= BeatsWidth'(pick(0, 15));
@@ -460,7 +467,10 @@ module gx_rob_tb;
     bit last = index == burst.beats.size() - 1;
     int beats_m1 = burst.decerr ? burst.arlen : burst.beats[index] - 1;
     int serial;
-    if (fast) serial = rob_ref_rd_fast_grant(cycle, int'(rd_req_tag), burst.id, int'(last), beats_m1);
+    if (fast && burst.crit) fast_crit_grants++;
+    if (fast)
+      serial = rob_ref_rd_fast_grant(cycle, int'(rd_req_tag), burst.id, int'(burst.crit), int'(last),
+                                     beats_m1);
     else
       serial = rob_ref_rd_grant(cycle, int'(rd_req_tag), burst.id, int'(burst.crit), int'(first),
                                 int'(last), int'(burst.decerr), beats_m1);
@@ -667,7 +677,7 @@ module gx_rob_tb;
   endfunction
 
   function automatic bit fast_eligible(read_burst burst);
-    return !burst.crit && !burst.decerr && burst.next == 0;
+    return (!burst.crit || crit_fast) && !burst.decerr && burst.next == 0;
   endfunction
 
   // Any open burst may continue, and every ID's next burst may start
@@ -721,6 +731,7 @@ module gx_rob_tb;
     rd_grant_possible <= rd_shown != null;
     if (rd_shown == null) begin
       rd_fast_try <= 1'b0;
+      rd_fast_crit <= 1'($urandom());
       rd_fast_id <= LocalIdWidth'($urandom());
       rd_fast_last <= 1'($urandom());
       rd_fast_beats_m1 <= BeatsWidth'($urandom());
@@ -737,6 +748,7 @@ module gx_rob_tb;
     index = burst.next;
     fast = fast_eligible(burst) && $urandom_range(99) < fast_pct;
     rd_fast_try <= fast;
+    rd_fast_crit <= burst.crit;
     rd_fast_id <= LocalIdWidth'(burst.id);
     rd_fast_last <= burst.beats.size() == 1;
     rd_fast_beats_m1 <= BeatsWidth'(burst.decerr ? 0 : burst.beats[0] - 1);
@@ -1183,7 +1195,28 @@ module gx_rob_tb;
     end
     if (rob_ref_stat(StatFastGrants) < 20 || rob_ref_stat(StatAfterFastChecks) < 20)
       fail("too few fast grants, or too few requests checked right after one");
+
+    // Critical first packets on the fast port, alone and as the first of two,
+    // each followed by a bulk read that must find the critical grant counted.
+    // Gaps between requests let rd_room rise in the small build.
     crit_after_fast_only = 1'b0;
+    crit_fast = 1'b1;
+    gap_pct = 30;
+    for (int round = 0; round < 20; round++) begin
+      int granted_before;
+      drain(20000);
+      wait_cycles(2);
+      granted_before = fast_crit_grants;
+      if (round % 2 == 0) crit = add_read(2, 1'b1, '{pick(1, 16)});
+      else crit = add_read(2, 1'b1, '{16, pick(1, 16)});
+      while (rd_shown != crit && crit.next == 0) @(negedge clk);
+      bulk = add_read(1, 1'b0, '{16});
+      wait_read_granted(crit, 2000, "critical read on the fast port");
+      wait_read_granted(bulk, 2000, "bulk read after a critical fast grant");
+      if (fast_crit_grants != granted_before + 1)
+        fail("a critical first packet on an idle reorder buffer was not granted on the fast port");
+    end
+    if (fast_crit_grants < 10) fail($sformatf("only %0d critical fast grants", fast_crit_grants));
     fast_pct = 40;
     gap_pct = 20;
     withdraw_pct = 5;
@@ -1773,6 +1806,7 @@ module gx_rob_tb;
         fast_pct = 30;
         gap_pct = 15;
         follow_fast = 1'b1;
+        crit_fast = 1'b1;
         run_random(random_reads, random_writes);
       end
       "fast": run_fast();

@@ -618,9 +618,9 @@ int rob_ref_rd_grant(long long cycle, int tag, int id, int crit, int first, int 
   return serial;
 }
 
-// A bulk first packet granted on the fast port, checked like any grant
-int rob_ref_rd_fast_grant(long long cycle, int tag, int id, int last, int beats_m1) {
-  int serial = rob_ref_rd_grant(cycle, tag, id, 0, 1, last, 0, beats_m1);
+// A first packet granted on the fast port, checked like any grant
+int rob_ref_rd_fast_grant(long long cycle, int tag, int id, int crit, int last, int beats_m1) {
+  int serial = rob_ref_rd_grant(cycle, tag, id, crit, 1, last, 0, beats_m1);
   if (serial < 0) return -1;
   fast_grant_cycle = cycle;
   stats[STAT_FAST_GRANTS]++;

@@ -66,6 +66,7 @@ module gx_init_read
   // reorder buffer reservation granted here on its registered room
   input  logic                                              rd_room,
   output logic                                              rd_fast_valid,
+  output logic                                              rd_fast_crit,
   output logic       [  LocalIdWidth-1:0]                   rd_fast_id,
   output logic                                              rd_fast_last,
   output logic       [               9:0]                   rd_fast_beats_m1,
@@ -461,6 +462,7 @@ module gx_init_read
 
   // Reservation granted on the room
   assign rd_fast_valid = fast_go;
+  assign rd_fast_crit = port_entry.crit;
   assign rd_fast_id = id_local[0];
   assign rd_fast_last = port_entry.piece.last;
   assign rd_fast_beats_m1 = 10'(port_entry.piece.beats_m1);

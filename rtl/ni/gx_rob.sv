@@ -29,9 +29,10 @@ module gx_rob
   input  logic                                             rd_req_decerr,
   input  logic         [   BeatsWidth-1:0]                 rd_req_beats_m1,
   output logic         [     TagWidth-1:0]                 rd_req_tag,
-  // bulk first packets that the initiator grants itself on rd_room
+  // first packets that the initiator grants itself on rd_room
   output logic                                             rd_room,
   input  logic                                             rd_fast_valid,
+  input  logic                                             rd_fast_crit,
   input  logic         [ LocalIdWidth-1:0]                 rd_fast_id,
   input  logic                                             rd_fast_last,
   input  logic         [   BeatsWidth-1:0]                 rd_fast_beats_m1,
@@ -163,11 +164,12 @@ module gx_rob
     else run_q <= 1'b1;
   end
 
-  // Grant of either port. A fast grant is a bulk first packet whose room the
-  // initiator saw in rd_room. The fields are picked by rd_req_valid, which is
-  // early, and not by the late rd_fast_valid.
+  // Grant of either port. A fast grant is a first packet of either class
+  // whose room the initiator saw in rd_room, which is the room of a bulk one.
+  // The fields are picked by rd_req_valid, which is early, and not by the late
+  // rd_fast_valid.
   assign rd_grant = (rd_req_valid && rd_req_ready) || rd_fast_valid;
-  assign grant_id_crit = rd_req_valid && rd_req_crit;
+  assign grant_id_crit = rd_req_valid ? rd_req_crit : rd_fast_crit;
   assign grant_id = rd_req_valid ? rd_req_id : rd_fast_id;
   assign grant_first = !rd_req_valid || rd_req_first;
   assign grant_last = rd_req_valid ? rd_req_last : rd_fast_last;

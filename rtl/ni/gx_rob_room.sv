@@ -590,6 +590,15 @@ module gx_rob_room
   assert property (@(posedge clk) disable iff (!rst_n)
       room_next.beats[0] >= 0 && room_next.beats[1] >= 0 && room_next.tags_open[0] >= 0 &&
       room_next.tags_open[1] >= 0);
+
+  // Every first packet has the room that the checks of its class ask for,
+  // also one from the fast port, which only saw rd_room
+  first_grant_fits_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_valid && !take_decerr && take_first |->
+      (take_last ? new_fits[take_crit][take_beats_m1[PacketBeatsWidth-1:0]] :
+                   new_fits[take_crit][MaxPacketBeats-1] && !room_now.open[take_crit]) &&
+      tag_room[take_crit]);
 `endif
 
 endmodule

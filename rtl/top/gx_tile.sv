@@ -140,6 +140,7 @@ module gx_tile
   logic         [      TagWidth-1:0]                     rd_req_tag;
   logic                                                  rd_room;
   logic                                                  rd_fast_valid;
+  logic                                                  rd_fast_crit;
   logic         [  LocalIdWidth-1:0]                     rd_fast_id;
   logic                                                  rd_fast_last;
   logic         [               9:0]                     rd_fast_beats_m1;
@@ -201,6 +202,7 @@ module gx_tile
     .rd_req_tag       (rd_req_tag),
     .rd_room          (rd_room),
     .rd_fast_valid    (rd_fast_valid),
+    .rd_fast_crit     (rd_fast_crit),
     .rd_fast_id       (rd_fast_id),
     .rd_fast_last     (rd_fast_last),
     .rd_fast_beats_m1 (rd_fast_beats_m1),
@@ -248,6 +250,7 @@ module gx_tile
     .rd_req_tag       (rd_req_tag),
     .rd_room          (rd_room),
     .rd_fast_valid    (rd_fast_valid),
+    .rd_fast_crit     (rd_fast_crit),
     .rd_fast_id       (rd_fast_id),
     .rd_fast_last     (rd_fast_last),
     .rd_fast_beats_m1 (rd_fast_beats_m1),
