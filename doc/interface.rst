@@ -860,13 +860,21 @@ tokens, and the level does not change.
 Waiting for tokens
 ~~~~~~~~~~~~~~~~~~
 
-A mapped critical read burst is taken from the AR channel into a held
-register of the initiator, one burst at a time. Each of its pieces waits
-there for its tokens and only then takes its read tag and reorder buffer
-slots, so a waiting read holds no reorder buffer room. A critical write
-piece waits after all its W beats are staged, at the front of the critical
-staged queue. A bulk packet never waits in either place, which gives the
-following order rules for one initiator.
+A mapped critical read burst takes tokens for its first piece in the cycle
+the initiator takes it from the AR channel, when the bucket holds the
+charge and no other critical packet of the initiator waits for tokens (no
+held read and no unpaid critical write at the front of the staged queue).
+That piece then leaves at once like a bulk read when the reorder buffer has
+room for a bulk first piece and the critical request stream is free. Every
+other piece waits in a held register of the initiator, one burst at a time,
+the later pieces of a burst whose first piece has left included. There each
+piece waits for its tokens, unless it paid at the port already, and only
+then takes its read tag and reorder buffer slots, so a read that waits for
+tokens holds no reorder buffer room. A read that pays at the port is a read
+release for the turn rule. A critical write piece waits after all its W
+beats are staged, at the front of the critical staged queue. A bulk packet
+never waits in either place, which gives the following order rules for one
+initiator.
 
 =================================  ==============================================
 pair                               order
@@ -908,19 +916,19 @@ Latency
 -------
 
 Between an initiator port and a target port that are both on the mesh
-clock, at zero load, with the initiator's resources free and the regulator
-not involved (a bulk read), an AR handshake at the initiator port at clock
-edge 0 makes ARVALID at the target port first sampled high at edge
-``2R + 3``, where ``R`` is the number of routers on the XY route (``R = H +
-1`` for ``H`` links between routers). This holds for every port width, for
-every pair of the same-clock variants and for the mesh-clock pairs of the
-shipped builds. It does not cover a pair with an asynchronous port, whose
-clock crossing adds cycles of its own. For a read from a node to its own
-target port it is edge 5. The requirement is 2 cycles per hop plus at most 3 of injection and 2 of
-ejection, which is the same figure. The tile document, section "Initiator ports",
-shows where each of those cycles is spent. A critical read whose charge is in the
-bucket spends one more cycle in the held register, so its ARVALID rises at
-edge ``2R + 4``.
+clock, at zero load, with the initiator's resources free, an AR handshake
+at the initiator port at clock edge 0 makes ARVALID at the target port
+first sampled high at edge ``2R + 3``, where ``R`` is the number of routers
+on the XY route (``R = H + 1`` for ``H`` links between routers). This holds
+for a bulk read and for a critical read whose charge is in the bucket while
+no other critical packet of its initiator waits for tokens. It holds for
+every port width, for every pair of the same-clock variants and for the
+mesh-clock pairs of the shipped builds. It does not cover a pair with an
+asynchronous port, whose clock crossing adds cycles of its own. For a read
+from a node to its own target port it is edge 5. The requirement is 2
+cycles per hop plus at most 3 of injection and 2 of ejection, which is the
+same figure. The tile document, section "Initiator ports", shows where each
+of those cycles is spent.
 
 The bound for critical packets is derived in the architecture document,
 section "Latency bound".

@@ -41,12 +41,12 @@ may depend on ``inj_valid`` in the same cycle. The presented flit comes from
 a register of the interface, because the local link passes it to the
 router's local input in the same cycle.
 
-The head of a bulk read request is presented in the cycle after the
-initiator takes its AR from the converter, when the AR can proceed at once
-(described under `Initiator ports`_). That is the NI stage of the zero-load
-budget. Otherwise the AR waits in the initiator's AR slot. A critical read
-head passes through the read path's held register first, so with tokens in
-the bucket it is presented one cycle later.
+The head of a read request is presented in the cycle after the initiator
+takes its AR from the converter, when the AR can proceed at once (described
+under `Initiator ports`_). That is the NI stage of the zero-load budget. A
+critical read proceeds at once only when the regulator pays it in that
+cycle. Otherwise the AR waits in the initiator's AR slot, or a critical one
+in the read path's held register.
 
 Local link
 ----------
@@ -149,14 +149,22 @@ the 4 KB cut of the first piece and the room check. The AR proceeds at once
 when it is a mapped bulk AR, its ID can be mapped, no earlier burst is still
 being cut, the bulk stream register is free and the ROB's registered
 ``rd_room`` is high. Its head is then loaded into the stream register and
-its reservation goes to the ROB on ``rd_fast_*``, which only registers it. A mapped critical AR goes
-to the held register in the same way when it is empty. Any other AR is
-written into the slot with its decode and first piece, and proceeds from
-there on the checked ``rd_req_*`` port, with its exact need compared against
-the ROB's counts. A burst of several pieces gets its later pieces from a
-splitter register that takes the burst's initial state and steps past the
-first piece in the next cycle, so the second piece is requested two cycles
-after the first.
+its reservation goes to the ROB on ``rd_fast_*``, which only registers it.
+A mapped critical AR is taken in the same way when the held register is
+empty, and the regulator is asked to pay its first piece at once. When it
+pays, the critical stream register is free and ``rd_room`` is high, that
+piece proceeds like a bulk one on the critical stream, with
+``rd_fast_crit`` set so that the ROB counts it in the critical class.
+Otherwise the burst goes to the held register, its first piece marked as
+paid if the regulator paid it. A burst whose first piece proceeded goes
+there with its later pieces, and the held register steps past the first
+one, so the second piece asks for tokens three cycles after the first. Any
+other AR is written into the slot with its decode and first piece, and
+proceeds from there on the checked ``rd_req_*`` port, with its exact need
+compared against the ROB's counts. A burst of several bulk pieces gets its
+later pieces from a splitter register that takes the burst's initial state
+and steps past the first piece in the next cycle, so the second piece is
+requested two cycles after the first.
 
 The slot keeps a decoded AR because the checked port must be driven from
 registers. The class and the decode of a burst are taken in the cycle it
@@ -187,15 +195,16 @@ when the last response of its last outstanding transaction is handshaken
 between the ROB and the converter.
 
 The five cycles of the zero-load figure in the interface specification are
-spent as follows, for a bulk read at a same-clock port with ``R`` routers on
-its route.
+spent as follows, for a bulk read, or a critical read that the regulator
+pays at once, at a same-clock port with ``R`` routers on its route.
 
 ==========================  ================  ==============================================
 cycle, ending at edge       unit              work
 ==========================  ================  ==============================================
 handshake cycle, edge 0     converter         AR into the port buffer
 1                           initiator         decode, ID lookup, first piece, room check,
-                                              head into the bulk stream register,
+                                              payment of a critical read, head into
+                                              the stream register of its class,
                                               reservation registered
 2                           local link        head into the router's local input buffer,
                                               while the ROB and ID map take the reservation
@@ -221,9 +230,13 @@ compares AxQOS of the AR and AW at the heads of the converter's buffers with
 the threshold, and the class it gives is stored with the request in the
 cycle the initiator takes it. The ID maps, the reorder buffer and the write
 sequencer use that stored class.
-The read path takes a mapped critical AR into a held register with its
-first piece already cut, and cuts each next piece into that register as the
-one before leaves. A critical write piece stays at the front of the
+The read path offers a mapped critical AR from the converter's buffer to
+the regulator with its first piece already cut for both answers of the
+region decode. The regulator pays it in that cycle when the registered flag
+of its charge is set and neither a held read piece nor an unpaid critical
+write piece waits, so that it can leave like a bulk read. Otherwise, and for
+its later pieces, the burst waits in a held register, which cuts each next
+piece as the one before leaves. A critical write piece stays at the front of the
 critical staged queue of the W intake. The regulator pays one waiting piece
 per cycle from the bucket and marks it. A paid read piece has the reorder
 buffer's reservation port ahead of the AR channel, also in a cycle in which
@@ -244,15 +257,20 @@ piece that is granted at once loses nothing.
 
 The bucket keeps whole flits (11 bits, up to 1023) and a 10-bit fraction.
 The gain adds to the fraction, and its carry, or bit 10 of the gain, adds
-one whole flit. The level after a payment and the level without one are
-computed side by side and the pay decision only picks between them, which
-keeps the path short. The sum is then capped at the size, which also cuts
+one whole flit. The level without a payment, after the waiting piece's
+payment and after the port read's payment for each answer of its decode
+are computed side by side, and the pay decisions only pick one of them.
+This keeps the port read's decode and ID lookup, which come late, off the
+adders and compares. The sum is then capped at the size, which also cuts
 the level when the depth is written lower. The new level is also compared
 with each of the 16 charges before it is registered, so a waiting piece's
 beats only pick one of the registered answers. The read piece's answer is
 picked apart from the write piece's, because the write's beats come through
 the staged queue's read multiplexer and the read path's reservation request
-waits for the read's answer.
+waits for the read's answer. The flags are formed from the level after the
+payment of the cycle, so a piece paid in one cycle is debited before the
+flags of the next are registered, and two reads back to back never spend
+the same tokens.
 
 Target ports
 ------------

@@ -5,7 +5,9 @@
 // at the front of the critical staged queue, wait until a token bucket in
 // 1/1024 flit pays their charge, so bulk packets behind them carry on. One
 // waiting piece is released per cycle, reads and writes taking turns when both
-// wait, and a zero rate releases them without metering.
+// wait, and a zero rate releases them without metering. A mapped critical AR
+// at the port pays in its handshake cycle when nothing else waits, so that it
+// can leave at once.
 module gx_init_qos
   import gx_pkg::*;
 #(
@@ -29,6 +31,14 @@ module gx_init_qos
   input  logic     [            3:0] read_beats_m1,
   output logic                       read_paid,
   input  logic                       read_pop,
+  // mapped critical AR at the port, its first piece cut for both decode answers
+  input  logic                       port_valid,
+  input  logic                       port_fits,
+  input  logic     [            3:0] port_fits_beats_m1,
+  input  logic     [            3:0] port_wide_beats_m1,
+  output logic                       port_open,
+  output logic                       port_paid,
+  input  logic                       port_pop,
   // critical write piece at the front of the staged queue
   input  logic                       write_valid,
   input  gx_head_t                   write_head,
@@ -74,6 +84,10 @@ module gx_init_qos
   logic    read_pay;
   logic    pay;
   logic    take;
+  charge_t port_fits_charge;
+  charge_t port_wide_charge;
+  logic    port_afford;
+  logic    port_pay;
 
   assign read_wait = read_valid && !read_paid_q;
   assign write_wait = write_valid && !write_paid_q;
@@ -81,17 +95,28 @@ module gx_init_qos
   assign read_charge = charge_t'(read_beats_m1) + charge_t'(3);
   assign write_charge = charge_t'(write_head.beats_m1) + charge_t'(3);
   assign charge = pick_write ? write_charge : read_charge;
+  assign port_fits_charge = charge_t'(port_fits_beats_m1) + charge_t'(3);
+  assign port_wide_charge = charge_t'(port_wide_beats_m1) + charge_t'(3);
 
-  // Bucket level, whole flits and 1/1024 flit
-  level_t                      whole_q;
-  logic   [     FracWidth-1:0] frac_q;
-  logic   [       FracWidth:0] frac_sum;
-  logic                        carry;
-  level_t                      kept;
-  level_t                      spent;
-  level_t                      whole_next;
-  logic                        cap;
-  logic   [MaxPacketBeats-1:0] afford_q;
+  // Bucket level, whole flits and 1/1024 flit. Index 0 of each outcome is the
+  // level after a waiting piece's payment or none, 1 and 2 after the port
+  // read's payment for the two answers of its decode.
+  localparam int unsigned NumOutcomes = 3;
+
+  level_t                                            whole_q;
+  logic   [     FracWidth-1:0]                       frac_q;
+  logic   [       FracWidth:0]                       frac_sum;
+  logic                                              carry;
+  level_t                                            kept;
+  level_t                                            spent;
+  level_t [   NumOutcomes-1:0]                       whole_next;
+  logic   [   NumOutcomes-1:0]                       cap;
+  logic   [   NumOutcomes-1:0][MaxPacketBeats-1:0]   afford_next;
+  logic   [   NumOutcomes-1:0]                       outcome;
+  level_t                                            whole_picked;
+  logic                                              cap_picked;
+  logic   [MaxPacketBeats-1:0]                       afford_picked;
+  logic   [MaxPacketBeats-1:0]                       afford_q;
 
   // The level is compared with every charge a cycle ahead, and each front's
   // beats only pick a result. The read's decision is kept apart from the
@@ -103,35 +128,60 @@ module gx_init_qos
   assign pay = pick_write ? write_afford : read_pay;
   assign take = pay && metered;
 
-  // The kept and spent sums run side by side so that only the final mux waits
-  // for the pay decision.
+  // The port read pays only while no other critical piece waits, which keeps
+  // acceptance order and the turn rule, and leaves one payer per cycle. Its
+  // decode comes late, so the flags of both answers are looked up beside it.
+  // A port read is critical only while the rate is not zero, so the rate
+  // compare stays off this path.
+  assign port_open = !read_valid && !write_wait;
+  assign port_afford = port_fits ? afford_q[port_fits_beats_m1] : afford_q[port_wide_beats_m1];
+  assign port_pay = port_valid && port_open && port_afford;
+
+  // Every outcome's sum, cap and flags run side by side, so that only the
+  // final mux waits for the pay decisions
   assign frac_sum = {1'b0, frac_q} + {1'b0, gain[FracWidth-1:0]};
   assign carry = frac_sum[FracWidth] || gain[FracWidth];
   assign kept = whole_q + level_t'(carry);
   assign spent = whole_q - level_t'(charge) + level_t'(carry);
-  assign whole_next = take ? spent : kept;
-  assign cap = whole_next >= level_t'(size);
+  assign whole_next[0] = take ? spent : kept;
+  assign whole_next[1] = whole_q - level_t'(port_fits_charge) + level_t'(carry);
+  assign whole_next[2] = whole_q - level_t'(port_wide_charge) + level_t'(carry);
 
   // The size is at least the largest charge, so a capped level affords every one
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      afford_q <= '1;
-    end else begin
-      for (int beats_m1 = 0; beats_m1 < MaxPacketBeats; beats_m1++) begin
-        afford_q[beats_m1] <= cap || whole_next >= level_t'(beats_m1 + 3);
-      end
+  for (genvar o = 0; o < NumOutcomes; o++) begin : g_outcome
+    assign cap[o] = whole_next[o] >= level_t'(size);
+    for (genvar b = 0; b < MaxPacketBeats; b++) begin : g_afford
+      assign afford_next[o][b] = cap[o] || whole_next[o] >= level_t'(b + 3);
     end
+  end
+
+  assign outcome = {port_pay && !port_fits, port_pay && port_fits, !port_pay};
+
+  always_comb begin
+    whole_picked  = '0;
+    cap_picked    = 1'b0;
+    afford_picked = '0;
+    for (int o = 0; o < NumOutcomes; o++) begin
+      whole_picked  |= {LevelWidth{outcome[o]}} & whole_next[o];
+      cap_picked    |= outcome[o] && cap[o];
+      afford_picked |= {MaxPacketBeats{outcome[o]}} & afford_next[o];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) afford_q <= '1;
+    else afford_q <= afford_picked;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       whole_q <= level_t'(MinDepth);
       frac_q  <= '0;
-    end else if (cap) begin
+    end else if (cap_picked) begin
       whole_q <= level_t'(size);
       frac_q  <= '0;
     end else begin
-      whole_q <= whole_next;
+      whole_q <= whole_picked;
       frac_q  <= frac_sum[FracWidth-1:0];
     end
   end
@@ -144,16 +194,18 @@ module gx_init_qos
       write_turn_q <= 1'b0;
     end else begin
       if (read_pop) read_paid_q <= 1'b0;
-      else if (read_pay) read_paid_q <= 1'b1;
+      else if (read_pay || (port_pay && !port_pop)) read_paid_q <= 1'b1;
       if (write_pop) write_paid_q <= 1'b0;
       else if (pay && pick_write) write_paid_q <= 1'b1;
       if (pay) write_turn_q <= !pick_write;
+      else if (port_pay) write_turn_q <= 1'b1;
     end
   end
 
   // A front may leave in the cycle it is paid
   assign read_paid  = read_paid_q || read_pay;
   assign write_paid = write_paid_q || (pay && pick_write);
+  assign port_paid  = port_pay;
 
 `ifndef SYNTHESIS
   // Bucket rule in 1/1024 flit, min(L - c + g, S) in every cycle
@@ -171,15 +223,19 @@ module gx_init_qos
 
   fine_t level_fine;
   fine_t size_fine;
+  fine_t port_charge_fine;
   fine_t expected_fine;
   fine_t expected_q;
   logic  expected_valid_q;
 
   assign level_fine = fine_t'({whole_q, frac_q});
   assign size_fine  = fine_t'(size) << FracWidth;
+  assign port_charge_fine = (port_fits ? fine_t'(port_fits_charge) : fine_t'(port_wide_charge)) <<
+      FracWidth;
 
   always_comb begin
-    expected_fine = level_fine + fine_t'(gain) - (take ? fine_t'(charge) << FracWidth : '0);
+    expected_fine = level_fine + fine_t'(gain) - (take ? fine_t'(charge) << FracWidth : '0) -
+        (port_pay ? port_charge_fine : '0);
     if (expected_fine > size_fine) expected_fine = size_fine;
   end
 
@@ -211,6 +267,27 @@ module gx_init_qos
 
   charge_within_size : assert property (@(posedge clk) disable iff (!rst_n)
     pay |-> charge >= charge_t'(3) && charge <= charge_t'(MaxPacketBeats + 2));
+
+  one_payer_per_cycle : assert property (@(posedge clk) disable iff (!rst_n)
+    !(pay && port_pay));
+
+  port_paid_only_with_tokens : assert property (@(posedge clk) disable iff (!rst_n)
+    port_pay |-> level_fine >= port_charge_fine);
+
+  port_pop_paid : assert property (@(posedge clk) disable iff (!rst_n)
+    port_pop |-> port_valid && port_pay);
+
+  // A port read that pays and does not leave waits in the held register, paid
+  port_paid_kept : assert property (@(posedge clk) disable iff (!rst_n)
+    port_pay && !port_pop |=> read_valid && read_paid_q && !read_pay);
+
+  port_only_with_held_empty : assert property (@(posedge clk) disable iff (!rst_n)
+    port_valid |-> !read_valid && !read_paid_q && metered);
+
+  // A read piece that starts to wait is paid only if it is the port read paid
+  // in the cycle before, so a piece that follows an issued one pays its own way
+  new_read_paid_from_port : assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(read_valid) |-> read_paid_q == $past(port_pay && !port_pop));
 
   waiting_read_stable : assert property (@(posedge clk) disable iff (!rst_n)
     read_valid && !read_pop |=> read_valid && $stable(read_beats_m1));

@@ -7,7 +7,9 @@
 // other AR is decoded into the one-entry slot and proceeds from there with its
 // exact need checked. Later pieces come from the splitter register, and a
 // mapped critical burst waits in a held register, each of its pieces
-// reserving room only once the regulator has paid it.
+// reserving room only once the regulator has paid it. A mapped critical AR
+// that the regulator pays in its handshake cycle is granted on the room like a
+// bulk one, and only its later pieces go through the held register.
 module gx_init_read
   import gx_pkg::*;
 #(
@@ -49,6 +51,14 @@ module gx_init_read
   output logic       [               3:0]                   held_beats_m1,
   input  logic                                              held_paid,
   output logic                                              held_taken,
+  // mapped critical AR at the port and its payment
+  output logic                                              port_crit_valid,
+  output logic                                              port_fits,
+  output logic       [               3:0]                   port_fits_beats_m1,
+  output logic       [               3:0]                   port_wide_beats_m1,
+  input  logic                                              port_open,
+  input  logic                                              port_paid,
+  output logic                                              port_taken,
   output logic                                              issue_valid,
   output logic                                              issue_crit,
   output gx_head_t   [               1:0]                   issue_head,
@@ -129,6 +139,7 @@ module gx_init_read
   logic                       held_pick_q;
   logic                       cont_pick_q;
   logic                       held_skip_q;
+  logic                       held_issued_q;
   burst_t                     held_burst_q;
   piece_t                     held_piece_q;
   logic      [StateWidth-1:0] held_state_q;
@@ -171,6 +182,7 @@ module gx_init_read
   logic                       slot_decerr;
   logic                       held_take;
   logic                       held_take_slot;
+  logic                       held_load;
   logic                       held_yield_q;
   logic                       held_ready;
   logic                       held_go;
@@ -181,6 +193,8 @@ module gx_init_read
   logic                       slot_want;
   logic                       slot_grant;
   logic                       fast_go;
+  logic                       crit_fast_go;
+  logic                       crit_want;
   logic                       new_grant;
   logic                       new_last;
   gx_head_t                   new_head;
@@ -414,6 +428,17 @@ module gx_init_read
       slot_entry_q.hit && !held_q;
   assign held_take = held_take_port || held_take_slot;
 
+  // The regulator may pay a critical AR from the port at once. Granted on the
+  // room, a lone piece is done, and a burst of several goes into the held
+  // register with its first piece issued.
+  assign port_crit_valid = held_take_port;
+  assign port_fits = fits_target;
+  assign port_fits_beats_m1 = fits_piece.beats_m1;
+  assign port_wide_beats_m1 = wide_piece.beats_m1;
+  assign crit_fast_go = port_paid && rd_room && stream_ok[0];
+  assign port_taken = crit_fast_go;
+  assign held_load = held_take && !(crit_fast_go && port_entry.piece.last);
+
   // A paid held piece has the reservation port first. The first piece of a
   // held burst of several pieces waits one cycle while its splitter steps past it.
   // A refused held piece leaves the port to the other request for one cycle,
@@ -445,6 +470,11 @@ module gx_init_read
 
   assign id_accept = {slot_grant || held_take_slot, fast_go || held_take_port};
 
+  // The critical stream is wanted by the port only when its AR may pay and be
+  // granted, because a want that is refused costs a waiting write its boundary
+  assign crit_want = port_take && run && !cont_q && !held_q && port_entry.crit && port_open &&
+      rd_room;
+
   // Checked reservation. The fields follow a paid held piece whether or not
   // its stream can take the head, so that the streams' ready, which comes
   // late, reaches only the valid and not the reorder buffer's room update.
@@ -461,7 +491,7 @@ module gx_init_read
       slot_decerr ? slot_entry_q.total_beats_m1 : 10'(slot_entry_q.piece.beats_m1);
 
   // Reservation granted on the room
-  assign rd_fast_valid = fast_go;
+  assign rd_fast_valid = fast_go || crit_fast_go;
   assign rd_fast_crit = port_entry.crit;
   assign rd_fast_id = id_local[0];
   assign rd_fast_last = port_entry.piece.last;
@@ -472,15 +502,15 @@ module gx_init_read
   // the reorder buffer's ready, which comes late.
   assign new_grant = fast_go || (slot_grant && !slot_decerr);
   assign new_last = cur.piece.last;
-  assign issue_valid = held_grant || cont_grant || new_grant;
-  assign issue_crit = held_grant;
-  assign issue_head = {cont_q ? cont_head : new_head, held_head};
+  assign issue_valid = held_grant || cont_grant || new_grant || crit_fast_go;
+  assign issue_crit = held_grant || crit_fast_go;
+  assign issue_head = {cont_q ? cont_head : new_head, held_pick_q ? held_head : new_head};
   // The slot's want leaves out its ID lookup, which comes late. A slot AR
   // whose ID cannot be mapped then costs a waiting write one boundary.
   assign issue_want = {
     port_take || (cont_q && !cont_skip_q) || (slot_q && run && !cont_q && !slot_decerr &&
                                               !(slot_entry_q.crit && slot_entry_q.hit)),
-    held_ready
+    held_ready || crit_want
   };
 
   function automatic gx_head_t head_of(piece_t piece, burst_t owner, logic [TagWidth-1:0] tag,
@@ -531,19 +561,27 @@ module gx_init_read
   // Held critical burst. held_pick_q and cont_pick_q are copies of held_q and
   // cont_q that only pick the request fields and, for held_pick_q, tell the
   // regulator of the held piece, because the originals steer every bit of the
-  // held and splitter registers and would load those paths.
+  // held and splitter registers and would load those paths. After a first
+  // piece issued from the port, the held register steps past it like the
+  // splitter register and then moves on to the second piece, and held_pick_q
+  // stays low meanwhile so that nobody asks for the issued piece again.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q      <= 1'b0;
-      held_pick_q <= 1'b0;
-      held_skip_q <= 1'b0;
-    end else if (held_take) begin
-      held_q      <= 1'b1;
-      held_pick_q <= 1'b1;
-      held_skip_q <= 1'b1;
+      held_q        <= 1'b0;
+      held_pick_q   <= 1'b0;
+      held_skip_q   <= 1'b0;
+      held_issued_q <= 1'b0;
+    end else if (held_load) begin
+      held_q        <= 1'b1;
+      held_pick_q   <= !crit_fast_go;
+      held_skip_q   <= 1'b1;
+      held_issued_q <= crit_fast_go;
     end else begin
       held_skip_q <= 1'b0;
-      if (held_grant && held_piece_q.last) begin
+      if (held_issued_q && !held_skip_q) begin
+        held_pick_q   <= 1'b1;
+        held_issued_q <= 1'b0;
+      end else if (held_grant && held_piece_q.last) begin
         held_q      <= 1'b0;
         held_pick_q <= 1'b0;
       end
@@ -566,6 +604,9 @@ module gx_init_read
       held_piece_kept = cur.piece;
       held_state_kept = cur.state;
     end else if (held_skip_q) begin
+      held_state_kept = held_next_state;
+    end else if (held_issued_q) begin
+      held_piece_kept = held_next_piece;
       held_state_kept = held_next_state;
     end
 
@@ -667,7 +708,8 @@ module gx_init_read
   assert property (@(posedge clk) disable iff (!rst_n) held_take |-> !held_q && cur.crit);
 
   pick_copies_agree :
-  assert property (@(posedge clk) disable iff (!rst_n) held_pick_q == held_q && cont_pick_q == cont_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_pick_q == (held_q && !held_issued_q) && cont_pick_q == cont_q);
 
   held_burst_critical :
   assert property (@(posedge clk) disable iff (!rst_n) held_q |-> held_burst_q.crit);
@@ -682,14 +724,30 @@ module gx_init_read
 
   one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {held_grant, cont_grant, slot_grant, fast_go}
+      {held_grant, cont_grant, slot_grant, fast_go, crit_fast_go}
   ));
 
   one_new_ar :
   assert property (@(posedge clk) disable iff (!rst_n) !(held_take && (slot_grant || fast_go)));
 
   fast_only_from_port :
-  assert property (@(posedge clk) disable iff (!rst_n) fast_go |-> !slot_q && !rd_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fast_go || crit_fast_go |-> !slot_q && !rd_req_valid);
+
+  // A critical AR granted at the port was mapped, accepted and paid
+  crit_fast_paid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crit_fast_go |-> held_take_port && port_paid && rd_fast_crit && !held_q);
+
+  // The held register asks no one for a piece that already left
+  issued_piece_not_asked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_issued_q |-> !held_valid && !held_paid && !held_ready);
+
+  // The piece after an issued first piece is the burst's second
+  issued_step_to_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_issued_q && !held_skip_q |=> held_pick_q && !held_piece_q.first);
 
   // A later bulk piece, or the slot, that wants the reservation port gets it
   // within a cycle of a refused held piece

@@ -136,6 +136,13 @@ module gx_initiator
   logic     [             3:0]                   held_beats_m1;
   logic                                          held_paid;
   logic                                          held_taken;
+  logic                                          port_crit_valid;
+  logic                                          port_fits;
+  logic     [             3:0]                   port_fits_beats_m1;
+  logic     [             3:0]                   port_wide_beats_m1;
+  logic                                          port_open;
+  logic                                          port_paid;
+  logic                                          port_taken;
   logic     [             1:0]                   read_valid;
   gx_head_t [             1:0]                   read_head;
   logic     [             1:0]                   read_taken;
@@ -240,6 +247,13 @@ module gx_initiator
     .held_beats_m1    (held_beats_m1),
     .held_paid        (held_paid),
     .held_taken       (held_taken),
+    .port_crit_valid  (port_crit_valid),
+    .port_fits        (port_fits),
+    .port_fits_beats_m1(port_fits_beats_m1),
+    .port_wide_beats_m1(port_wide_beats_m1),
+    .port_open        (port_open),
+    .port_paid        (port_paid),
+    .port_taken       (port_taken),
     .issue_valid      (issue_valid),
     .issue_crit       (issue_crit),
     .issue_head       (issue_head),
@@ -373,6 +387,13 @@ module gx_initiator
     .read_beats_m1(held_beats_m1),
     .read_paid    (held_paid),
     .read_pop     (held_taken),
+    .port_valid   (port_crit_valid),
+    .port_fits    (port_fits),
+    .port_fits_beats_m1(port_fits_beats_m1),
+    .port_wide_beats_m1(port_wide_beats_m1),
+    .port_open    (port_open),
+    .port_paid    (port_paid),
+    .port_pop     (port_taken),
     .write_valid  (staged_valid[0]),
     .write_head   (staged_head[0]),
     .write_paid   (write_paid),
@@ -507,7 +528,11 @@ module gx_initiator
 
   bulk_read_head_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_fast_valid |=> inj_valid[1] && inj_ctl[1].head);
+      rd_fast_valid && !rd_fast_crit |=> inj_valid[1] && inj_ctl[1].head);
+
+  crit_read_head_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_fast_valid && rd_fast_crit |=> inj_valid[0] && inj_ctl[0].head);
 
   ar_slot_holds_one :
   assert property (@(posedge clk) disable iff (!rst_n) ar_slot_busy |-> !axi_rsp.ar_ready);
