@@ -72,11 +72,12 @@ Missed targets
      - Not met. A critical read whose charge is in the bucket spends one
        more cycle in the initiator's held register, so its ARVALID rises at
        ``2H + 6`` against the required ``2H + 5`` (the interface
-       specification, "Latency"). This follows from the RTL and is not
-       measured by a test. ``top_zero_load_small`` and
-       ``top_zero_load_large`` send bulk reads only, which meet
-       ``2H + 5``. The reservation by credits that the architecture plans
-       for this is not built (the design review, R12 and R13).
+       specification, "Latency"). ``top_zero_load_small`` and
+       ``top_zero_load_large`` send a bulk and a critical single-beat read
+       over every pair. Every bulk read meets ``2H + 5`` exactly and every
+       critical read takes ``2H + 6``, so both tests fail and are listed
+       as known failures. The reservation by credits that the architecture
+       plans for this is not built (the design review, R12 and R13).
    * - 384 MHz at the ASAP7 slow corner
      - Not met. Every AXI and APB input goes into a register, every output
        comes from one, the units of a tile are joined by registers except
@@ -211,6 +212,9 @@ Tests that fail
    * - ``top_bound_short``
      - The required critical load has no bound, above. The run measures
        every critical packet and then fails.
+   * - ``top_zero_load_small`` and ``top_zero_load_large``
+     - Every critical read takes ``2H + 6``, above. The bulk reads of
+       every pair pass.
 
 Open faults
 -----------

@@ -1112,15 +1112,83 @@ module gx_noc_tb;
     qos_expect_done("reads after the release", 0, source, base, 5, 2000);
   endtask
 
-  // Zero-load AR latency of every initiator and target pair (R9)
-  task automatic run_zero_load();
-    /*verilator no_inline_task*/
+  // Zero-load AR latency of every initiator and target pair, for a bulk and a critical read (R9)
+
+  typedef struct {
     int worst;
-    int worst_excess;
-    int best_excess;
     int worst_source;
     int worst_target;
+    int worst_excess;
+    int best_excess;
     int misses;
+    int first_source;
+    int first_target;
+  } zero_load_t;
+
+  // One single-beat read alone in the network, from its AR handshake to ARVALID at the target
+  task automatic zero_load_read(int source, int target, bit critical, inout zero_load_t figures);
+    /*verilator no_inline_task*/
+    gx_txn_t txn;
+    int hops;
+    int limit;
+    int count;
+    int done;
+    int latency;
+    longint changed;
+    txn = make_burst(source, Nodes, 0, mapped_pages[target][source],
+                     port_bytes(Cfg.InitWidth[source]), id_map[source][critical ? 1 : 0]);
+    txn.burst = BurstIncr;
+    txn.len = 0;
+    txn.lock = 0;
+    txn.qos = critical ? 12 : 0;
+    wait_idle("");
+
+    // The last critical read emptied the bucket by at most 18 flits, which one flit a cycle refills
+    if (critical) repeat (18) @(posedge clk);
+
+    count = ar_present_count[target];
+    done = reads_done[source];
+    changed = gx_model_stat(StatClassChanged);
+    read_queue[source].push_back(txn);
+    while (!(reads_done[source] > done && ar_present_count[target] > count)) @(posedge clk);
+    if (gx_model_stat(StatClassChanged) != changed) begin
+      fail($sformatf("zero-load: the %s read from node %0d reached target %0d in the other class",
+                     critical ? "critical" : "bulk", source, target));
+    end
+    latency = int'(ar_present_cycle[target] - ar_handshake_cycle[source]);
+    hops = gx_model_hops(source, target);
+    limit = 2 * hops + 5;
+    if (latency > figures.worst) begin
+      figures.worst = latency;
+      figures.worst_source = source;
+      figures.worst_target = target;
+    end
+    if (latency - limit > figures.worst_excess) figures.worst_excess = latency - limit;
+    if (latency - limit < figures.best_excess) figures.best_excess = latency - limit;
+    if (latency > limit) begin
+      if (figures.misses == 0) begin
+        figures.first_source = source;
+        figures.first_target = target;
+      end
+      figures.misses++;
+      if (figures.misses <= 10) begin
+        $display("zero-load %s read: node %0d to target %0d over %0d links: %0d cycles, limit %0d",
+                 critical ? "critical" : "bulk", source, target, hops, latency, limit);
+      end
+    end
+  endtask
+
+  function automatic void zero_load_report(string kind, int pairs, zero_load_t figures);
+    $display("%s: %s reads over %0d pairs, latency minus 2H+5 from %0d to %0d cycles, worst %0d cycles (node %0d to target %0d, %0d links)",
+             target_name, kind, pairs, figures.best_excess, figures.worst_excess, figures.worst,
+             figures.worst_source, figures.worst_target,
+             gx_model_hops(figures.worst_source, figures.worst_target));
+  endfunction
+
+  task automatic run_zero_load();
+    /*verilator no_inline_task*/
+    zero_load_t bulk;
+    zero_load_t critical;
     int pairs;
     program_plain_map();
     quiet = 1;
@@ -1130,56 +1198,42 @@ module gx_noc_tb;
     ar_ready_pct = 100;
     latency_min = 1;
     latency_max = 1;
-    worst = 0;
-    worst_excess = -1000;
-    best_excess = 1000;
-    misses = 0;
+    bulk = '{worst: 0, worst_source: 0, worst_target: 0, worst_excess: -1000, best_excess: 1000,
+             misses: 0, first_source: 0, first_target: 0};
+    critical = bulk;
     pairs = 0;
+
+    // AxQOS 12 is critical and AxQOS 0 bulk, and a single-beat read costs 3 of the 18 flits
+    for (int node = 0; node < Nodes; node++) begin
+      apb_write('h300 + 8 * node, 8);
+      apb_write('h304 + 8 * node, (18 << 16) | 1024);
+    end
+
     for (int source = 0; source < Nodes; source++) begin
       for (int target = 0; target < Nodes; target++) begin
-        gx_txn_t txn;
-        int hops;
-        int limit;
-        int count;
-        int done;
-        longint latency;
-        txn = make_burst(source, Nodes, 0, mapped_pages[target][source],
-                         port_bytes(Cfg.InitWidth[source]), id_map[source][0]);
-        txn.burst = BurstIncr;
-        txn.len = 0;
-        txn.lock = 0;
-        txn.qos = 0;
-        wait_idle("");
-        count = ar_present_count[target];
-        done = reads_done[source];
-        read_queue[source].push_back(txn);
-        while (!(reads_done[source] > done && ar_present_count[target] > count)) @(posedge clk);
-        latency = ar_present_cycle[target] - ar_handshake_cycle[source];
-        hops = gx_model_hops(source, target);
-        limit = 2 * hops + 5;
+        zero_load_read(source, target, 0, bulk);
+        zero_load_read(source, target, 1, critical);
         pairs++;
-        if (latency > worst) begin
-          worst = int'(latency);
-          worst_source = source;
-          worst_target = target;
-        end
-        if (int'(latency) - limit > worst_excess) worst_excess = int'(latency) - limit;
-        if (int'(latency) - limit < best_excess) best_excess = int'(latency) - limit;
-        if (latency > limit) begin
-          misses++;
-          if (misses <= 10) begin
-            $display("zero-load: node %0d to target %0d over %0d links: %0d cycles, limit %0d",
-                     source, target, hops, latency, limit);
-          end
-        end
       end
     end
     quiet = 0;
     wait_idle("zero-load");
-    $display("%s: worst zero-load AR latency %0d cycles (node %0d to target %0d, %0d links); over %0d pairs the latency minus 2H+5 runs from %0d to %0d cycles",
-             target_name, worst, worst_source, worst_target, gx_model_hops(worst_source, worst_target),
-             pairs, best_excess, worst_excess);
-    if (misses != 0) fail($sformatf("zero-load: %0d pairs above 2H+5", misses));
+    zero_load_report("bulk", pairs, bulk);
+    zero_load_report("critical", pairs, critical);
+    if (bulk.misses != 0 || critical.misses != 0) begin
+      string text;
+      text = $sformatf("zero-load: %0d bulk and %0d critical pairs above 2H+5", bulk.misses,
+                       critical.misses);
+      if (bulk.misses != 0) begin
+        text = {text, $sformatf(", the first bulk one node %0d to target %0d", bulk.first_source,
+                                bulk.first_target)};
+      end
+      if (critical.misses != 0) begin
+        text = {text, $sformatf(", the first critical one node %0d to target %0d",
+                                critical.first_source, critical.first_target)};
+      end
+      fail(text);
+    end
   endtask
 
   // Resets under traffic

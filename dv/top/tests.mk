@@ -80,7 +80,7 @@ test-top_rob_fill_small:
 test-top_rob_fill_large:
 	$(call top_sim,top_rob_fill_large,211,$(TOP_LARGE),+test=rob_fill +rounds=1)
 
-# Zero-load AR latency over every pair of the same-clock builds (R9)
+# Zero-load AR latency of a bulk and a critical read over every pair of the same-clock builds (R9)
 test-top_zero_load_small:
 	$(call top_sim,top_zero_load_small,212,$(TOP_SMALL) +define+GX_SAME_CLK,+test=zero_load)
 test-top_zero_load_large:
