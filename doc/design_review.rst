@@ -876,7 +876,8 @@ Review of the reservation by credits and the critical population
 The architecture plans a reservation in the reorder buffer by credits
 that the initiator holds, a regulator that decides from registers, an
 outstanding limit per initiator and a bulk backlog limit per target. One
-reviewer read that plan. Its RTL is not built yet, so no row is covered.
+reviewer read that plan. Its RTL is not built yet. The tests named below
+run on today's regulator and held register.
 
 .. list-table::
    :header-rows: 1
@@ -895,9 +896,12 @@ reviewer read that plan. Its RTL is not built yet, so no row is covered.
        room for 18 flits and one read below the limit, and both issue.
      - The early decision counts what issued in the cycle in which it is
        made.
-     - Not yet covered. The planned test sends split critical bursts and
-       back-to-back critical ARs at a small bucket and limits of 1 and 2,
-       with assertions on the outstanding count and the bucket.
+     - The bucket part by ``top_crit_back_to_back_small`` and
+       ``top_crit_back_to_back_large``: back-to-back critical ARs, split
+       critical bursts and waiting critical writes at a bucket of 18 flits
+       and ``RATE`` 64, every piece's timestamp checked against the bucket
+       rule and the turn rule. The outstanding limit is not built, and no
+       test covers it.
    * - R13
      - major
      - A register of its own for the width arithmetic of a request at a

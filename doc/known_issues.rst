@@ -394,6 +394,17 @@ Weaknesses
      - A stray R or B every port cycle needs more room than the target port
        reserves, so the stray flood tests do not check that RREADY and
        BREADY stay high. They check the count only.
+   * - token take of a critical piece
+     - The testbench cannot see the cycle in which a piece takes tokens,
+       only the AR or last W handshake before it and the head timestamp
+       after it. ``top_crit_back_to_back_small`` and ``_large`` therefore
+       check the bucket rule for every window from a handshake to a
+       timestamp, and each timestamp against the earliest cycle the rule
+       allows. A piece that waited for tokens has its timestamp 3 or 4
+       cycles after that earliest cycle in these runs, so a release early
+       by up to 3 cycles (3/16 flit at ``RATE`` 64) would not be caught.
+       Spending the same tokens twice takes at least 3 flits, which is
+       caught.
    * - held critical read
      - Only one critical read burst waits for tokens at a time. A second
        critical AR waits on the AR channel, and every AR behind it waits

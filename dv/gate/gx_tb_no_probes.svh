@@ -28,6 +28,10 @@
     no_probes("crit_writes");
   endtask
 
+  task automatic run_crit_back_to_back();
+    no_probes("crit_back_to_back");
+  endtask
+
   task automatic run_perf();
     no_probes("perf");
   endtask

@@ -1654,6 +1654,7 @@ module gx_noc_tb;
 `include "gx_tb_no_probes.svh"
 `else
 `include "gx_tb_qos.svh"
+`include "gx_tb_tokens.svh"
 `endif
 `include "gx_tb_port.svh"
 `ifndef GX_NO_PROBES
@@ -1777,6 +1778,7 @@ module gx_noc_tb;
       "throughput": run_throughput();
       "stray": run_stray();
       "qos_waiting": run_qos_waiting();
+      "crit_back_to_back": run_crit_back_to_back();
       "narrow_hold": run_narrow_hold();
       "reset_edge": run_reset_edge();
       "reset_cut": run_reset_cut();

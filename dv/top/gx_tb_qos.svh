@@ -136,6 +136,8 @@
                      node, packet.source, packet.msg, packet.flits, latency, zero_load));
     end
 
+    token_ejected(node, packet, cycle - longint'(latency));
+
     qos_packets++;
     if (packet.crit && packet.msg == 1) begin
       crit_write_ejected[node].push_back(mesh_cycle);
@@ -216,6 +218,7 @@
       qos_link(node, NumPorts, dut.u_mesh.inj_ctl[node]);
       for (int port = 0; port < NumPorts - 1; port++) qos_link(node, port, dut.u_mesh.link_sent_ctl[node][port]);
     end
+    token_sample(cycle);
   endfunction
 
   task automatic qos_monitor();

@@ -8,6 +8,8 @@ QOS_TESTS := \
   top_crit_behind_bulk_large \
   top_crit_writes_small \
   top_crit_writes_large \
+  top_crit_back_to_back_small \
+  top_crit_back_to_back_large \
   top_qos_random_small \
   top_qos_random_large
 
@@ -48,6 +50,13 @@ test-top_crit_writes_small:
 	$(call top_sim,top_crit_writes_small,411,$(TOP_SMALL),+test=crit_writes +rounds=2 $(BOUND_FORCE_SMALL))
 test-top_crit_writes_large:
 	$(call top_sim,top_crit_writes_large,412,$(TOP_LARGE),+test=crit_writes +rounds=2 $(BOUND_FORCE_LARGE))
+
+# Critical reads back to back, split reads and waiting critical writes at a bucket of one 16-beat
+# charge, each piece's timestamp against the bucket rule (the design review, R12)
+test-top_crit_back_to_back_small:
+	$(call top_sim,top_crit_back_to_back_small,413,$(TOP_SMALL),+test=crit_back_to_back +rate=64)
+test-top_crit_back_to_back_large:
+	$(call top_sim,top_crit_back_to_back_large,415,$(TOP_LARGE),+test=crit_back_to_back +rate=64)
 
 # Mixed classes with random regulators, errors and backpressure, and the capture registers
 test-top_qos_random_small:
