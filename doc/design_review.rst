@@ -124,9 +124,8 @@ First review
      - The head is written into the router's local buffer at the end of
        the NI stage. The same-clock build keeps the port widths, and the
        converter adds no register on AR or AW for a same-clock port.
-     - ``top_zero_load_small`` and ``top_zero_load_large``: the bulk read
-       of every pair measures exactly ``2H + 5``. The critical read of
-       every pair takes ``2H + 6`` (known issues).
+     - ``top_zero_load_small`` and ``top_zero_load_large``: the bulk and
+       the critical read of every pair measure exactly ``2H + 5``.
    * - R10
      - major
      - An initiator's write and the local target's response started on the
@@ -908,10 +907,10 @@ run on today's regulator and held register.
        port of another width adds a cycle to every read of that port.
      - The width arithmetic is done as the request enters the port buffer
        or in the decode cycle. The RTL packs narrow AR and AW as they enter
-       the buffer. A critical read still takes ``2H + 6`` (known issues).
+       the buffer. A critical read that the regulator pays in its handshake
+       cycle takes ``2H + 5`` as well.
      - ``top_zero_load_small`` and ``top_zero_load_large`` cover bulk and
-       critical reads of every port width. Both fail on the critical reads
-       (known issues).
+       critical reads of every port width.
    * - R14
      - critical
      - A critical write whose target staging is full holds VC 0 on every

@@ -68,16 +68,6 @@ Missed targets
        7,564 critical packets among 100,498), a run made on the tree before
        the target's critical write staging and output buffers, and not
        repeated on this tree.
-   * - zero-load latency of a critical read
-     - Not met. A critical read whose charge is in the bucket spends one
-       more cycle in the initiator's held register, so its ARVALID rises at
-       ``2H + 6`` against the required ``2H + 5`` (the interface
-       specification, "Latency"). ``top_zero_load_small`` and
-       ``top_zero_load_large`` send a bulk and a critical single-beat read
-       over every pair. Every bulk read meets ``2H + 5`` exactly and every
-       critical read takes ``2H + 6``, so both tests fail and are listed
-       as known failures. The reservation by credits that the architecture
-       plans for this is not built (the design review, R12 and R13).
    * - 384 MHz at the ASAP7 slow corner
      - Not met. Every AXI and APB input goes into a register, every output
        comes from one, the units of a tile are joined by registers except
@@ -130,7 +120,11 @@ Missed targets
        decision for the held piece, which reads the node's rate register in
        the same cycle. Registering the paid decision needs the next piece's
        beats from the read path, a port change of the initiator that was
-       not made.
+       not made. The payment of a critical AR in its handshake cycle, which
+       puts the regulator's flag lookup and pay decision beside the first
+       piece's split on the way to the fast reservation and the held
+       register, came after these runs and has not been through synthesis
+       or layout.
    * - 384 MHz in the units' own layouts
      - Three units miss setup at the slow corner in ``make pnr`` since the
        unit constraints give both sides of every timing boundary the tile
@@ -212,9 +206,6 @@ Tests that fail
    * - ``top_bound_short``
      - The required critical load has no bound, above. The run measures
        every critical packet and then fails.
-   * - ``top_zero_load_small`` and ``top_zero_load_large``
-     - Every critical read takes ``2H + 6``, above. The bulk reads of
-       every pair pass.
 
 Open faults
 -----------
@@ -400,9 +391,9 @@ Weaknesses
        after it. ``top_crit_back_to_back_small`` and ``_large`` therefore
        check the bucket rule for every window from a handshake to a
        timestamp, and each timestamp against the earliest cycle the rule
-       allows. A piece that waited for tokens has its timestamp 3 or 4
+       allows. A piece that waited for tokens has its timestamp 2 to 4
        cycles after that earliest cycle in these runs, so a release early
-       by up to 3 cycles (3/16 flit at ``RATE`` 64) would not be caught.
+       by up to 2 cycles (2/16 flit at ``RATE`` 64) would not be caught.
        Spending the same tokens twice takes at least 3 flits, which is
        caught.
    * - held critical read
