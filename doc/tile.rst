@@ -257,14 +257,16 @@ piece that is granted at once loses nothing.
 
 The bucket keeps whole flits (11 bits, up to 1023) and a 10-bit fraction.
 The gain adds to the fraction, and its carry, or bit 10 of the gain, adds
-one whole flit. The level without a payment, after the waiting piece's
-payment and after the port read's payment for each answer of its decode
-are computed side by side, and the pay decisions only pick one of them.
-This keeps the port read's decode and ID lookup, which come late, off the
-adders and compares. The sum is then capped at the size, which also cuts
-the level when the depth is written lower. The new level is also compared
-with each of the 16 charges before it is registered, so a waiting piece's
-beats only pick one of the registered answers. The read piece's answer is
+one whole flit. The level after a waiting piece's payment and the level
+without one are computed side by side and that pay decision only picks
+between them, which keeps the path short. The sum is then capped at the
+size, which also cuts the level when the depth is written lower. The new
+level is also compared with each of the 16 charges before it is
+registered, so a waiting piece's beats only pick one of the registered
+answers. The levels after the port read's payment, one for each answer of
+its decode, are capped and compared beside that, and the port read's pay
+decision picks the level, cap and flags last. This keeps the port read's
+decode and ID lookup, which come late, off the adders and compares. The read piece's answer is
 picked apart from the write piece's, because the write's beats come through
 the staged queue's read multiplexer and the read path's reservation request
 waits for the read's answer. The flags are formed from the level after the
