@@ -1,4 +1,5 @@
 // Load buffer behind a live sample, with port resets falling in either half of the cycle after a load
+// and just before a load edge
 module gx_load_buf_tb;
 
   localparam int unsigned Rounds = 300;
@@ -13,6 +14,7 @@ module gx_load_buf_tb;
   logic             live;
   logic             offer;
   logic             take;
+  logic             torn;
   logic [Width-1:0] store_data;
   logic             load;
   logic             pop;
@@ -48,8 +50,10 @@ module gx_load_buf_tb;
     .held_count(held_count)
   );
 
-  // READY as a port would give it, from the full count and gated by up
-  assign load = offer && up && count != 2'd2;
+  // READY as a port would give it, from the full count and gated by up. A
+  // handshake that a port reset cuts at an edge may still reach the valid
+  // bit, which torn stands for.
+  assign load = (offer && up && count != 2'd2) || torn;
   assign pop  = valid && take;
 
   // Expected entries, and the last load with its edge time
@@ -59,6 +63,9 @@ module gx_load_buf_tb;
   int unsigned         pops;
   int unsigned         dropped;
   int unsigned         kept;
+  int unsigned         torn_set;
+  int unsigned         torn_clear;
+  int unsigned         cut_full;
 
   always @(posedge clk) begin
     loaded_last <= 1'b0;
@@ -79,7 +86,7 @@ module gx_load_buf_tb;
         void'(expected.pop_front());
         pops++;
       end
-      if (load) begin
+      if (load && !torn) begin
         expected.push_back(store_data);
         loaded_last <= 1'b1;
         loaded_at   <= $realtime;
@@ -119,10 +126,35 @@ module gx_load_buf_tb;
     port_rst_n = 1'b1;
   endtask
 
+  // Fall of the port reset just before a rising edge with a request
+  // offered. A load at that edge must be dropped whether it set its valid
+  // bit or not, and the entries before it kept, also with the buffer full.
+  task automatic cut_at_edge();
+    do begin
+      @(posedge clk);
+      #(Period - 1ps);
+    end while (!offer);
+    port_rst_n = 1'b0;
+    torn = count != 2'd2 && $urandom_range(1) != 0;
+    if (torn) torn_set++;
+    else if (count != 2'd2) torn_clear++;
+    else cut_full++;
+    @(posedge clk);
+    #1ps;
+    torn = 1'b0;
+    repeat ($urandom_range(4, 2)) @(posedge clk);
+    #($urandom_range(9000, 1000) * 1ps);
+    port_rst_n = 1'b1;
+  endtask
+
   initial begin
     pops = 0;
     dropped = 0;
     kept = 0;
+    torn_set = 0;
+    torn_clear = 0;
+    cut_full = 0;
+    torn = 1'b0;
     rst_n = 1'b1;
     port_rst_n = 1'b1;
     #1ps;
@@ -135,14 +167,17 @@ module gx_load_buf_tb;
     port_rst_n = 1'b1;
     for (int unsigned round = 0; round < Rounds; round++) begin
       repeat ($urandom_range(12)) @(posedge clk);
-      cut_after_load();
+      if (round % 3 == 2) cut_at_edge();
+      else cut_after_load();
     end
     repeat (10) @(posedge clk);
-    if (dropped < Rounds / 4 || kept < Rounds / 4 || pops < Rounds) begin
-      $fatal(1, "only %0d drops, %0d keeps and %0d pops", dropped, kept, pops);
+    if (dropped < Rounds / 6 || kept < Rounds / 6 || torn_set < Rounds / 12 ||
+        torn_clear < Rounds / 12 || cut_full < Rounds / 60 || pops < Rounds) begin
+      $fatal(1, "only %0d drops, %0d keeps, %0d cut loads set, %0d clear, %0d cuts when full and %0d pops",
+             dropped, kept, torn_set, torn_clear, cut_full, pops);
     end
-    $display("%0d port resets: %0d loads dropped, %0d kept, %0d pops checked", Rounds, dropped, kept,
-             pops);
+    $display("%0d port resets: %0d loads dropped, %0d kept, %0d cut at the edge (%0d set, %0d full), %0d pops",
+             Rounds, dropped, kept, torn_set + torn_clear + cut_full, torn_set, cut_full, pops);
     $display("TEST PASSED");
     $finish;
   end

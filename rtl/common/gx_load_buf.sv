@@ -1,12 +1,11 @@
 // Shift buffer that takes each load with a single flop
 //
 // Entries shift towards the head as in gx_head_buf, so the head and its valid
-// bit are registers. Occupancy is one valid bit per entry, and every free
-// entry stores the input in every cycle. A load therefore reaches only the
-// valid bit of that entry, and a load that changes late in the cycle (a
-// handshake cut by the other domain's reset) is taken whole or not at all.
-// An entry loaded at the last edge is hidden when live has fallen since, and
-// is dropped at the next edge, because its handshake may have been cut.
+// bit are registers. Every free entry stores the input in every cycle and a
+// load only sets the valid bit of the first free one, so a load that changes
+// late in the cycle (a handshake cut by the other domain's reset) reaches one
+// flop. fresh_q marks the entry that a load at the last edge filled or would
+// have filled, and it is hidden and dropped once live has fallen since.
 module gx_load_buf #(
   parameter int unsigned Depth = 2,
   parameter int unsigned Width = 8,
@@ -38,13 +37,15 @@ module gx_load_buf #(
   assign place_popped = ~(held >> 1) & ((held >> 1) + 1'b1);
   assign place_stayed = ~held & (held + 1'b1);
 
+  // fresh_q leaves the load out. A cut load can then set the valid bit or
+  // not, and the mark that drops it is set either way.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       full_q  <= '0;
-      fresh_q <= '0;
+      fresh_q <= Depth'(1);
     end else begin
       full_q  <= pop ? (held >> 1) | (place_popped & {Depth{load}}) : held | (place_stayed & {Depth{load}});
-      fresh_q <= (pop ? place_popped : place_stayed) & {Depth{load}};
+      fresh_q <= pop ? place_popped : place_stayed;
     end
   end
 
@@ -75,6 +76,14 @@ module gx_load_buf #(
   assign head  = data_q[0];
 
 `ifndef SYNTHESIS
+  logic [Depth-1:0] below_fresh;
+  logic [Depth-1:0] fresh_after_pop;
+  logic [Depth-1:0] held_after_pop;
+
+  assign below_fresh     = fresh_q - 1'b1;
+  assign fresh_after_pop = pop ? fresh_q >> 1 : fresh_q;
+  assign held_after_pop  = pop ? held >> 1 : held;
+
   a_load_room :
   assert property (@(posedge clk) disable iff (!rst_n) load |-> !full_q[Depth-1] || pop);
   a_load_live :
@@ -85,9 +94,27 @@ module gx_load_buf #(
   assert property (@(posedge clk) disable iff (!rst_n) (full_q & (full_q + 1'b1)) == '0);
   a_held_packed :
   assert property (@(posedge clk) disable iff (!rst_n) (held & (held + 1'b1)) == '0);
-  a_fresh_last :
+
+  // The mark is the last full entry or the first free one, and none only
+  // when every entry is full
+  a_fresh_edge :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0(fresh_q) && (fresh_q & ~full_q) == '0 && (fresh_q & (full_q >> 1)) == '0);
+      $onehot0(fresh_q) && (below_fresh & ~full_q) == '0 &&
+      (full_q & ~(fresh_q | below_fresh)) == '0);
+
+  // A full entry is marked only if it was filled at the last edge, and a
+  // load always is
+  a_fresh_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> (fresh_q & full_q) == (full_q & ~$past(held_after_pop)));
+  a_fresh_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) load |=> (fresh_q & full_q) != '0);
+
+  // Nothing loaded at the edge before live fell is kept past the next one
+  a_fresh_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !live |=> (full_q & $past(fresh_after_pop)) == '0);
+
   a_head_held :
   assert property (@(posedge clk) disable iff (!rst_n) valid && !pop |=> valid && $stable(head));
 `endif
