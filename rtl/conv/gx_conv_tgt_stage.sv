@@ -96,28 +96,36 @@ module gx_conv_tgt_stage #(
   assign in_r_ready = r_count != 2'd2;
   assign in_b_ready = b_count != 2'd2;
 
-  // Beats staged before a port reset
-  logic b_stale_q;
-  logic r_stale_q;
+  // Beats staged before a port reset, or while the mesh side sees the port
+  // down, stay stale until their stage is empty. The push must not reach a
+  // second flop here, so we register only the port state and the stale flag,
+  // and the stage's valid bits tell whether anything is left.
+  logic b_down_q;
+  logic r_down_q;
+  logic b_kept;
+  logic r_kept;
   logic b_stale;
   logic r_stale;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_stale_q <= 1'b0;
-      r_stale_q <= 1'b0;
+      b_down_q <= 1'b0;
+      r_down_q <= 1'b0;
     end else begin
-      b_stale_q <= (b_held > 2'(b_pop) || b_push) && (b_stale_q || !port_up);
-      r_stale_q <= (r_held > 2'(r_pop) || r_push) && (r_stale_q || !port_up);
+      b_down_q <= b_kept || !port_up;
+      r_down_q <= r_kept || !port_up;
     end
   end
+
+  assign b_kept    = b_down_q && out_b_full;
+  assign r_kept    = r_down_q && out_r_full;
 
   // The valids only count while the port is down, so mesh_open leaves them
   // out. That keeps live off the request side, which mesh_open reaches
   // through the target's AW and AR decisions.
-  assign b_stale   = b_stale_q || (!port_up && out_b_valid);
-  assign r_stale   = r_stale_q || (!port_up && out_r_valid);
-  assign mesh_open = port_up && !b_stale_q && !r_stale_q;
+  assign b_stale   = b_kept || (!port_up && out_b_valid);
+  assign r_stale   = r_kept || (!port_up && out_r_valid);
+  assign mesh_open = port_up && !b_kept && !r_kept;
   assign rsp_clear = !r_stale && !b_stale;
 
 `ifndef SYNTHESIS
@@ -134,7 +142,21 @@ module gx_conv_tgt_stage #(
       r_push && r_count == 2'(r_pop) |=> out_r == $past(in_r));
 
   stale_only_after_reset : assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(r_stale_q) || $rose(b_stale_q) |-> $past(!port_up));
+      $rose(r_kept) || $rose(b_kept) |-> $past(!port_up));
+
+  // A beat pushed while the port is down or behind stale beats is stale, and
+  // so is one left behind them
+  r_stale_kept : assert property (@(posedge clk) disable iff (!rst_n)
+      (r_kept || !port_up) && (r_held > 2'(r_pop) || r_push) |=> r_kept);
+
+  b_stale_kept : assert property (@(posedge clk) disable iff (!rst_n)
+      (b_kept || !port_up) && (b_held > 2'(b_pop) || b_push) |=> b_kept);
+
+  r_stale_ends : assert property (@(posedge clk) disable iff (!rst_n)
+      !r_kept && port_up |=> !r_kept);
+
+  b_stale_ends : assert property (@(posedge clk) disable iff (!rst_n)
+      !b_kept && port_up |=> !b_kept);
   // verilog_format: on
 `endif
 
