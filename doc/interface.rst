@@ -1048,7 +1048,9 @@ Initiator port reset alone
 
 The mesh keeps running. At a mesh-clock port a request or W beat
 handshaken at a rising edge of ``clk`` is dropped if ``init_rst_n[n]``
-falls before the next falling edge of ``clk``. The mesh side samples the
+falls before the next falling edge of ``clk``, including a reset that falls
+just before that rising edge and cuts the handshake itself. The mesh side
+samples the
 port's reset on that falling edge and discards what it took at the rising
 edge before, so a handshake that the reset cuts is never performed, whatever
 the manager drives while its own reset asserts. Close to the falling edge
@@ -1092,7 +1094,8 @@ before the reset reached it keep their data and RRESP, or their BRESP.
 
 An R beat or B handshaken at a rising edge of the port clock is answered
 like one not yet received if ``tgt_rst_n[n]`` falls before the next falling
-edge of the port clock, at every target port. The port side samples the
+edge of the port clock, including just before that rising edge, at every
+target port. The port side samples the
 reset on that falling edge and takes the beat back, so a beat that the
 subordinate's reset cuts never reaches a manager. Close to the falling edge
 either outcome can occur. One handshaken earlier, within two port cycles

@@ -672,7 +672,24 @@ Weaknesses
        layout checks that skew. ``top_reset_cut_*`` check the drop at the
        edge. The random reset tests rarely put a handshake in that window,
        because their managers are quiet around a reset, so only
-       ``top_reset_held_*`` and the cut tests exercise it.
+       ``top_reset_held_*`` and the cut tests exercise it. In simulation a
+       cut handshake reaches every flop alike, so no simulation test can
+       show a handshake that sets one flop and misses another. The unit
+       test of the input buffer (``test-common_load_buf``) sets or clears
+       the valid bit of a cut load at random and checks that it is dropped
+       either way.
+   * - valid bit of a cut handshake
+     - The valid bit that a cut handshake reaches can go metastable. In the
+       next cycle it reaches the counts of its buffer or stage, which give
+       the port side's room (held in reset then), the target's response
+       selects and the stale state of a target port. It has most of a cycle
+       to settle, and no layout checks it.
+   * - open state of a mesh-clock target port
+     - Whether a stage still holds stale beats is formed from the stage's
+       valid bits and one register, not read from a register alone, so the
+       port's open state reaches the target's AR and AW decisions through
+       one more gate. Synthesis was not run with this logic, and the
+       synthesis figures above are from the logic before it.
    * - registers that a port reset tears at a mesh-clock port
      - The registers that the target's pops update are rebuilt when the
        mesh side sees the port down. A single flop that samples such a

@@ -598,14 +598,19 @@ the mesh side drops requests and raises ``ep_in_reset`` while its
 
 Each input buffer (``gx_load_buf``) has a valid bit per entry, and its first
 free entry stores the port's request in every cycle. A handshake therefore
-reaches the mesh side through one flop. The port's payload can still be
-torn when the reset falls just before the edge, so we sample ``up`` on the
-falling edge of ``clk`` (``live``). An entry loaded at a rising edge is
-hidden from the initiator once ``live`` has fallen and is dropped at the
-next rising edge. The room and the readies are taken from the full count,
-which differs from the shown one only while the port side is in reset, so
-``live`` reaches only the valid bits and the pops, with half a cycle for
-them. The buffers keep their other entries through a port reset until
+reaches the mesh side through the valid bit of one entry and nothing else.
+The port's payload can still be torn when the reset falls just before the
+edge, so we sample ``up`` on the falling edge of ``clk`` (``live``). At every
+rising edge the buffer also marks the entry that a load at that edge fills,
+worked out from its own registers and the pop, whether a load came or not.
+No entry is marked when none is free after the edge. Once ``live`` has
+fallen, the marked entry is hidden from the initiator and dropped at the
+next rising edge. A handshake that the reset cuts may set the valid bit or
+leave it clear, and either way it never reaches the initiator. Without a
+load the marked entry is empty, and hiding it costs nothing. The room and
+the readies are taken from the full count, which differs from the shown one
+only while the port side is in reset, so ``live`` reaches only the valid
+bits and the pops, with half a cycle for them. The buffers keep their other entries through a port reset until
 ``ep_in_reset`` rises, two or three cycles later, and the initiator may
 take them until then. The converter's
 R and B readies towards the initiator (at a port of another width, the R
@@ -703,7 +708,12 @@ converter and the target start from a register. Each push sets exactly one
 valid bit, chosen from the mesh side's state, and the first free entry
 stores the port's beat in every cycle. As at the initiator, the push is
 gated by ``up`` and a beat pushed at an edge is dropped again if ``live``
-has fallen at the falling edge after it. The response selects and the
+has fallen at the falling edge after it. A beat that is in its stage when
+the mesh side sees the port down, or is staged while it does, is stale, and
+so is every beat behind it until the stage is empty. The port counts as in
+reset while a stage holds a stale beat. The stage keeps a register of the
+port state for this and reads the rest from its valid bits, so the push
+reaches nothing else on the mesh side. The response selects and the
 answer logic look at the unhidden stage heads, which keeps ``live`` off the
 ID lookups behind them. The stage adds a cycle of
 response latency and keeps RREADY and BREADY high while the target takes a
