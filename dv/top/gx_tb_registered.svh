@@ -115,7 +115,7 @@
 `endif
   endtask
 
-  // Zero-load latency, exactly 2H + 5 for a bulk read and 2H + 6 for a critical one with tokens
+  // Zero-load latency, exactly 2H + 5 for a bulk read and for a critical one with tokens
 
   task automatic zero_exact_pass(int beats, bit critical, output int misses, output int pairs);
     /*verilator no_inline_task*/
@@ -137,7 +137,7 @@
         read_queue[source].push_back(txn);
         while (ar_present_count[target] == count) @(posedge clk);
         latency = int'(ar_present_cycle[target] - ar_handshake_cycle[source]);
-        expected = 2 * gx_model_hops(source, target) + 5 + (critical ? 1 : 0);
+        expected = 2 * gx_model_hops(source, target) + 5;
         pairs++;
         if (latency - expected < excess_low) excess_low = latency - expected;
         if (latency - expected > excess_high) excess_high = latency - expected;
@@ -174,6 +174,8 @@
       apb_write('h304 + 8 * node, (18 << 16) | 1024);
     end
     zero_exact_pass(1, 1, misses, pairs);
+    total += misses;
+    zero_exact_pass(16, 1, misses, pairs);
     total += misses;
     quiet = 0;
     wait_idle("zero-load exact");
