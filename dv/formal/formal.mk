@@ -18,7 +18,9 @@ FORMAL_PROOFS := \
   opposite_idle_2x1 \
   opposite_witness_2x1 \
   anchor_wait_2x1 \
-  corollary_cover_2x1
+  corollary_cover_2x1 \
+  cut_load_buf \
+  cut_tgt_stage
 
 # Proofs that fail or stay undecided on the current router, and the 2x2 corollary runs, which pass
 # but are kept out of CI for their run time, run by 'make formal_open'
@@ -38,6 +40,9 @@ FORMAL_OPEN := \
   corollary_2x2 \
   corollary_cover_2x2
 
+# Proofs of handshakes cut by a port reset, which have a rule of their own
+CUT_PROOFS := cut_load_buf cut_tgt_stage
+
 FORMAL_DIR := build/formal
 FORMAL_SBY ?= sby
 
@@ -55,8 +60,29 @@ formal_open: $(addprefix check-formal-,$(FORMAL_OPEN))
 
 # A run counts only with the status its .sby expects, which is PASS except for a witness that
 # must find its trace, so a failed, undecided, crashed or stopped run fails the target
-$(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_OPEN)): formal-%: dv/formal/%.sby
+$(addprefix formal-,$(filter-out $(CUT_PROOFS),$(FORMAL_PROOFS) $(FORMAL_OPEN))): formal-%: \
+  dv/formal/%.sby
 	@mkdir -p $(FORMAL_DIR)
+	FORMAL_SBY=$(FORMAL_SBY) dv/formal/run.sh $< $(FORMAL_DIR)/$* $(FORMAL_LIMIT)
+
+# Handshakes cut by a port reset, on a torn copy of each unit that dv/formal/cut/torn.tcl writes
+# into build/formal/cut. CUT_RTL points the proofs at another copy of the RTL.
+CUT_RTL ?= rtl
+
+cut_load_buf_unit := gx_load_buf
+cut_load_buf_inputs := load store_data
+cut_load_buf_params := Depth=2 Width=4
+cut_load_buf_files := $(CUT_RTL)/common/gx_load_buf.sv
+
+cut_tgt_stage_unit := gx_conv_tgt_stage
+cut_tgt_stage_inputs := in_r_valid in_r in_b_valid in_b
+cut_tgt_stage_params := RWidth=4 BWidth=3
+cut_tgt_stage_files := $(CUT_RTL)/common/gx_load_buf.sv $(CUT_RTL)/conv/gx_conv_tgt_stage.sv
+
+$(addprefix formal-,$(CUT_PROOFS)): formal-%: dv/formal/cut/%.sby
+	@mkdir -p $(FORMAL_DIR)/cut
+	yosys -q -l $(FORMAL_DIR)/cut/$*.log -c dv/formal/cut/torn.tcl -- $(FORMAL_DIR)/cut \
+	  $($*_unit) "$($*_inputs)" "$($*_params)" $($*_files)
 	FORMAL_SBY=$(FORMAL_SBY) dv/formal/run.sh $< $(FORMAL_DIR)/$* $(FORMAL_LIMIT)
 
 # The same properties as concurrent assertions, bound into the mesh testbench
