@@ -84,8 +84,6 @@ module gx_init_qos
   logic    read_pay;
   logic    pay;
   logic    take;
-  charge_t port_fits_charge;
-  charge_t port_wide_charge;
   logic    port_afford;
   logic    port_pay;
 
@@ -95,28 +93,33 @@ module gx_init_qos
   assign read_charge = charge_t'(read_beats_m1) + charge_t'(3);
   assign write_charge = charge_t'(write_head.beats_m1) + charge_t'(3);
   assign charge = pick_write ? write_charge : read_charge;
-  assign port_fits_charge = charge_t'(port_fits_beats_m1) + charge_t'(3);
-  assign port_wide_charge = charge_t'(port_wide_beats_m1) + charge_t'(3);
 
   // Bucket level, whole flits and 1/1024 flit. Index 0 of each outcome is the
   // level after a waiting piece's payment or none, 1 and 2 after the port
   // read's payment for the two answers of its decode.
   localparam int unsigned NumOutcomes = 3;
+  localparam int unsigned NumLevels = 2 * MaxPacketBeats - 1;
 
-  level_t                                            whole_q;
-  logic   [     FracWidth-1:0]                       frac_q;
-  logic   [       FracWidth:0]                       frac_sum;
-  logic                                              carry;
-  level_t                                            kept;
-  level_t                                            spent;
-  level_t [   NumOutcomes-1:0]                       whole_next;
-  logic   [   NumOutcomes-1:0]                       cap;
-  logic   [   NumOutcomes-1:0][MaxPacketBeats-1:0]   afford_next;
-  logic   [   NumOutcomes-1:0]                       outcome;
-  level_t                                            whole_picked;
-  logic                                              cap_picked;
-  logic   [MaxPacketBeats-1:0]                       afford_picked;
-  logic   [MaxPacketBeats-1:0]                       afford_q;
+  level_t                                          whole_q;
+  logic   [     FracWidth-1:0]                     frac_q;
+  logic   [       FracWidth:0]                     frac_sum;
+  logic                                            carry;
+  level_t                                          kept;
+  level_t                                          spent;
+  level_t [   NumOutcomes-1:0]                     whole_next;
+  logic   [   NumOutcomes-1:0]                     cap;
+  logic   [   NumOutcomes-1:0][MaxPacketBeats-1:0] afford_next;
+  logic   [   NumOutcomes-1:0]                     outcome;
+  level_t                                          whole_picked;
+  logic                                            cap_picked;
+  logic   [MaxPacketBeats-1:0]                     afford_picked;
+  logic   [MaxPacketBeats-1:0]                     afford_q;
+
+  // Port payments for every size of first piece
+  logic   [     NumLevels-1:0]                     kept_at_least;
+  level_t [MaxPacketBeats-1:0]                     port_whole;
+  logic   [MaxPacketBeats-1:0]                     port_cap;
+  logic   [MaxPacketBeats-1:0][MaxPacketBeats-1:0] port_afford_next;
 
   // The level is compared with every charge a cycle ahead, and each front's
   // beats only pick a result. The read's decision is kept apart from the
@@ -144,15 +147,37 @@ module gx_init_qos
   assign kept = whole_q + level_t'(carry);
   assign spent = whole_q - level_t'(charge) + level_t'(carry);
   assign whole_next[0] = take ? spent : kept;
-  assign whole_next[1] = whole_q - level_t'(port_fits_charge) + level_t'(carry);
-  assign whole_next[2] = whole_q - level_t'(port_wide_charge) + level_t'(carry);
+
+  // The port read's beats come from the AR at the port, after its first piece
+  // is cut, which is too late for an adder and a compare. So the level, cap
+  // and flags after a port payment are formed from the registers for every
+  // size of piece, and the beats only pick one. A flag after paying c for a
+  // piece of b beats is the kept level compared with c + b + 3, which is at
+  // least 6.
+  for (genvar level = 0; level < NumLevels; level++) begin : g_kept_at_least
+    assign kept_at_least[level] = kept >= level_t'(level + 6);
+  end
+
+  for (genvar beats_m1 = 0; beats_m1 < MaxPacketBeats; beats_m1++) begin : g_port_beats
+    assign port_whole[beats_m1] = kept - level_t'(beats_m1 + 3);
+    assign port_cap[beats_m1]   = kept >= level_t'(size) + level_t'(beats_m1 + 3);
+    for (genvar other_m1 = 0; other_m1 < MaxPacketBeats; other_m1++) begin : g_port_afford
+      assign port_afford_next[beats_m1][other_m1] =
+          port_cap[beats_m1] || kept_at_least[beats_m1+other_m1];
+    end
+  end
+
+  assign whole_next[1] = port_whole[port_fits_beats_m1];
+  assign whole_next[2] = port_whole[port_wide_beats_m1];
+  assign cap[1] = port_cap[port_fits_beats_m1];
+  assign cap[2] = port_cap[port_wide_beats_m1];
+  assign afford_next[1] = port_afford_next[port_fits_beats_m1];
+  assign afford_next[2] = port_afford_next[port_wide_beats_m1];
 
   // The size is at least the largest charge, so a capped level affords every one
-  for (genvar o = 0; o < NumOutcomes; o++) begin : g_outcome
-    assign cap[o] = whole_next[o] >= level_t'(size);
-    for (genvar b = 0; b < MaxPacketBeats; b++) begin : g_afford
-      assign afford_next[o][b] = cap[o] || whole_next[o] >= level_t'(b + 3);
-    end
+  assign cap[0] = whole_next[0] >= level_t'(size);
+  for (genvar beats_m1 = 0; beats_m1 < MaxPacketBeats; beats_m1++) begin : g_afford
+    assign afford_next[0][beats_m1] = cap[0] || whole_next[0] >= level_t'(beats_m1 + 3);
   end
 
   assign outcome = {port_pay && !port_fits, port_pay && port_fits, !port_pay};
@@ -162,8 +187,8 @@ module gx_init_qos
     cap_picked    = 1'b0;
     afford_picked = '0;
     for (int o = 0; o < NumOutcomes; o++) begin
-      whole_picked  |= {LevelWidth{outcome[o]}} & whole_next[o];
-      cap_picked    |= outcome[o] && cap[o];
+      whole_picked |= {LevelWidth{outcome[o]}} & whole_next[o];
+      cap_picked |= outcome[o] && cap[o];
       afford_picked |= {MaxPacketBeats{outcome[o]}} & afford_next[o];
     end
   end
@@ -223,13 +248,17 @@ module gx_init_qos
 
   fine_t level_fine;
   fine_t size_fine;
+  charge_t port_fits_charge;
+  charge_t port_wide_charge;
   fine_t port_charge_fine;
   fine_t expected_fine;
   fine_t expected_q;
-  logic  expected_valid_q;
+  logic expected_valid_q;
 
   assign level_fine = fine_t'({whole_q, frac_q});
-  assign size_fine  = fine_t'(size) << FracWidth;
+  assign size_fine = fine_t'(size) << FracWidth;
+  assign port_fits_charge = charge_t'(port_fits_beats_m1) + charge_t'(3);
+  assign port_wide_charge = charge_t'(port_wide_beats_m1) + charge_t'(3);
   assign port_charge_fine = (port_fits ? fine_t'(port_fits_charge) : fine_t'(port_wide_charge)) <<
       FracWidth;
 
