@@ -16,7 +16,9 @@ P1 to P6 in the injection order of the local link and the bulk
 response staging, RR1 to RR10 in the reset domains of mesh-clock
 ports, and RR11 to RR20 in the dropping of handshakes that a port reset
 cuts. R12 to R14 were found in the plan for a reservation by credits and a
-bounded critical population, whose RTL is not built yet. The last column
+bounded critical population, whose RTL is not built yet. CR1 to CR4 and
+CQ1 to CQ3 were found in the plan that marks a cut handshake's entry
+without the handshake and lets a critical read pay in its handshake cycle. The last column
 names the test or run that covers the row, and "not yet covered" where that
 test does not exist yet.
 
@@ -920,3 +922,98 @@ run on today's regulator and held register.
        flow, its wait at its own destination, made finite by the population
        and the bulk backlog limits.
      - Not yet covered. The bound is missed today (known issues).
+
+Review of the drop mark and the critical read at the port
+---------------------------------------------------------
+
+The drop mark of a mesh-clock port's input buffers no longer reads the
+handshake, and the stale state of a target port's response stages no longer
+reads the push, so a handshake that a port reset cuts reaches one flop per
+entry. A mapped critical AR pays the regulator in its handshake cycle when
+nothing else waits there and is granted on the fast port of the reorder
+buffer. One reviewer read that plan, with the requirements only, before its
+RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 32 32 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - CR1
+     - major
+     - The plan cleared a stage's stale state from the count after the
+       pop. A target that keeps sending an old R burst at one beat a cycle
+       across the rise of the mesh's view of the port leaves the stage with
+       one beat after every pop, so the state cleared while stale beats
+       still came in, and they went on as live responses.
+     - The stale state is a registered "port was down" flag and the
+       stage's full count, and it lasts while the count is not zero. It
+       equals the former state in every cycle, which assertions check in
+       every simulation.
+     - ``r_stale_kept`` and ``b_stale_kept`` in ``gx_conv_tgt_stage`` in
+       every test, ``top_reset_cut_tgt_*`` and ``formal-cut_tgt_stage``.
+   * - CR2
+     - minor
+     - With the plan's form, ``mesh_open`` rose one edge after the mesh's
+       view of the port came back, even with empty stages.
+     - The same as CR1. Every reader uses the flag and the count together,
+       so ``mesh_open`` rises at the same edge as before.
+     - ``r_stale_kept``, ``b_stale_kept``, ``r_stale_ends`` and
+       ``b_stale_ends``, which hold the state to the former rule in every
+       test, and ``top_reset_cut_tgt_*``.
+   * - CR3
+     - major
+     - The plan audited only the handshakes that come in. The subordinate's
+       ARREADY, AWREADY and WREADY and the manager's RREADY and BREADY are
+       cut by a port reset too, and a torn pop could corrupt a queue.
+     - None needed. At a mesh-clock target port those READYs reach only the
+       target's AR, AW and W buffers, the W state of its write path and the
+       converter's W register, which are emptied at ``port_lost``, and
+       every AR and AW is recorded when the target loads it. At an
+       initiator port the mesh side takes its R and B readies from copies
+       cleared by the mesh reset.
+     - ``top_reset_edge_tgt_port_*`` (behaviour). The tear itself is not
+       simulated.
+   * - CR4
+     - minor
+     - A mark that points at an old full entry when the buffer is full
+       drops a request that was accepted before the reset, and the plan's
+       assertion and property allowed it.
+     - No entry is marked when every entry is full. The assertion says a
+       marked full entry was filled at the last edge, and the formal check
+       requires every entry accepted with ``live`` high at the next falling
+       edge to leave exactly once.
+     - ``a_fresh_edge`` and ``a_fresh_new`` in ``gx_load_buf``,
+       ``common_load_buf`` and ``formal-cut_load_buf``.
+   * - CQ1
+     - major
+     - A critical fast grant used the bulk room and could pass the critical
+       class's share of tags.
+     - None needed. The critical share is a reserve that bulk reads may not
+       take, not a cap on critical reads, so the bulk room is more than a
+       critical piece needs. A fast grant of either class raises the same
+       strobe, so the next room counts it.
+     - ``first_grant_fits_class`` in ``gx_rob_room``, ``rob_fast`` and
+       ``rob_fast_large`` (critical fast grants followed by bulk ones).
+   * - CQ2
+     - minor
+     - The plan gave the afford flag as L >= beats + 3, one flit above the
+       charge, so a 16-beat piece would never pay at a depth of 18.
+     - None needed. The flag compares the level with the charge, beats + 2.
+     - ``top_zero_exact_small`` and ``top_zero_exact_large`` (a 16-beat
+       critical read at a full bucket of 18 flits), and
+       ``top_crit_back_to_back_*``.
+   * - CQ3
+     - minor
+     - A ``RATE`` or ``DEPTH`` write in the cycle of a port payment could
+       have used the old size in the precomputed levels.
+     - Every outcome is formed in the same cycle from the settings in effect
+       then, as for a waiting piece.
+     - ``level_follows_rule`` in ``gx_init_qos`` in every test, among them
+       those that write ``RATE`` while critical reads wait
+       (``top_qos_wait_reads_rate_*``) and ``top_qos_random_*``.
+
