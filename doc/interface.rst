@@ -871,7 +871,8 @@ the later pieces of a burst whose first piece has left included. There each
 piece waits for its tokens, unless it paid at the port already, and only
 then takes its read tag and reorder buffer slots, so a read that waits for
 tokens holds no reorder buffer room. A read that pays at the port is a read
-release for the turn rule. A critical write piece waits after all its W
+release for the turn rule, and no packet of that initiator takes tokens in
+the cycle after it. A critical write piece waits after all its W
 beats are staged, at the front of the critical staged queue. A bulk packet
 never waits in either place, which gives the following order rules for one
 initiator.

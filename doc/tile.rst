@@ -258,18 +258,25 @@ piece that is granted at once loses nothing.
 The bucket keeps whole flits (11 bits, up to 1023) and a 10-bit fraction.
 The gain adds to the fraction, and its carry, or bit 10 of the gain, adds
 one whole flit. The level after a waiting piece's payment and the level
-without one are computed side by side and that pay decision only picks
-between them, which keeps the path short. The sum is then capped at the
-size, which also cuts the level when the depth is written lower. The new
-level is also compared with each of the 16 charges before it is
-registered, so a waiting piece's beats only pick one of the registered
-answers. The levels after the port read's payment, one for each answer of
-its decode, are capped and compared beside that, and the port read's pay
-decision picks the level, cap and flags last. This keeps the port read's
-decode and ID lookup, which come late, off the adders and compares. The read piece's answer is
-picked apart from the write piece's, because the write's beats come through
-the staged queue's read multiplexer and the read path's reservation request
-waits for the read's answer. The flags are formed from the level after the
+without one are formed side by side and that pay decision only picks
+between them. The sum is then capped at the size, which also cuts the level
+when the depth is written lower. The new level is also compared with each
+of the 16 charges before it is registered, so a waiting piece's beats only
+pick one of the registered answers. The carry comes out of the fraction's
+adder behind the rate register, so the cap and flags are formed for both
+values of it and the carry picks.
+
+A port read's beats, decode and ID lookup come late in its handshake cycle,
+too late for the bucket's adders and compares. So its pay decision reaches
+only the paid marks, the held register and a debit register with its
+charge, and the level takes the charge in the next cycle. That cycle starts
+from the level before the cap, then subtracts the charge, adds the gain and
+caps, which gives the level of the bucket rule because the gain is never
+negative. Its flags do not count the charge yet, so no piece pays in the
+cycle after a port payment. A waiting read piece's answer is picked apart from the
+write piece's, because the write's beats come through the staged queue's
+read multiplexer and the read path's reservation request waits for the
+read's answer. The flags are formed from the level after the
 payment of the cycle, so a piece paid in one cycle is debited before the
 flags of the next are registered, and two reads back to back never spend
 the same tokens.

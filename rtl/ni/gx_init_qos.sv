@@ -94,120 +94,98 @@ module gx_init_qos
   assign write_charge = charge_t'(write_head.beats_m1) + charge_t'(3);
   assign charge = pick_write ? write_charge : read_charge;
 
-  // Bucket level, whole flits and 1/1024 flit. Index 0 of each outcome is the
-  // level after a waiting piece's payment or none, 1 and 2 after the port
-  // read's payment for the two answers of its decode.
-  localparam int unsigned NumOutcomes = 3;
-  localparam int unsigned NumLevels = 2 * MaxPacketBeats - 1;
-
-  level_t                                          whole_q;
-  logic   [     FracWidth-1:0]                     frac_q;
-  logic   [       FracWidth:0]                     frac_sum;
-  logic                                            carry;
-  level_t                                          kept;
-  level_t                                          spent;
-  level_t [   NumOutcomes-1:0]                     whole_next;
-  logic   [   NumOutcomes-1:0]                     cap;
-  logic   [   NumOutcomes-1:0][MaxPacketBeats-1:0] afford_next;
-  logic   [   NumOutcomes-1:0]                     outcome;
-  level_t                                          whole_picked;
-  logic                                            cap_picked;
-  logic   [MaxPacketBeats-1:0]                     afford_picked;
-  logic   [MaxPacketBeats-1:0]                     afford_q;
-
-  // Port payments for every size of first piece
-  logic   [     NumLevels-1:0]                     kept_at_least;
-  level_t [MaxPacketBeats-1:0]                     port_whole;
-  logic   [MaxPacketBeats-1:0]                     port_cap;
-  logic   [MaxPacketBeats-1:0][MaxPacketBeats-1:0] port_afford_next;
+  // Bucket level, whole flits and 1/1024 flit, with the port read's payment
+  // of the cycle before still to be taken
+  level_t                       whole_q;
+  logic    [     FracWidth-1:0] frac_q;
+  level_t                       open_whole_q;
+  logic    [     FracWidth-1:0] open_frac_q;
+  logic                         debit_q;
+  charge_t                      debit_charge_q;
+  level_t                       source;
+  logic    [     FracWidth-1:0] source_frac;
+  charge_t                      taken;
+  logic    [       FracWidth:0] frac_sum;
+  logic                         carry;
+  level_t                       base;
+  level_t                       whole_next;
+  logic                         cap;
+  logic    [MaxPacketBeats-1:0] afford_next;
+  logic    [MaxPacketBeats-1:0] afford_q;
 
   // The level is compared with every charge a cycle ahead, and each front's
   // beats only pick a result. The read's decision is kept apart from the
   // write's, whose beats come through the staged queue's read multiplexer,
-  // because the read path's reservation request waits for it.
+  // because the read path's reservation request waits for it. Nothing pays
+  // in the cycle after a port payment, whose flags do not count it yet.
   assign read_afford = !metered || afford_q[read_beats_m1];
   assign write_afford = !metered || afford_q[write_head.beats_m1];
-  assign read_pay = read_wait && !pick_write && read_afford;
-  assign pay = pick_write ? write_afford : read_pay;
+  assign read_pay = read_wait && !pick_write && read_afford && !debit_q;
+  assign pay = pick_write ? write_afford && !debit_q : read_pay;
   assign take = pay && metered;
 
   // The port read pays only while no other critical piece waits, which keeps
   // acceptance order and the turn rule, and leaves one payer per cycle. Its
-  // decode comes late, so the flags of both answers are looked up beside it.
-  // A port read is critical only while the rate is not zero, so the rate
-  // compare stays off this path.
-  assign port_open = !read_valid && !write_wait;
+  // beats, decode and ID lookup come late, so the decision reaches only the
+  // paid marks and the debit register, and the level takes the charge in the
+  // next cycle. A port read is critical only while the rate is not zero, so
+  // the rate compare stays off this path.
+  assign port_open = !read_valid && !write_wait && !debit_q;
   assign port_afford = port_fits ? afford_q[port_fits_beats_m1] : afford_q[port_wide_beats_m1];
   assign port_pay = port_valid && port_open && port_afford;
 
-  // Every outcome's sum, cap and flags run side by side, so that only the
-  // final mux waits for the pay decisions
-  assign frac_sum = {1'b0, frac_q} + {1'b0, gain[FracWidth-1:0]};
+  // A debit starts from the level of the cycle before without its cap.
+  // Because the gain is never negative, capping once after the debit gives
+  // the level that the bucket rule gives by capping in both cycles.
+  assign source = debit_q ? open_whole_q : whole_q;
+  assign source_frac = debit_q ? open_frac_q : frac_q;
+  assign taken = debit_q ? debit_charge_q : charge;
+
+  // The carry comes out of the fraction's adder behind the rate register, so
+  // the cap and flags are formed for both values of it and the carry picks
+  assign frac_sum = {1'b0, source_frac} + {1'b0, gain[FracWidth-1:0]};
   assign carry = frac_sum[FracWidth] || gain[FracWidth];
-  assign kept = whole_q + level_t'(carry);
-  assign spent = whole_q - level_t'(charge) + level_t'(carry);
-  assign whole_next[0] = take ? spent : kept;
-
-  // The port read's beats come from the AR at the port, after its first piece
-  // is cut, which is too late for an adder and a compare. So the level, cap
-  // and flags after a port payment are formed from the registers for every
-  // size of piece, and the beats only pick one. A flag after paying c for a
-  // piece of b beats is the kept level compared with c + b + 3, which is at
-  // least 6.
-  for (genvar level = 0; level < NumLevels; level++) begin : g_kept_at_least
-    assign kept_at_least[level] = kept >= level_t'(level + 6);
-  end
-
-  for (genvar beats_m1 = 0; beats_m1 < MaxPacketBeats; beats_m1++) begin : g_port_beats
-    assign port_whole[beats_m1] = kept - level_t'(beats_m1 + 3);
-    assign port_cap[beats_m1]   = kept >= level_t'(size) + level_t'(beats_m1 + 3);
-    for (genvar other_m1 = 0; other_m1 < MaxPacketBeats; other_m1++) begin : g_port_afford
-      assign port_afford_next[beats_m1][other_m1] =
-          port_cap[beats_m1] || kept_at_least[beats_m1+other_m1];
-    end
-  end
-
-  assign whole_next[1] = port_whole[port_fits_beats_m1];
-  assign whole_next[2] = port_whole[port_wide_beats_m1];
-  assign cap[1] = port_cap[port_fits_beats_m1];
-  assign cap[2] = port_cap[port_wide_beats_m1];
-  assign afford_next[1] = port_afford_next[port_fits_beats_m1];
-  assign afford_next[2] = port_afford_next[port_wide_beats_m1];
+  assign base = (take || debit_q) ? source - level_t'(taken) : source;
+  assign whole_next = carry ? base + 1'b1 : base;
 
   // The size is at least the largest charge, so a capped level affords every one
-  assign cap[0] = whole_next[0] >= level_t'(size);
+  assign cap = carry ? base >= level_t'(size) - 1'b1 : base >= level_t'(size);
   for (genvar beats_m1 = 0; beats_m1 < MaxPacketBeats; beats_m1++) begin : g_afford
-    assign afford_next[0][beats_m1] = cap[0] || whole_next[0] >= level_t'(beats_m1 + 3);
-  end
-
-  assign outcome = {port_pay && !port_fits, port_pay && port_fits, !port_pay};
-
-  always_comb begin
-    whole_picked  = '0;
-    cap_picked    = 1'b0;
-    afford_picked = '0;
-    for (int o = 0; o < NumOutcomes; o++) begin
-      whole_picked |= {LevelWidth{outcome[o]}} & whole_next[o];
-      cap_picked |= outcome[o] && cap[o];
-      afford_picked |= {MaxPacketBeats{outcome[o]}} & afford_next[o];
-    end
+    assign afford_next[beats_m1] = cap ||
+        (carry ? base >= level_t'(beats_m1 + 2) : base >= level_t'(beats_m1 + 3));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) afford_q <= '1;
-    else afford_q <= afford_picked;
+    else afford_q <= afford_next;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      whole_q <= level_t'(MinDepth);
-      frac_q  <= '0;
-    end else if (cap_picked) begin
-      whole_q <= level_t'(size);
-      frac_q  <= '0;
+      whole_q      <= level_t'(MinDepth);
+      frac_q       <= '0;
+      open_whole_q <= level_t'(MinDepth);
+      open_frac_q  <= '0;
     end else begin
-      whole_q <= whole_picked;
-      frac_q  <= frac_sum[FracWidth-1:0];
+      whole_q      <= cap ? level_t'(size) : whole_next;
+      frac_q       <= cap ? '0 : frac_sum[FracWidth-1:0];
+      open_whole_q <= whole_next;
+      open_frac_q  <= frac_sum[FracWidth-1:0];
+    end
+  end
+
+  // Port payment, taken from the level in the next cycle
+  logic [3:0] port_beats_m1;
+
+  assign port_beats_m1 = port_fits ? port_fits_beats_m1 : port_wide_beats_m1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      debit_q        <= 1'b0;
+      debit_charge_q <= '0;
+    end else begin
+      debit_q <= port_pay;
+      debit_charge_q <= charge_t'(port_beats_m1) + charge_t'(3);
     end
   end
 
@@ -246,17 +224,26 @@ module gx_init_qos
     return result;
   endfunction
 
-  fine_t level_fine;
-  fine_t size_fine;
+  // Level at the start of the cycle with the port payment of the cycle
+  // before taken
+  fine_t   level_fine;
+  fine_t   open_fine;
+  fine_t   size_fine;
   charge_t port_fits_charge;
   charge_t port_wide_charge;
-  fine_t port_charge_fine;
-  fine_t expected_fine;
-  fine_t expected_q;
-  logic expected_valid_q;
+  fine_t   port_charge_fine;
+  fine_t   expected_fine;
+  fine_t   expected_q;
+  logic    expected_valid_q;
 
-  assign level_fine = fine_t'({whole_q, frac_q});
   assign size_fine = fine_t'(size) << FracWidth;
+  assign open_fine = fine_t'({open_whole_q, open_frac_q}) - (fine_t'(debit_charge_q) << FracWidth);
+
+  always_comb begin
+    level_fine = fine_t'({whole_q, frac_q});
+    if (debit_q) level_fine = (open_fine > size_fine) ? size_fine : open_fine;
+  end
+
   assign port_fits_charge = charge_t'(port_fits_beats_m1) + charge_t'(3);
   assign port_wide_charge = charge_t'(port_wide_beats_m1) + charge_t'(3);
   assign port_charge_fine = (port_fits ? fine_t'(port_fits_charge) : fine_t'(port_wide_charge)) <<
@@ -299,6 +286,10 @@ module gx_init_qos
 
   one_payer_per_cycle : assert property (@(posedge clk) disable iff (!rst_n)
     !(pay && port_pay));
+
+  // The flags of the cycle after a port payment do not count it
+  none_paid_behind_port : assert property (@(posedge clk) disable iff (!rst_n)
+    debit_q |-> !pay && !port_pay);
 
   port_paid_only_with_tokens : assert property (@(posedge clk) disable iff (!rst_n)
     port_pay |-> level_fine >= port_charge_fine);
