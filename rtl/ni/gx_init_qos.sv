@@ -116,12 +116,11 @@ module gx_init_qos
   // The level is compared with every charge a cycle ahead, and each front's
   // beats only pick a result. The read's decision is kept apart from the
   // write's, whose beats come through the staged queue's read multiplexer,
-  // because the read path's reservation request waits for it. Nothing pays
-  // in the cycle after a port payment, whose flags do not count it yet.
+  // because the read path's reservation request waits for it.
   assign read_afford = !metered || afford_q[read_beats_m1];
   assign write_afford = !metered || afford_q[write_head.beats_m1];
-  assign read_pay = read_wait && !pick_write && read_afford && !debit_q;
-  assign pay = pick_write ? write_afford && !debit_q : read_pay;
+  assign read_pay = read_wait && !pick_write && read_afford;
+  assign pay = pick_write ? write_afford : read_pay;
   assign take = pay && metered;
 
   // The port read pays only while no other critical piece waits, which keeps
@@ -130,7 +129,7 @@ module gx_init_qos
   // paid marks and the debit register, and the level takes the charge in the
   // next cycle. A port read is critical only while the rate is not zero, so
   // the rate compare stays off this path.
-  assign port_open = !read_valid && !write_wait && !debit_q;
+  assign port_open = !read_valid && !write_wait;
   assign port_afford = port_fits ? afford_q[port_fits_beats_m1] : afford_q[port_wide_beats_m1];
   assign port_pay = port_valid && port_open && port_afford;
 
@@ -155,9 +154,11 @@ module gx_init_qos
         (carry ? base >= level_t'(beats_m1 + 2) : base >= level_t'(beats_m1 + 3));
   end
 
+  // The flags of the cycle after a port payment do not count it yet, so they
+  // are cleared and nothing takes tokens in that cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) afford_q <= '1;
-    else afford_q <= afford_next;
+    else afford_q <= port_pay ? '0 : afford_next;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -267,7 +268,7 @@ module gx_init_qos
 
   // verilog_format: off
   afford_follows_level : assert property (@(posedge clk) disable iff (!rst_n)
-    afford_q == afford_of(whole_q));
+    afford_q == (debit_q ? '0 : afford_of(whole_q)));
 
   level_follows_rule : assert property (@(posedge clk) disable iff (!rst_n)
     expected_valid_q |-> level_fine == expected_q);
@@ -287,9 +288,9 @@ module gx_init_qos
   one_payer_per_cycle : assert property (@(posedge clk) disable iff (!rst_n)
     !(pay && port_pay));
 
-  // The flags of the cycle after a port payment do not count it
+  // Only a release without tokens follows a port payment
   none_paid_behind_port : assert property (@(posedge clk) disable iff (!rst_n)
-    debit_q |-> !pay && !port_pay);
+    debit_q |-> !take && !port_pay);
 
   port_paid_only_with_tokens : assert property (@(posedge clk) disable iff (!rst_n)
     port_pay |-> level_fine >= port_charge_fine);
