@@ -133,18 +133,17 @@ Missed targets
        boundaries leave too little time for. Every other figure of these
        layouts passes (no DRC or antenna violation, hold met).
 
-       * The initiator (``make pnr-initiator``) misses by 410.7 ps, and by
-         360.6 ps at the fast corner, from ``inj_ready`` to ``rd_req_valid``.
+       * The initiator (``make pnr-initiator``) misses by 413.6 ps, and by
+         361.3 ps at the fast corner, from ``inj_ready`` to ``rd_req_valid``.
          The local link's grant arrives at 35% of the period, and the
          reservation request fields must leave by 25%, because the request
          stream's state that the grant moves picks the next reservation in
          the same cycle. Before this constraint change the unit met with
          62.0 ps to spare.
-       * The reorder buffer (``make pnr-rob``) misses by 30.9 ps from
+       * The reorder buffer (``make pnr-rob``) misses by 25.6 ps from
          ``wr_req_crit`` to ``wr_req_ready``. The request's class arrives
          with the link share, and the ready, which picks the free count of
-         that class, must leave within the reorder buffer's 20%. It missed
-         by 34.1 ps on ``rd_req_ready`` before, a path that now meets.
+         that class, must leave within the reorder buffer's 20%.
        * The local link (``make pnr-local_link``) misses by 4.2 ps on the
          ejection link, from ``link_ej_ctl`` to ``rob_rsp_ctl``. Its 5%
          of the period leaves 80 ps after the clock uncertainty for an input
@@ -680,10 +679,14 @@ Weaknesses
        because their managers are quiet around a reset, so only
        ``top_reset_held_*`` and the cut tests exercise it. In simulation a
        cut handshake reaches every flop alike, so no simulation test can
-       show a handshake that sets one flop and misses another. The unit
-       test of the input buffer (``test-common_load_buf``) sets or clears
-       the valid bit of a cut load at random and checks that it is dropped
-       either way.
+       show a handshake that sets one flop and misses another. That tear is
+       proved instead for the input buffer and the target's R and B stages
+       (``formal-cut_load_buf``, ``formal-cut_tgt_stage``), with each flop
+       taking its value from before or after the reset on its own, but not
+       for the stages' stale state, and not for a flop that settles to
+       neither value. The unit test of the input buffer
+       (``test-common_load_buf``) sets or clears the valid bit of a cut load
+       at random and checks that it is dropped either way.
    * - valid bit of a cut handshake
      - The valid bit that a cut handshake reaches can go metastable. In the
        next cycle it reaches the counts of its buffer or stage, which give
@@ -694,8 +697,7 @@ Weaknesses
      - Whether a stage still holds stale beats is formed from the stage's
        valid bits and one register, not read from a register alone, so the
        port's open state reaches the target's AR and AW decisions through
-       one more gate. Synthesis was not run with this logic, and the
-       synthesis figures above are from the logic before it.
+       one more gate.
    * - registers that a port reset tears at a mesh-clock port
      - The registers that the target's pops update are rebuilt when the
        mesh side sees the port down. A single flop that samples such a
