@@ -133,8 +133,8 @@ Missed targets
        boundaries leave too little time for. Every other figure of these
        layouts passes (no DRC or antenna violation, hold met).
 
-       * The initiator (``make pnr-initiator``) misses by 413.6 ps, and by
-         361.3 ps at the fast corner, from ``inj_ready`` to ``rd_req_valid``.
+       * The initiator (``make pnr-initiator``) misses by 436.7 ps, and by
+         373.3 ps at the fast corner, from ``inj_ready`` to ``rd_req_valid``.
          The local link's grant arrives at 35% of the period, and the
          reservation request fields must leave by 25%, because the request
          stream's state that the grant moves picks the next reservation in

@@ -740,9 +740,10 @@ the mesh side sees the port down, or is staged while it does, is stale, and
 so is every beat behind it until the stage is empty. The port counts as in
 reset while a stage holds a stale beat. The stage keeps a register of the
 port state for this and reads the rest from its valid bits, so the push
-reaches nothing else on the mesh side. The response selects and the
-answer logic look at the unhidden stage heads, which keeps ``live`` off the
-ID lookups behind them. The stage adds a cycle of
+reaches nothing else on the mesh side. The response selects, the answer
+logic and the flush of the answers after a port reset look at the unhidden
+stage heads, which keeps ``live`` off the ID lookups and tracker slots
+behind them. The stage adds a cycle of
 response latency and keeps RREADY and BREADY high while the target takes a
 beat a cycle. In the read converter of a target port, the head burst of
 every ID queue has a beat walker of its own, and the R beat's ID only

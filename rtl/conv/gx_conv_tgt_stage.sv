@@ -120,11 +120,12 @@ module gx_conv_tgt_stage #(
   assign b_kept    = b_down_q && out_b_full;
   assign r_kept    = r_down_q && out_r_full;
 
-  // The valids only count while the port is down, so mesh_open leaves them
-  // out. That keeps live off the request side, which mesh_open reaches
-  // through the target's AW and AR decisions.
-  assign b_stale   = b_kept || (!port_up && out_b_valid);
-  assign r_stale   = r_kept || (!port_up && out_r_valid);
+  // A beat staged while the port is down counts until its stage is empty,
+  // also in the cycle in which it is hidden before its drop. That keeps live
+  // off the flush of the answers, which reaches every tracker slot, and
+  // mesh_open leaves those beats out to keep live off the request side too.
+  assign b_stale   = b_kept || (!port_up && out_b_full);
+  assign r_stale   = r_kept || (!port_up && out_r_full);
   assign mesh_open = port_up && !b_kept && !r_kept;
   assign rsp_clear = !r_stale && !b_stale;
 

@@ -71,7 +71,7 @@ It misses these, which the known issues give with their best figures:
   (`make synth_small`) and -207.2 ps in the large one (`make synth`), in
   the initiator's read path, the target converter's answer queues, the
   target's response side and the reorder buffer.
-- 384 MHz in the own layouts of the initiator (-413.6 ps), the reorder
+- 384 MHz in the own layouts of the initiator (-436.7 ps), the reorder
   buffer (-25.6 ps) and the local link (-4.2 ps), with the tile
   specification's boundary shares on both sides (`make pnr`).
 - A latency bound for the required critical load (`make bound_admit`,
@@ -125,9 +125,9 @@ row says synthesis. Targets are the customer's requirements.
 | RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 97.5% of lines (3,431 of 3,518), 92.0% of branches (28,668 of 31,148), all 82 runs passing | `make coverage` |
 | mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 74 rows: 68 killed, 5 proved equivalent by their proofs (m011, m032, m045, m065, m070), 1 waived (m082, the converter's unused port form) | `make mutants` |
 | worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -207.2 ps, 1,424 failing end points, from the converter's AR buffer into the initiator's read path at node 6; every port clock meets; layout estimate 16 ps short, on this tree before the W staging queues went back to the common FIFO, which keeps their logic (missed, see the known issues) | `make synth` |
-| the same, small build (synthesis) | at least 0 ps | -135.8 ps, 235 failing end points, from the initiator converter's AR crossing into the initiator's bulk request stream at node 2; every port clock meets; layout estimate met by 28 ps (missed, see the known issues) | `make synth_small` |
+| the same, small build (synthesis) | at least 0 ps | -154.7 ps, 267 failing end points, inside the R tracker of the initiator converter at node 3; every port clock meets; layout estimate met by 21 ps (missed, see the known issues) | `make synth_small` |
 | cells, registers, area with macros, macros, large build (synthesis) | none | 6,555,630 cells, 1,552,679 registers, 1,098,467 um2, 640 register file macros | `make synth` |
-| the same, small build (synthesis) | none | 961,449 cells, 239,085 registers, 148,994 um2, 52 register file macros | `make synth_small` |
+| the same, small build (synthesis) | none | 961,236 cells, 239,084 registers, 148,968 um2, 52 register file macros | `make synth_small` |
 
 The 512-bit target port is limited by its 256-bit local link. Synthesis
 times setup before placement only.
@@ -148,8 +148,8 @@ did not change since (the two converters are laid out with asynchronous
 ports, whose logic does not hold the mesh-clock port buffers that changed). No unit has an unplaced or unrouted net, a router DRC
 violation or an antenna violation, and every unit meets hold. Three units
 miss setup on paths that cross a unit from one boundary to another within
-the cycle: the initiator by 413.6 ps from `inj_ready` to `rd_req_valid`
-(and by 361.3 ps at the fast corner), the reorder buffer by 25.6 ps from
+the cycle: the initiator by 436.7 ps from `inj_ready` to `rd_req_valid`
+(and by 373.3 ps at the fast corner), the reorder buffer by 25.6 ps from
 `wr_req_crit` to `wr_req_ready` and the local link by 4.2 ps on the
 ejection link (see the known issues). The 64-bit initiator converter keeps
 its repair margin of 20 ps (`syn/config.mk`).
@@ -170,7 +170,7 @@ initiator's macros are placed by the flow's macro placer.
 | initiator converter, 64-bit (`conv_init64`) | 28.0 | 19.1 | 55,779 | 11,449 | 7,718 | 0.48 | 0 | 7.2 |
 | target converter, 512-bit (`conv_tgt512`) | 203.1 | 19.2 | 176,654 | 40,411 | 24,692 | 0.49 | 0 | 26.5 |
 | reorder buffer (`rob`) | -25.6 (missed) | 4.1 | 44,786 | 8,729 | 7,892 | 0.32 | 5 | 17.0 |
-| initiator (node 0) | -413.6 (missed) | 27.2 | 29,742 | 4,746 | 4,509 | 0.50 | 7 | 20.2 |
+| initiator (node 0) | -436.7 (missed) | 27.9 | 29,659 | 4,746 | 4,506 | 0.50 | 7 | 20.3 |
 
 `make equiv` proves each unit's synthesized and routed netlist equal to
 its RTL from the end of a reset, with the macros compared at their pins.
