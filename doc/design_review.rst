@@ -1011,8 +1011,10 @@ RTL was written.
      - minor
      - A ``RATE`` or ``DEPTH`` write in the cycle of a port payment could
        have used the old size in the precomputed levels.
-     - Every outcome is formed in the same cycle from the settings in effect
-       then, as for a waiting piece.
+     - The level takes a port payment's charge in the next cycle, from the
+       level before its cap and with that cycle's size and gain. Because
+       the gain is never negative and the depth cannot be written in two
+       cycles in a row, this gives the level of the bucket rule.
      - ``level_follows_rule`` in ``gx_init_qos`` in every test, among them
        those that write ``RATE`` while critical reads wait
        (``top_qos_wait_reads_rate_*``) and ``top_qos_random_*``.

@@ -72,59 +72,49 @@ Missed targets
      - Not met. Every AXI and APB input goes into a register, every output
        comes from one, the units of a tile are joined by registers except
        the listed boundaries (the tile specification, "Timing
-       boundaries"), and zero-load AR latency of bulk reads stays exactly
-       2H + 5. Every port clock meets in both builds, and the router, the
+       boundaries"), and zero-load AR latency of bulk and critical reads
+       stays exactly 2H + 5. Every port clock meets in both builds, and the router, the
        configuration unit and the local link have no failing path.
-       ``make synth_small`` misses the mesh clock by 91.3 ps with 54
-       failing end points, and its layout estimate meets with 35 ps to
-       spare. ``make synth`` misses by 207.2 ps with 1,424 failing end
-       points, and its layout estimate misses by 16 ps. That large run was
-       made before the W staging queues of the initiator went back to the
-       common FIFO with the same logic, and it was not repeated. The figures stated
+       ``make synth`` misses the mesh clock by 180.2 ps with 365 failing
+       end points, and its layout estimate misses by 17 ps.
+       ``make synth_small`` misses by 212.5 ps with 256 failing end points,
+       and its layout estimate meets with 10 ps to spare. The figures stated
        before the reset domains of the mesh-clock ports were separated were
-       187.2 ps and 182 end points (small) and 366.8 ps and 1,116 end points
-       (large), so the large build's count of failing end points is still
-       above it. Synthesis moves single groups by 100 to 200 ps between runs
-       of nearly the same RTL: a candidate that differed only in the load
-       buffer's fresh marking gave 209.1 ps and 852 end points in the large
-       build and 346.7 ps and 313 in the small one, and in those two runs
-       the reorder buffer's R channel, the same RTL in both, had 50 and 376
-       failing end points. The failing groups of the large build, by start and end unit
-       (``make synth``):
+       366.8 ps and 1,116 end points (large) and 187.2 ps and 182 end points
+       (small), so the small build is above both. Synthesis moves single
+       groups by 100 to 200 ps between runs of nearly the same RTL. In the
+       last two small-build runs, whose RTL differed only in the target
+       port's response stages, the initiator's bulk request stream moved
+       from -135.8 ps to -212.5 ps and the initiator converter's R tracker,
+       whose RTL did not change, stayed at -154.7 ps. The failing groups of
+       the large build, by start and end unit (``make synth``):
 
        ===========================================  ===========================  ==========  ==========
        start                                        end                          end points  worst ps
        ===========================================  ===========================  ==========  ==========
-       reorder buffer R channel                     reorder buffer store         301         -28.2
-       target response side                         target converter B queue     180         -99.2
-       target response side                         target response side         137         -127.6
-       target converter answer                      its R queue                  135         -144.0
-       target reset sample (``live``)               target converter R queue     127         -41.5
-       reorder buffer R channel                     reorder buffer R channel     75          -176.4
-       target converter R crossing                  its R queue                  73          -96.7
-       initiator reset sample (``live``)            AW input buffer              73          -26.7
-       reorder buffer room                          reorder buffer room          64          -83.1
-       initiator converter AR buffer and crossing   initiator read path          26          -207.2
-       QoS rate register                            initiator read path          24          -133.4
-       eleven other groups                          several                      209         -96.0
+       initiator read path (held piece)             initiator held register      79          -180.2
+       reorder buffer room                          reorder buffer room          64          -13.1
+       target converter R stage                     its read tracker             48          -51.9
+       target response side                         target converter B queue     48          -16.9
+       initiator converter AR buffer                initiator request streams    43          -84.6
+       initiator converter AR crossing              initiator request streams    26          -141.3
+       initiator converter AR buffer and crossing   initiator read path          18          -103.9
+       reorder buffer R channel                     reorder buffer R channel     14          -11.7
+       eight other groups                           several                      25          -107.0
        ===========================================  ===========================  ==========  ==========
 
-       Of the failing end points, 259 in the large build start at a
-       falling-edge reset sample, and the small build's worst such path
-       misses by 61.0 ps. These paths have half a cycle (see "handshakes
-       cut by a port reset"). The worst paths of both
-       builds run from the converter's AR buffer head or the QoS rate
-       register through the first piece's split into the initiator's held
-       and slot registers. The initiator's request fields of the
-       reservation round trip are picked behind the regulator's paid
-       decision for the held piece, which reads the node's rate register in
-       the same cycle. Registering the paid decision needs the next piece's
-       beats from the read path, a port change of the initiator that was
-       not made. The payment of a critical AR in its handshake cycle, which
-       puts the regulator's flag lookup and pay decision beside the first
-       piece's split on the way to the fast reservation and the held
-       register, came after these runs and has not been through synthesis
-       or layout.
+       No failing path of the large build starts at a falling-edge reset
+       sample (39.6 ps to spare), and the small build's worst such path
+       misses by 81.3 ps. These paths have half a cycle (see "handshakes
+       cut by a port reset"). The worst paths run from the converter's AR
+       buffer head through the first piece's split, the reservation request
+       and the reorder buffer's ready into the initiator's held register
+       and request streams. A critical AR that pays in its handshake cycle
+       adds its grant to the request streams' valids, which pick the bulk
+       stream's head too. Separate valids per stream from the read path
+       would take the critical grant off the bulk stream, and were not
+       made. Removing the same-cycle round trip with the reorder buffer
+       needs the reservation by credits, which has not been built.
    * - 384 MHz in the units' own layouts
      - Three units miss setup at the slow corner in ``make pnr`` since the
        unit constraints give both sides of every timing boundary the tile
@@ -251,6 +241,10 @@ Checks not run
        initiator-reset seeds ran and passed; the small build's other seeds
        and the 60 large-build seeds were not run. ``make bound`` at the
        required load and ``make saturation`` were not run either.
+       ``make throughput_seeds``, ``make read_rate`` and ``make
+       target_read_rate`` were not repeated after the critical read's
+       payment at the port and the drop mark of the port buffers, which
+       change no bulk traffic. Their figures are from the tree before.
    * - equivalence of the large build as a whole
      - ``make equiv`` checks each unit of the layout table on its own. The
        tile and the mesh are not checked as a whole, and the gate-level run

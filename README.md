@@ -32,8 +32,9 @@ reverse anchored round-robin link scheduling.
   its staging has room for it.
 - Local link with the injection rules that keep responses draining.
 - QoS regulator per initiator: AxQOS threshold to class, token bucket in
-  1/1024 flit with a charge for each critical packet and its response, and
-  bulk requests that pass critical ones waiting for tokens.
+  1/1024 flit with a charge for each critical packet and its response,
+  critical reads that pay in their handshake cycle and leave as fast as
+  bulk ones, and bulk requests that pass critical ones waiting for tokens.
 - Critical class end to end: reserved tags, reorder-buffer and staging
   shares, critical-first injection, allocation and link scheduling.
 - Width and clock converters for 64- to 512-bit ports on their own clocks,
@@ -56,9 +57,10 @@ Missed targets and open faults are in the known-issues document
 This tree is release 1.0. Every unit of the requirements is in RTL, wired
 into `gx_noc` and tested there, and `bash .ci/run` passes on it. The release
 meets these targets of the requirements, each measured on this tree by the
-make target named in the table below: zero-load AR latency of exactly 2H + 5
-for bulk and critical reads in both builds, two cycles per router, saturation throughput of at least
-0.40 flits per node per cycle in the mesh and through the network
+make target named in the table below: zero-load AR latency of exactly
+2H + 5 for bulk and critical reads in both builds, two cycles per router,
+saturation throughput of at least 0.40 flits per node per cycle in the
+mesh and through the network
 interfaces of the small build, 90% of 17-flit packets within 19 cycles
 through the network interfaces (short and long run), line and branch
 coverage of 90%, the mutant table, and a clean four-state start from reset
@@ -67,10 +69,10 @@ meet 384 MHz at both corners in their own layout.
 
 It misses these, which the known issues give with their best figures:
 
-- 384 MHz for the whole NoC in synthesis: -91.3 ps in the small build
-  (`make synth_small`) and -207.2 ps in the large one (`make synth`), in
-  the initiator's read path, the target converter's answer queues, the
-  target's response side and the reorder buffer.
+- 384 MHz for the whole NoC in synthesis: -212.5 ps in the small build
+  (`make synth_small`) and -180.2 ps in the large one (`make synth`), in
+  the initiator's read path and request streams, the reorder buffer's room
+  and the target converter's read tracker.
 - 384 MHz in the own layouts of the initiator (-436.7 ps), the reorder
   buffer (-25.6 ps) and the local link (-4.2 ps), with the tile
   specification's boundary shares on both sides (`make pnr`).
@@ -92,6 +94,10 @@ its 20 initiator-reset seeds ran and passed on the tree before the drop of
 handshakes cut by a port reset), `make bound` at the required load and
 `make saturation`. The reset seeds in `make test` and the 30 tests that
 drop a port reset in the time step of a clock edge pass on this tree.
+`make throughput_seeds`, `make read_rate` and `make target_read_rate` give
+the figures of the tree before the critical read's payment at the port and
+the drop mark of the port buffers, which change no bulk traffic.
+`test-top_perf_large_long` was repeated on this tree.
 
 ## Measured results
 
@@ -124,10 +130,10 @@ row says synthesis. Targets are the customer's requirements.
 | reset of one domain alone in mid-traffic (mesh, initiator port, target port), seeds passing in each build and in the directed reset testbench | 20 of 20 per domain | the directed reset testbench 60 of 60 (20 per domain), the small build's mesh-reset seeds 20 of 20 and 10 of its initiator-reset seeds, all passing, on the tree before the drop of handshakes cut by a port reset; the other small-build seeds and the 60 large-build seeds were not run on this tree | `make reset_sweep` |
 | RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 97.5% of lines (3,431 of 3,518), 92.0% of branches (28,668 of 31,148), all 82 runs passing | `make coverage` |
 | mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 74 rows: 68 killed, 5 proved equivalent by their proofs (m011, m032, m045, m065, m070), 1 waived (m082, the converter's unused port form) | `make mutants` |
-| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -207.2 ps, 1,424 failing end points, from the converter's AR buffer into the initiator's read path at node 6; every port clock meets; layout estimate 16 ps short, on this tree before the W staging queues went back to the common FIFO, which keeps their logic (missed, see the known issues) | `make synth` |
-| the same, small build (synthesis) | at least 0 ps | -154.7 ps, 267 failing end points, inside the R tracker of the initiator converter at node 3; every port clock meets; layout estimate met by 21 ps (missed, see the known issues) | `make synth_small` |
-| cells, registers, area with macros, macros, large build (synthesis) | none | 6,555,630 cells, 1,552,679 registers, 1,098,467 um2, 640 register file macros | `make synth` |
-| the same, small build (synthesis) | none | 961,236 cells, 239,084 registers, 148,968 um2, 52 register file macros | `make synth_small` |
+| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -180.2 ps, 365 failing end points, inside the initiator's read path into its held register at node 15; every port clock meets; layout estimate 17 ps short (missed, see the known issues) | `make synth` |
+| the same, small build (synthesis) | at least 0 ps | -212.5 ps, 256 failing end points, from the initiator converter's AR crossing into the initiator's request streams at node 2; every port clock meets; layout estimate met by 10 ps (missed, see the known issues) | `make synth_small` |
+| cells, registers, area with macros, macros, large build (synthesis) | none | 6,560,896 cells, 1,553,602 registers, 1,098,905 um2, 640 register file macros | `make synth` |
+| the same, small build (synthesis) | none | 961,355 cells, 239,084 registers, 148,984 um2, 52 register file macros | `make synth_small` |
 
 The 512-bit target port is limited by its 256-bit local link. Synthesis
 times setup before placement only.
