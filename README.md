@@ -128,7 +128,7 @@ row says synthesis. Targets are the customer's requirements.
 | R beats per port cycle at DDR-port target 5, same-clock large build, 16-beat reads at 100 cycles of subordinate read latency, one / two / four 256-bit readers | 0.95, design review R11, not a requirement | 0.613 / 0.831 / 0.834 arriving, 0.613 / 0.828 / 0.831 leaving (missed: one reader is held by its reorder buffer, more by the local link at 16/19, see the known issues) | `make read_rate` |
 | error events counted, a stray R and a stray B at every target in every port cycle for 1,000 cycles, large build | every event | 32,000 of 32,000 | `test-top_stray_flood_large` |
 | reset of one domain alone in mid-traffic (mesh, initiator port, target port), seeds passing in each build and in the directed reset testbench | 20 of 20 per domain | the directed reset testbench 60 of 60 (20 per domain), the small build's mesh-reset seeds 20 of 20 and 10 of its initiator-reset seeds, all passing, on the tree before the drop of handshakes cut by a port reset; the other small-build seeds and the 60 large-build seeds were not run on this tree | `make reset_sweep` |
-| RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 97.5% of lines (3,431 of 3,518), 92.0% of branches (28,668 of 31,148), all 82 runs passing | `make coverage` |
+| RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 97.5% of lines (3,459 of 3,546), 91.8% of branches (28,897 of 31,494), all 82 runs passing | `make coverage` |
 | mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 74 rows: 68 killed, 5 proved equivalent by their proofs (m011, m032, m045, m065, m070), 1 waived (m082, the converter's unused port form) | `make mutants` |
 | worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -180.2 ps, 365 failing end points, inside the initiator's read path into its held register at node 15; every port clock meets; layout estimate 17 ps short (missed, see the known issues) | `make synth` |
 | the same, small build (synthesis) | at least 0 ps | -212.5 ps, 256 failing end points, from the initiator converter's AR crossing into the initiator's request streams at node 2; every port clock meets; layout estimate met by 10 ps (missed, see the known issues) | `make synth_small` |
