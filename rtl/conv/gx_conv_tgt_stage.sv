@@ -98,8 +98,8 @@ module gx_conv_tgt_stage #(
 
   // Beats staged before a port reset, or while the mesh side sees the port
   // down, stay stale until their stage is empty. The push must not reach a
-  // second flop here, so we register only the port state and the stale flag,
-  // and the stage's valid bits tell whether anything is left.
+  // second flop here, so we register only whether the port was down, and the
+  // stage's valid bits tell whether anything is left.
   logic b_down_q;
   logic r_down_q;
   logic b_kept;

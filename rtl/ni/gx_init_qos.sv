@@ -227,15 +227,13 @@ module gx_init_qos
 
   // Level at the start of the cycle with the port payment of the cycle
   // before taken
-  fine_t   level_fine;
-  fine_t   open_fine;
-  fine_t   size_fine;
-  charge_t port_fits_charge;
-  charge_t port_wide_charge;
-  fine_t   port_charge_fine;
-  fine_t   expected_fine;
-  fine_t   expected_q;
-  logic    expected_valid_q;
+  fine_t level_fine;
+  fine_t open_fine;
+  fine_t size_fine;
+  fine_t port_charge_fine;
+  fine_t expected_fine;
+  fine_t expected_q;
+  logic  expected_valid_q;
 
   assign size_fine = fine_t'(size) << FracWidth;
   assign open_fine = fine_t'({open_whole_q, open_frac_q}) - (fine_t'(debit_charge_q) << FracWidth);
@@ -245,10 +243,7 @@ module gx_init_qos
     if (debit_q) level_fine = (open_fine > size_fine) ? size_fine : open_fine;
   end
 
-  assign port_fits_charge = charge_t'(port_fits_beats_m1) + charge_t'(3);
-  assign port_wide_charge = charge_t'(port_wide_beats_m1) + charge_t'(3);
-  assign port_charge_fine = (port_fits ? fine_t'(port_fits_charge) : fine_t'(port_wide_charge)) <<
-      FracWidth;
+  assign port_charge_fine = (fine_t'(port_beats_m1) + fine_t'(3)) << FracWidth;
 
   always_comb begin
     expected_fine = level_fine + fine_t'(gain) - (take ? fine_t'(charge) << FracWidth : '0) -
