@@ -15,29 +15,34 @@ module gx_rob_pick #(
 
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [Width-1:0] vector_t;
+  typedef logic [4*Width-1:0] ranked_t;
 
-  vector_t       urgent;
-  vector_t       above_last;
-  vector_t       chosen;
-  vector_t [3:0] candidate;
-  index_t  [3:0] candidate_index;
-  logic    [1:0] which;
-  index_t        last_q;
+  vector_t urgent;
+  vector_t above_last;
+  vector_t chosen;
+  ranked_t ranked;
+  index_t  last_q;
 
-  // Lowest set bit, through a prefix OR of log2(Width) levels. Written as a
-  // search loop or as x & -x, synthesis built a ripple chain.
-  function automatic vector_t lowest_set(vector_t value);
-    vector_t below;
+  // Lowest set bit, through a prefix OR of log2 levels. Written as a search
+  // loop or as x & -x, synthesis built a ripple chain.
+  function automatic ranked_t lowest_set(ranked_t value);
+    ranked_t below;
     below = value << 1;
-    for (int step = 1; step < Width; step = step * 2) begin
+    for (int step = 1; step < 4 * Width; step = step * 2) begin
       below = below | (below << step);
     end
     return value & ~below;
   endfunction
 
-  // The prioritised and the plain picks run side by side and the result is
-  // chosen at the end, so the request vector reaches the search directly
+  // The four picks, critical above the last grant, critical, any above the
+  // last grant and any, lie side by side in one vector with the first choice
+  // lowest, and one search for the lowest set bit picks among them. A select
+  // between four separate searches fanned out to every bit of the result and
+  // set the R channel's worst path.
   assign urgent = req & prio;
+  assign ranked = lowest_set({req, req & above_last, urgent, urgent & above_last});
+  assign chosen = ranked[0+:Width] | ranked[Width+:Width] | ranked[2*Width+:Width] |
+      ranked[3*Width+:Width];
 
   function automatic index_t index_of(vector_t onehot);
     index_t index;
@@ -48,25 +53,9 @@ module gx_rob_pick #(
     return index;
   endfunction
 
-  assign candidate[0] = lowest_set(req);
-  assign candidate[1] = lowest_set(req & above_last);
-  assign candidate[2] = lowest_set(urgent);
-  assign candidate[3] = lowest_set(urgent & above_last);
-
-  for (genvar k = 0; k < 4; k++) begin : g_index
-    assign candidate_index[k] = index_of(candidate[k]);
-  end
-
-  always_comb begin
-    if (urgent != '0) which = ((urgent & above_last) != '0) ? 2'd3 : 2'd2;
-    else which = ((req & above_last) != '0) ? 2'd1 : 2'd0;
-  end
-
-  assign chosen       = candidate[which];
-  assign grant_index  = candidate_index[which];
-
+  assign grant_index  = index_of(chosen);
   assign grant_valid  = (req != '0);
-  assign grant_onehot = chosen & {Width{grant_valid}};
+  assign grant_onehot = chosen;
 
   // Positions above the last grant
   always_comb begin
