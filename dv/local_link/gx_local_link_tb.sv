@@ -316,35 +316,36 @@ module gx_local_link_tb;
   endfunction
 
   // ------------------------------------------------------------------
-  // Ejection: router output, steering, and credits ORed back
+  // Ejection: router output passed to both receivers, and credits ORed back
 
   function automatic void check_ejection();
     int v = int'(link_ej_ctl.vc);
+    bit to_rob = link_ej_ctl.vc[1];
     flit_t f;
     if (link_ej_credit !== (tgt_ej_credit | rob_rsp_credit))
       fail($sformatf("ejection credit %b, target raised %b and reorder buffer %b", link_ej_credit,
                      tgt_ej_credit, rob_rsp_credit));
+    if (link_ej_credit !== {rob_rsp_credit[3:2], tgt_ej_credit[1:0]})
+      fail($sformatf("ejection credit %b not from the owners of its VCs (target %b, reorder buffer %b)",
+                     link_ej_credit, tgt_ej_credit, rob_rsp_credit));
     for (int c = 0; c < NumVcs; c++)
       if (link_ej_credit[c]) begin
         ej_credits[c]++;
         if (ej_credits[c] > Depth) fail($sformatf("ejection credit count of VC %0d above VcDepth", c));
       end
-    if (!link_ej_ctl.valid) begin
-      if (tgt_ej_ctl.valid || rob_rsp_ctl.valid) fail("ejected flit with nothing on the local output");
-      return;
-    end
+    if (tgt_ej_ctl !== link_ej_ctl || rob_rsp_ctl !== link_ej_ctl)
+      fail($sformatf("ejected control %p not passed unchanged (target %p, reorder buffer %p)",
+                     link_ej_ctl, tgt_ej_ctl, rob_rsp_ctl));
+    if (!link_ej_ctl.valid) return;
+    if (tgt_ej_payload !== link_ej_payload || rob_rsp_payload !== link_ej_payload)
+      fail($sformatf("VC %0d payload not passed unchanged to both receivers", v));
+
+    // The receiver that owns the VC takes the flit from its own port
     f = ej_sent[v].pop_front();
-    if (v < 2) begin
-      if (rob_rsp_ctl.valid) fail($sformatf("VC %0d flit shown to the reorder buffer", v));
-      if (tgt_ej_ctl !== link_ej_ctl || tgt_ej_payload !== link_ej_payload ||
-          tgt_ej_payload !== f.payload)
-        fail($sformatf("VC %0d flit not passed to the target unchanged", v));
-    end else begin
-      if (tgt_ej_ctl.valid) fail($sformatf("VC %0d flit shown to the target", v));
-      if (rob_rsp_ctl !== link_ej_ctl || rob_rsp_payload !== link_ej_payload ||
-          rob_rsp_payload !== f.payload)
-        fail($sformatf("VC %0d flit not passed to the reorder buffer unchanged", v));
-    end
+    if (to_rob ? (rob_rsp_ctl.valid !== 1'b1 || rob_rsp_payload !== f.payload) :
+                 (tgt_ej_ctl.valid !== 1'b1 || tgt_ej_payload !== f.payload))
+      fail($sformatf("VC %0d flit out of order or changed at the %s", v,
+                     to_rob ? "reorder buffer" : "target"));
     receiver_flits[v]++;
     if (receiver_flits[v] > Depth) fail($sformatf("receiver buffer of VC %0d overflows", v));
     flits_out[v]++;
@@ -387,6 +388,7 @@ module gx_local_link_tb;
         credit[c] = 1'b1;
       end
     end
+    // Each receiver credits its own VCs only
     tgt_ej_credit <= {2'b00, credit[1:0]};
     rob_rsp_credit <= {credit[3:2], 2'b00};
   endfunction

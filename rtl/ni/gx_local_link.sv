@@ -5,7 +5,7 @@
 // cycle, straight from the stream registers. Critical flits go first, then the
 // bulk packet in progress, then a new bulk head. A response head may start
 // beside a request that has no credit, and a one-flit request beside a response
-// that has none. The router's local output is steered by VC, with no register.
+// that has none. The router's local output goes to both receivers as it is.
 module gx_local_link
   import gx_pkg::*;
 #(
@@ -32,11 +32,11 @@ module gx_local_link
   input  gx_flit_ctl_t                                      link_ej_ctl,
   input  logic         [PayloadWidth-1:0]                   link_ej_payload,
   output logic         [      NumVcs-1:0]                   link_ej_credit,
-  // ejection to the target, VC 0 and 1
+  // ejection to the target, which takes VC 0 and 1
   output gx_flit_ctl_t                                      tgt_ej_ctl,
   output logic         [PayloadWidth-1:0]                   tgt_ej_payload,
   input  logic         [      NumVcs-1:0]                   tgt_ej_credit,
-  // ejection to the reorder buffer, VC 2 and 3
+  // ejection to the reorder buffer, which takes VC 2 and 3
   output gx_flit_ctl_t                                      rob_rsp_ctl,
   output logic         [PayloadWidth-1:0]                   rob_rsp_payload,
   input  logic         [      NumVcs-1:0]                   rob_rsp_credit
@@ -177,14 +177,10 @@ module gx_local_link
   assign init_inj_ready = grant[1:0];
   assign tgt_inj_ready  = grant[3:2];
 
-  // Ejection steering
-  always_comb begin
-    tgt_ej_ctl        = link_ej_ctl;
-    tgt_ej_ctl.valid  = link_ej_ctl.valid && !link_ej_ctl.vc[1];
-    rob_rsp_ctl       = link_ej_ctl;
-    rob_rsp_ctl.valid = link_ej_ctl.valid && link_ej_ctl.vc[1];
-  end
-
+  // Ejection. Both receivers see every flit and take their own VCs, so no
+  // gate sits in the local link's small share of the ejection path.
+  assign tgt_ej_ctl      = link_ej_ctl;
+  assign rob_rsp_ctl     = link_ej_ctl;
   assign tgt_ej_payload  = link_ej_payload;
   assign rob_rsp_payload = link_ej_payload;
   assign link_ej_credit  = tgt_ej_credit | rob_rsp_credit;

@@ -152,6 +152,7 @@ module gx_rob
   gx_flit_ctl_t                                       in_ctl_q;
   logic         [PayloadWidth-1:0]                    in_payload_q;
   gx_head_t                                           in_head;
+  logic                                               in_valid;
   logic                                               in_vc_bulk;
   logic         [  NumClasses-1:0][     TagWidth-1:0] packet_tag_q;
   logic                                               beat_valid;
@@ -288,7 +289,9 @@ module gx_rob
     end
   end
 
-  // Response intake
+  // Response intake. Every ejected flit is registered, and only those of
+  // VC 2 and 3 count here, because the local link passes the target's
+  // requests to us as well.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_ctl_q <= '0;
     else in_ctl_q <= rsp_ctl;
@@ -298,9 +301,11 @@ module gx_rob
     if (rsp_ctl.valid) in_payload_q <= rsp_payload;
   end
 
+  assign in_valid = in_ctl_q.valid && in_ctl_q.vc[1];
+
   always_comb begin
     rsp_credit = '0;
-    rsp_credit[in_ctl_q.vc] = in_ctl_q.valid;
+    rsp_credit[in_ctl_q.vc] = in_valid;
   end
 
   assign in_head    = gx_head_t'(in_payload_q[HeadWidth-1:0]);
@@ -309,7 +314,7 @@ module gx_rob
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       packet_tag_q <= '0;
-    end else if (in_ctl_q.valid && in_ctl_q.head) begin
+    end else if (in_valid && in_ctl_q.head) begin
       packet_tag_q[in_vc_bulk] <= in_head.tag;
     end
   end
@@ -318,9 +323,9 @@ module gx_rob
   logic unused_flit_bits;
   assign unused_flit_bits = ^{in_payload_q[PayloadWidth-1:Cfg.FlitWidth+2], in_head};
 
-  assign beat_valid  = in_ctl_q.valid && !in_ctl_q.head;
+  assign beat_valid  = in_valid && !in_ctl_q.head;
   assign beat_tag    = tag_t'(packet_tag_q[in_vc_bulk]);
-  assign wresp_valid = in_ctl_q.valid && in_ctl_q.head && in_head.msg == MsgWriteResp;
+  assign wresp_valid = in_valid && in_ctl_q.head && in_head.msg == MsgWriteResp;
 
   // Data slots
   gx_rob_store #(
@@ -437,7 +442,7 @@ module gx_rob
     end else begin
       if (model_drain_q) remaining_q[issue_tag_q] <= remaining_q[issue_tag_q] - 1'b1;
       if (beat_valid) arrived_q[beat_tag] <= arrived_q[beat_tag] + 1'b1;
-      if (in_ctl_q.valid && in_ctl_q.head && in_head.msg == MsgReadResp) begin
+      if (in_valid && in_ctl_q.head && in_head.msg == MsgReadResp) begin
         resp_started_q[tag_t'(in_head.tag)] <= 1'b1;
       end
       if (rd_grant) begin
@@ -562,18 +567,20 @@ module gx_rob
   assert property (@(posedge clk) disable iff (!rst_n) tags_free <= acc_t'(rd_tags_free));
 
   // Response flits
-  response_vc_only :
+  response_credit_own_vcs :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_ctl_q.valid |-> in_ctl_q.vc == VcRespCrit || in_ctl_q.vc == VcRespBulk);
+      rsp_credit[VcReqBulk:VcReqCrit] == '0 && $onehot0(
+    rsp_credit
+  ));
 
   response_message_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_ctl_q.valid && in_ctl_q.head |->
+      in_valid && in_ctl_q.head |->
       in_head.msg == MsgReadResp || in_head.msg == MsgWriteResp);
 
   read_response_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_ctl_q.valid && in_ctl_q.head && in_head.msg == MsgReadResp |->
+      in_valid && in_ctl_q.head && in_head.msg == MsgReadResp |->
       32'(in_head.tag) < NumTags && tag_busy[tag_t'(in_head.tag)] &&
       !tag_decerr_q[tag_t'(in_head.tag)] && !resp_started_q[tag_t'(in_head.tag)] &&
       BeatsWidth'(in_head.beats_m1) == tag_beats_m1_q[tag_t'(in_head.tag)] && !in_ctl_q.tail);

@@ -21,7 +21,7 @@ module gx_target
 ) (
   input  logic                                                clk,
   input  logic                                                rst_n,
-  // ejected requests, VC 0 and 1
+  // every ejected flit, of which VC 0 and 1 are taken here
   input  gx_flit_ctl_t                                        ej_ctl,
   input  logic         [  PayloadWidth-1:0]                   ej_payload,
   output logic         [        NumVcs-1:0]                   ej_credit,

@@ -506,8 +506,12 @@ module gx_tgt_req
         alloc_valid_q && alloc_crit_q == cls[0] |-> RoomWidth'(alloc_beats) <= rd_room[cls]);
   end
 
-  a_ej_request_vc :
-  assert property (@(posedge clk) disable iff (!rst_n) ej_ctl.valid |-> !ej_ctl.vc[1]);
+  // The link shows us the reorder buffer's responses too
+  a_ej_response_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ej_ctl.valid && ej_ctl.vc[1] |-> ej_push == '0 && bypass == '0);
+  a_ej_response_not_credited :
+  assert property (@(posedge clk) disable iff (!rst_n) ej_credit[VcRespBulk:VcRespCrit] == '0);
   a_one_ar_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {crq_go, crit_front, crit_link, bulk_front, bulk_link}
