@@ -363,8 +363,9 @@ Local link
 
 The local link joins both interfaces to the router's local port. The
 initiator drives VC 0 and VC 1 and the target VC 2 and VC 3 through one
-injection link scheduler. The ejection side steers VC 0 and VC 1 to the
-target and VC 2 and VC 3 to the initiator. The head of a packet is written
+injection link scheduler. The ejection side passes every flit to both,
+and the target takes VC 0 and VC 1 and the initiator's reorder buffer VC 2
+and VC 3. The head of a packet is written
 straight into the router's local input buffer in the cycle after the AXI
 handshake, so the local link adds no cycle of its own.
 

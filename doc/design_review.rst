@@ -1019,3 +1019,59 @@ RTL was written.
        those that write ``RATE`` while critical reads wait
        (``top_qos_wait_reads_rate_*``) and ``top_qos_random_*``.
 
+
+Review of the reservation ports and the ejection link
+-----------------------------------------------------
+
+A plan gave the ports of the reservation by credits between the initiator
+and the reorder buffer (registered reservations that are never refused,
+free tags offered from the FIFO's front and second entry, registered
+returns of freed slots and tags) and passed the ejected flit to both
+receivers without a gate. One reviewer read it with the requirements only,
+before its RTL was written. The ejection part is built. The credit part is
+not built, so its three rows are covered by nothing yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 32 32 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - CC1
+     - minor
+     - A write tag freed at a B handshake in cycle h is granted again in
+       h + 2 if the initiator's count takes the registered return only in
+       its next value, one cycle later than today.
+     - The write check adds the return of its own cycle to the count.
+     - Not built.
+   * - CC2
+     - major
+     - If the reservation register followed the port reset, a read granted
+       in the cycle before the reset would leave with tag 5 while the
+       reorder buffer never takes tag 5, and the next grant would take tag 5
+       again.
+     - The counts, the registered grant and the reservation registers are
+       reset by the mesh reset only, and every grant reaches the reorder
+       buffer in the next cycle.
+     - Not built. A test with a port reset in the cycle after a read grant
+       and after a write grant is planned with it.
+   * - CC3
+     - minor
+     - The plan splits one pipeline across two units and checked it with no
+       protocol model.
+     - A small Murphi model of both units' state with a port reset at any
+       cycle goes into ``make model`` with the RTL.
+     - Not built.
+   * - CC4
+     - none
+     - A flit of VC 0 followed by one of VC 2 at the ejection link, worked
+       through by the reviewer, found no fault.
+     - The reorder buffer qualifies its registered input with VC 2 and 3,
+       and the target takes only its own VC numbers.
+     - ``local_link_random`` and ``local_link_random_large`` (both
+       receivers see every flit, credits only from each VC's owner),
+       ``response_credit_own_vcs`` in ``gx_rob`` and
+       ``a_ej_response_not_taken`` in ``gx_tgt_req`` in every top test.

@@ -76,7 +76,14 @@ Missed targets
        stays exactly 2H + 5. Every port clock meets in both builds, and the router, the
        configuration unit and the local link have no failing path.
        ``make synth`` misses the mesh clock by 180.2 ps with 365 failing
-       end points, and its layout estimate misses by 17 ps.
+       end points, and its layout estimate misses by 17 ps, on the path from
+       the router's anchor request through the local link's grant into the
+       initiator's request choice. These two figures are of the tree before
+       the reorder buffer's one-search tag pick and the ejection link
+       without a gate. Neither build was synthesized again after those two
+       changes, which touch the reorder buffer's R channel group below and
+       the local link but not the initiator's read path, where the worst
+       paths are.
        ``make synth_small`` misses by 212.5 ps with 256 failing end points,
        and its layout estimate meets with 10 ps to spare. The figures stated
        before the reset domains of the mesh-clock ports were separated were
@@ -116,7 +123,7 @@ Missed targets
        made. Removing the same-cycle round trip with the reorder buffer
        needs the reservation by credits, which has not been built.
    * - 384 MHz in the units' own layouts
-     - Three units miss setup at the slow corner in ``make pnr`` since the
+     - Two units miss setup at the slow corner in ``make pnr`` since the
        unit constraints give both sides of every timing boundary the tile
        specification's shares. Each miss is a path that crosses a unit from
        one boundary to another within the cycle, which the shares of the two
@@ -130,19 +137,22 @@ Missed targets
          stream's state that the grant moves picks the next reservation in
          the same cycle. Before this constraint change the unit met with
          62.0 ps to spare.
-       * The reorder buffer (``make pnr-rob``) misses by 25.6 ps from
-         ``wr_req_crit`` to ``wr_req_ready``. The request's class arrives
-         with the link share, and the ready, which picks the free count of
-         that class, must leave within the reorder buffer's 20%.
-       * The local link (``make pnr-local_link``) misses by 4.2 ps on the
-         ejection link, from ``link_ej_ctl`` to ``rob_rsp_ctl``. Its 5%
-         of the period leaves 80 ps after the clock uncertainty for an input
-         buffer, one AND gate and an output buffer.
+       * The reorder buffer (``make pnr-rob``) misses by 29.3 ps (total
+         negative slack 422.9 ps) from ``wr_req_crit`` to ``wr_req_ready``,
+         on this tree, whose reorder buffer changed only in its tag pick
+         and its ejection intake (25.6 ps on the tree before). The
+         request's class arrives with the link share, and the ready, which
+         picks the free count of that class, must leave within the reorder
+         buffer's 20%.
 
-       These are the first layouts with these constraints. Removing the
-       same-cycle round trips between the initiator and the reorder buffer
-       needs a change of structure (a reservation by credits that the
-       initiator holds), which has not been built.
+       Removing the same-cycle round trips between the initiator and the
+       reorder buffer needs a change of structure, the reservation by
+       credits that the initiator holds. Its ports and reset rules have been
+       through a design review (see the design review, "Review of the
+       reservation ports and the ejection link"), and it is not built. The
+       local link, which missed by 4.2 ps on the ejection link, now passes
+       the ejected flit to both receivers without a gate and meets with
+       61.2 ps to spare.
    * - read rate of a DDR port at 100 cycles of subordinate latency
      - The 0.95 R beats per port cycle is not reached. A 16-beat response
        is 17 flits at the flit width, which caps a port at 16/17 (0.941),
@@ -235,7 +245,11 @@ Checks not run
    * - check
      - reason
    * - runs not repeated on this tree
-     - ``make reset_sweep`` was not run on this tree. On the tree before
+     - ``make synth`` and ``make synth_small`` were not run after the
+       reorder buffer's one-search tag pick and the ejection link without a
+       gate, so their figures are of the tree before. ``make gate`` was not
+       run on this tree either (the local link's routed netlist and the
+       small build's netlist changed). ``make reset_sweep`` was not run on this tree. On the tree before
        the drop of handshakes cut by a port reset its directed part (60 of
        60), the small build's 20 mesh-reset seeds and 10 of its 20
        initiator-reset seeds ran and passed; the small build's other seeds

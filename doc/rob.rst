@@ -254,8 +254,10 @@ Response flits
 The ROB accepts one response flit in every cycle and never stalls the
 ejection port. It registers each flit as it arrives on ``rsp_ctl`` and
 ``rsp_payload`` and returns the credit for its VC on ``rsp_credit`` in the
-next cycle. Flits come on VC 2 and VC 3, which may interleave flit by flit,
-so the tag of the packet in progress is kept per VC.
+next cycle. Every ejected flit arrives here, and only those of VC 2 and
+VC 3 are taken and credited, behind the input register. These two VCs may
+interleave flit by flit, so the tag of the packet in progress is kept per
+VC.
 
 A read response packet is a head and ``beats_m1 + 1`` data flits. The head
 names the read tag, and the head's ``beats_m1`` must equal that of the

@@ -52,7 +52,7 @@ Local link
 ----------
 
 ``gx_local_link`` joins the four streams to the router's local input and
-steers the router's local output.
+passes the router's local output to both interfaces.
 
 Injection. The local link keeps one credit counter per VC for the router's
 local input (0 to ``VcDepth``, reset to ``VcDepth``) and sends at most one
@@ -85,14 +85,17 @@ router's local input has no VC 3 credit, with a read request and then a
 17-flit write waiting on VC 1. The read request goes in the first stalled
 cycle. The write head waits until the response's tail has been sent.
 
-Ejection. The router's local output flits on VC 0 and 1 go to the target
-and those on VC 2 and 3 to the reorder buffer, with no register in between.
-The credit returned to the router is the OR of the credits that the target
-(bits 0 and 1) and the reorder buffer (bits 2 and 3) raise.
+Ejection. The router's local output goes unchanged to the target and to the
+reorder buffer, with no register and no gate in between. The target takes
+the flits of VC 0 and 1 and the reorder buffer, behind its input register,
+those of VC 2 and 3. A gate on the valid here did not fit the local link's
+5% of the ejection path. The credit returned to the router is the OR of the
+credits that the target (bits 0 and 1) and the reorder buffer (bits 2 and 3)
+raise.
 
 Three of the local link's outputs are decided in the cycle they are used:
-``inj_ready``, the flit to the router's local input and the steered
-ejection flits. They are listed in `Timing boundaries`_. To keep the grant
+``inj_ready``, the flit to the router's local input and the ejection
+flits. They are listed in `Timing boundaries`_. To keep the grant
 short, whether a VC has a credit and whether it has all ``VcDepth`` of them
 are registers beside ``credits_q``, so the grant reads the streams' valids,
 heads and tails, these flags and the router's anchor request alone. The
@@ -290,8 +293,9 @@ ports besides ``clk`` and ``rst_n``:
 ==============================  ==============================================
 group                           signals
 ==============================  ==============================================
-ejected requests                ``ej_ctl`` (in, ``gx_flit_ctl_t``, VC 0 and 1
-                                only), ``ej_payload`` (in), ``ej_credit`` (out,
+ejected requests                ``ej_ctl`` (in, ``gx_flit_ctl_t``, every
+                                ejected flit, of which only VC 0 and 1 are
+                                taken), ``ej_payload`` (in), ``ej_credit`` (out,
                                 ``NumVcs`` bits, only bits 0 and 1 used)
 AXI master at the flit width    ``axi_req`` (out, ``axi_req_t``) and ``axi_rsp``
                                 (in, ``axi_rsp_t``)
@@ -876,7 +880,7 @@ share of its own. The shares leave about 50 ps for clock uncertainty.
      - The target's ejection bypass loads the read head into its AR buffer
        in the cycle it crosses the link, which takes back the cycle of the
        port register. The reorder buffer sees the same wires, since the
-       local link only steers them by VC.
+       local link passes them unchanged.
    * - ``ar_ready`` and ``aw_ready`` from the initiator to its converter
      - initiator 90%
      - converter 8%

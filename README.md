@@ -64,7 +64,7 @@ mesh and through the network
 interfaces of the small build, 90% of 17-flit packets within 19 cycles
 through the network interfaces (short and long run), line and branch
 coverage of 90%, the mutant table, and a clean four-state start from reset
-in RTL and in the small build's synthesized netlist. Five of the eight units
+in RTL and in the small build's synthesized netlist (on the tree before). Six of the eight units
 meet 384 MHz at both corners in their own layout.
 
 It misses these, which the known issues give with their best figures:
@@ -73,8 +73,8 @@ It misses these, which the known issues give with their best figures:
   (`make synth_small`) and -180.2 ps in the large one (`make synth`), in
   the initiator's read path and request streams, the reorder buffer's room
   and the target converter's read tracker.
-- 384 MHz in the own layouts of the initiator (-436.7 ps), the reorder
-  buffer (-25.6 ps) and the local link (-4.2 ps), with the tile
+- 384 MHz in the own layouts of the initiator (-436.7 ps) and the reorder
+  buffer (-29.3 ps), with the tile
   specification's boundary shares on both sides (`make pnr`).
 - A latency bound for the required critical load (`make bound_admit`,
   `test-top_bound_short`).
@@ -97,7 +97,9 @@ drop a port reset in the time step of a clock edge pass on this tree.
 `make throughput_seeds`, `make read_rate` and `make target_read_rate` give
 the figures of the tree before the critical read's payment at the port and
 the drop mark of the port buffers, which change no bulk traffic.
-`test-top_perf_large_long` was repeated on this tree.
+`test-top_perf_large_long` was repeated on the tree before the reorder
+buffer's tag pick and the ejection link without a gate. `make synth`,
+`make synth_small` and `make gate` were not run after those two changes.
 
 ## Measured results
 
@@ -130,8 +132,8 @@ row says synthesis. Targets are the customer's requirements.
 | reset of one domain alone in mid-traffic (mesh, initiator port, target port), seeds passing in each build and in the directed reset testbench | 20 of 20 per domain | the directed reset testbench 60 of 60 (20 per domain), the small build's mesh-reset seeds 20 of 20 and 10 of its initiator-reset seeds, all passing, on the tree before the drop of handshakes cut by a port reset; the other small-build seeds and the 60 large-build seeds were not run on this tree | `make reset_sweep` |
 | RTL line and branch coverage, unit and top tests under Verilator, 82 runs | 90% of lines and of branches | 97.5% of lines (3,459 of 3,546), 91.8% of branches (28,897 of 31,494), all 82 runs passing | `make coverage` |
 | mutants killed, at least one row in every RTL module with logic | 30, at most 2 waived | 74 rows: 68 killed, 5 proved equivalent by their proofs (m011, m032, m045, m065, m070), 1 waived (m082, the converter's unused port form) | `make mutants` |
-| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -180.2 ps, 365 failing end points, inside the initiator's read path into its held register at node 15; every port clock meets; layout estimate 17 ps short (missed, see the known issues) | `make synth` |
-| the same, small build (synthesis) | at least 0 ps | -212.5 ps, 256 failing end points, from the initiator converter's AR crossing into the initiator's request streams at node 2; every port clock meets; layout estimate met by 10 ps (missed, see the known issues) | `make synth_small` |
+| worst setup slack of the mesh clock at 384 MHz, ASAP7 slow corner, large build (synthesis) | at least 0 ps | -180.2 ps, 365 failing end points, inside the initiator's read path into its held register at node 15; every port clock meets; layout estimate 17 ps short (missed, see the known issues), on the tree before the reorder buffer's tag pick and the ejection link without a gate | `make synth` |
+| the same, small build (synthesis) | at least 0 ps | -212.5 ps, 256 failing end points, from the initiator converter's AR crossing into the initiator's request streams at node 2; every port clock meets; layout estimate met by 10 ps (missed, see the known issues), on the tree before the reorder buffer's tag pick and the ejection link without a gate | `make synth_small` |
 | cells, registers, area with macros, macros, large build (synthesis) | none | 6,560,896 cells, 1,553,602 registers, 1,098,905 um2, 640 register file macros | `make synth` |
 | the same, small build (synthesis) | none | 961,355 cells, 239,084 registers, 148,984 um2, 52 register file macros | `make synth_small` |
 
@@ -148,16 +150,17 @@ specification's timing boundaries table its own share. Setup is timed at
 the slow corner (WC) and hold at the fast corner (BC), and from the clock
 tree on also the mesh reset's assertion through the registers' clear arcs
 into port outputs and port-side registers. The reorder buffer and the
-initiator, whose RTL changed, were laid out on this tree. The other six
-units keep the figures of their last layout, because their elaborated RTL
-did not change since (the two converters are laid out with asynchronous
+local link, whose RTL changed, were laid out on this tree, and the
+initiator on the tree before, whose initiator RTL is the same. The other
+five units keep the figures of their last layout, because their elaborated
+RTL did not change since (the two converters are laid out with asynchronous
 ports, whose logic does not hold the mesh-clock port buffers that changed). No unit has an unplaced or unrouted net, a router DRC
-violation or an antenna violation, and every unit meets hold. Three units
+violation or an antenna violation, and every unit meets hold. Two units
 miss setup on paths that cross a unit from one boundary to another within
 the cycle: the initiator by 436.7 ps from `inj_ready` to `rd_req_valid`
-(and by 373.3 ps at the fast corner), the reorder buffer by 25.6 ps from
-`wr_req_crit` to `wr_req_ready` and the local link by 4.2 ps on the
-ejection link (see the known issues). The 64-bit initiator converter keeps
+(and by 373.3 ps at the fast corner) and the reorder buffer by 29.3 ps from
+`wr_req_crit` to `wr_req_ready` (see the known issues). The local link
+passes the ejected flit to both receivers without a gate and meets. The 64-bit initiator converter keeps
 its repair margin of 20 ps (`syn/config.mk`).
 
 The register files of the reorder buffer and the target are placed by
@@ -171,11 +174,11 @@ initiator's macros are placed by the flow's macro placer.
 |---|---|---|---|---|---|---|---|---|
 | router (node 5) | 547.9 | 26.0 | 113,464 | 25,445 | 15,564 | 0.50 | 0 | 17.9 |
 | configuration unit (`cfg`) | 925.8 | 33.2 | 22,255 | 4,431 | 3,341 | 0.59 | 0 | 3.7 |
-| local link | -4.2 (missed) | 39.1 | 2,240 | 24 | 207 | 0.15 | 0 | 0.2 |
+| local link | 61.2 | 41.2 | 2,230 | 24 | 207 | 0.15 | 0 | 0.1 |
 | target (node 3) | 3.6 | 11.9 | 162,135 | 29,178 | 28,796 | 0.48 | 28 | 85.9 |
 | initiator converter, 64-bit (`conv_init64`) | 28.0 | 19.1 | 55,779 | 11,449 | 7,718 | 0.48 | 0 | 7.2 |
 | target converter, 512-bit (`conv_tgt512`) | 203.1 | 19.2 | 176,654 | 40,411 | 24,692 | 0.49 | 0 | 26.5 |
-| reorder buffer (`rob`) | -25.6 (missed) | 4.1 | 44,786 | 8,729 | 7,892 | 0.32 | 5 | 17.0 |
+| reorder buffer (`rob`) | -29.3 (missed) | 15.4 | 45,634 | 8,729 | 7,969 | 0.32 | 5 | 16.9 |
 | initiator (node 0) | -436.7 (missed) | 27.9 | 29,659 | 4,746 | 4,506 | 0.50 | 7 | 20.3 |
 
 `make equiv` proves each unit's synthesized and routed netlist equal to
@@ -194,10 +197,12 @@ known issues.
 their routed netlists from unknown values, and a short random test of the
 small build's synthesized netlist against the model from unknown values,
 which checks every control output of the top for X after reset. The
-netlist run passed on this tree's small-build netlist with 134 reads, 116
+netlist run passed on the small-build netlist of the tree before the
+ejection link without a gate with 134 reads, 116
 writes and 116,998 port samples free of X (`make gate-noc_small_four_state`).
 The four runs of the router and the local link passed on their last routed
-netlists, whose RTL did not change since. The large
+netlists. The local link's RTL changed since, and its routed netlist was not
+run again. The large
 build's netlist was not run, because the simulator would need about 13 GB
 for it.
 
