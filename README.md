@@ -183,9 +183,10 @@ initiator's macros are placed by the flow's macro placer.
 
 `make equiv` proves each unit's synthesized and routed netlist equal to
 its RTL from the end of a reset, with the macros compared at their pins.
-On this tree both netlists of the reorder buffer and of the initiator were
-proved. Both netlists of the router, the configuration unit and the local
-link were proved on their last layout, whose RTL did not change since. The
+On this tree both netlists of the reorder buffer and of the local link were
+proved, and both of the initiator on the tree before, whose initiator RTL is
+the same. Both netlists of the router and the configuration unit were proved
+on their last layout, whose RTL did not change since. The
 synthesized and the routed netlists of the target and of the 512-bit target
 converter, and the synthesized netlist of the 64-bit initiator converter,
 gave no answer within the 3,600 s budget of each run on the tree before,
