@@ -1072,6 +1072,6 @@ not built, so its three rows are covered by nothing yet.
      - The reorder buffer qualifies its registered input with VC 2 and 3,
        and the target takes only its own VC numbers.
      - ``local_link_random`` and ``local_link_random_large`` (both
-       receivers see every flit, credits only from each VC's owner),
+       receivers see every flit),
        ``response_credit_own_vcs`` in ``gx_rob`` and
        ``a_ej_response_not_taken`` in ``gx_tgt_req`` in every top test.

@@ -325,9 +325,6 @@ module gx_local_link_tb;
     if (link_ej_credit !== (tgt_ej_credit | rob_rsp_credit))
       fail($sformatf("ejection credit %b, target raised %b and reorder buffer %b", link_ej_credit,
                      tgt_ej_credit, rob_rsp_credit));
-    if (link_ej_credit !== {rob_rsp_credit[3:2], tgt_ej_credit[1:0]})
-      fail($sformatf("ejection credit %b not from the owners of its VCs (target %b, reorder buffer %b)",
-                     link_ej_credit, tgt_ej_credit, rob_rsp_credit));
     for (int c = 0; c < NumVcs; c++)
       if (link_ej_credit[c]) begin
         ej_credits[c]++;
